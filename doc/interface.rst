@@ -1,0 +1,980 @@
+Ningbo-GFB interface specification
+==================================
+
+Ningbo-GFB enhances the ridges of one fingerprint frame per job. A job reads a
+frame of 8-bit pixels into a 16-bank frame buffer and runs three passes over it.
+Pass 1 measures gradients and grey levels of every 16 x 16 block. The block
+field is then finished: the orientation is smoothed and binned, the print is
+segmented from the background, and each block gets its mean and gain. Pass 2
+estimates the ridge frequency of foreground blocks. Pass 3 normalizes every
+pixel, correlates it with the Gabor kernel chosen by its block and writes the
+enhanced image and the block map over AXI4.
+
+This document specifies what you see at the ports and in the registers, and the
+algorithm bit for bit. The C model and the tests are written from it. Where the
+text says that an order is free, a test must accept every order.
+
+Builds
+------
+
+The block comes in two builds with the same engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Top module
+     - Frame in
+     - Kernels in
+   * - memory-attached
+     - ``ngb_top_mem``
+     - AXI4 64-bit read master
+     - the same read master, from ``KERNEL_BASE``
+   * - sensor-attached
+     - ``ngb_top_stream``
+     - AXI4-Stream 16-bit slave
+     - APB kernel window
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk``. Both tops have the ports of the common
+table. ``ngb_top_mem`` adds the AXI4 read master and ``ngb_top_stream`` adds the
+AXI4-Stream slave.
+
+Common ports
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 64 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, at least 4 cycles
+   * - ``i_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``i_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``i_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``i_paddr``
+     - in
+     - 14
+     - APB4 byte address, bits 1:0 are ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error, valid with ``o_pready``
+   * - ``o_awid``
+     - out
+     - 4
+     - AXI4 write address ID, always 0
+   * - ``o_awaddr``
+     - out
+     - 32
+     - write burst address, 8-byte aligned
+   * - ``o_awlen``
+     - out
+     - 8
+     - beats minus one, 0 to 15
+   * - ``o_awsize``
+     - out
+     - 3
+     - always 3 (8 bytes)
+   * - ``o_awburst``
+     - out
+     - 2
+     - always INCR (1)
+   * - ``o_awcache``
+     - out
+     - 4
+     - always 4'b0011
+   * - ``o_awprot``
+     - out
+     - 3
+     - always 0
+   * - ``o_awvalid``
+     - out
+     - 1
+     -
+   * - ``i_awready``
+     - in
+     - 1
+     -
+   * - ``o_wdata``
+     - out
+     - 64
+     -
+   * - ``o_wstrb``
+     - out
+     - 8
+     -
+   * - ``o_wlast``
+     - out
+     - 1
+     -
+   * - ``o_wvalid``
+     - out
+     - 1
+     -
+   * - ``i_wready``
+     - in
+     - 1
+     -
+   * - ``i_bid``
+     - in
+     - 4
+     - ignored
+   * - ``i_bresp``
+     - in
+     - 2
+     - OKAY, SLVERR or DECERR (EXOKAY counts as OKAY)
+   * - ``i_bvalid``
+     - in
+     - 1
+     -
+   * - ``o_bready``
+     - out
+     - 1
+     -
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, active high
+   * - ``i_qreqn``
+     - in
+     - 1
+     - Q-channel request, active low, may be asynchronous
+   * - ``o_qacceptn``
+     - out
+     - 1
+     - Q-channel accept, active low
+   * - ``o_qdeny``
+     - out
+     - 1
+     - Q-channel deny
+   * - ``o_qactive``
+     - out
+     - 1
+     - Q-channel activity hint
+
+Read master of ``ngb_top_mem``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_arid``
+     - out
+     - 4
+     - always 0
+   * - ``o_araddr``
+     - out
+     - 32
+     - read burst address, 8-byte aligned
+   * - ``o_arlen``
+     - out
+     - 8
+     - beats minus one, 0 to 15
+   * - ``o_arsize``
+     - out
+     - 3
+     - always 3
+   * - ``o_arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``o_arcache``
+     - out
+     - 4
+     - always 4'b0011
+   * - ``o_arprot``
+     - out
+     - 3
+     - always 0
+   * - ``o_arvalid``
+     - out
+     - 1
+     -
+   * - ``i_arready``
+     - in
+     - 1
+     -
+   * - ``i_rid``
+     - in
+     - 4
+     - ignored
+   * - ``i_rdata``
+     - in
+     - 64
+     -
+   * - ``i_rresp``
+     - in
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``i_rlast``
+     - in
+     - 1
+     -
+   * - ``i_rvalid``
+     - in
+     - 1
+     -
+   * - ``o_rready``
+     - out
+     - 1
+     -
+
+Stream slave of ``ngb_top_stream``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_tdata``
+     - in
+     - 16
+     - two pixels, bits 7:0 the even column, bits 15:8 the odd column
+   * - ``i_tuser``
+     - in
+     - 1
+     - start of frame, on the first beat of the frame
+   * - ``i_tlast``
+     - in
+     - 1
+     - end of line, on the last beat of every line
+   * - ``i_tvalid``
+     - in
+     - 1
+     -
+   * - ``o_tready``
+     - out
+     - 1
+     -
+
+Clock, reset and power
+----------------------
+
+The block has one clock. APB, the stream and both AXI ports are synchronous to
+it. The Q-channel request ``i_qreqn`` is the only asynchronous input. It passes
+a two-flop synchronizer, so the block sees a change two or three cycles late.
+
+``i_rst_n`` is synchronous and must be held low for at least 4 cycles. It
+clears every register, counter, status bit, the error log, the kernels-valid
+flag and all control state, including the state of units whose clocks are
+gated, because every clock gate is held open while reset is low. The frame
+buffer, the kernel SRAM and the block map keep their contents. From the first
+clock edge with ``i_rst_n`` low until reset ends, ``o_pready``, ``o_tready``,
+``o_rready``, ``o_bready``, ``o_arvalid``, ``o_awvalid``, ``o_wvalid`` and
+``o_irq`` are low. In the first cycle after reset every port works. An APB
+access whose setup phase is in that cycle completes normally. A reset in the
+middle of a job abandons it and any AXI transaction in flight, because the
+interconnect is expected to share the reset.
+
+After reset the Q-channel is in the run state with ``o_qacceptn`` high,
+``o_qdeny`` low and ``o_qactive`` low. Keep ``i_qreqn`` high while you release
+reset. A low ``i_qreqn`` after reset is a new request.
+
+Q-channel
+~~~~~~~~~
+
+The power controller lowers ``i_qreqn`` to ask for power-down. The block answers
+from its synchronized view of the request, and drives its three outputs from
+flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``o_qacceptn``
+     - ``o_qdeny``
+     - Left when
+   * - run
+     - 1
+     - 0
+     - the request is seen low: to stopped if it can be accepted, else to denied
+   * - stopped
+     - 0
+     - 0
+     - the request is seen high again: to run
+   * - denied
+     - 1
+     - 1
+     - the request is seen high again: to run
+
+A request is accepted only if, in the cycle it is decided, no job or kernel
+load is active, no start or kernel-load command is being accepted, no kernel
+window access is in progress, every bit of ``IRQ_STATUS`` is clear (whatever
+``IRQ_ENABLE`` holds) and ``ERR_CAUSE`` is zero. Otherwise it is denied. A start
+written in the same cycle as a request is decided is accepted, and the request
+is denied. Clear ``IRQ_STATUS`` and the error log after you read them, and the
+next request is accepted.
+
+In the stopped state the START and KLOAD commands, writes to ``KVALID`` and
+kernel window accesses are refused with PSLVERR. Other registers work.
+``o_qactive`` is high while a job or kernel load is active, while a kernel
+window access is in progress, and from an APB access made in the stopped state
+until the block returns to run. After power returns the block is reset, so the
+kernels are not valid and you must load them again.
+
+Registers
+---------
+
+The registers are 32 bits wide at word addresses. Reads of an unmapped address
+return 0 and writes to it are ignored. Writes to read-only fields are ignored.
+A write takes ``i_pstrb`` into account byte by byte. Register accesses complete
+with no wait state. Fields marked S are copied into a shadow copy in the cycle
+a START command is accepted, and the job reads only the shadow copy. A write
+during a job changes the register you read back, not the running job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4E474231
+     - identification
+   * - 0x004
+     - ``CTRL``
+     - WO
+     - 0
+     - 0 START, 1 ABORT, 2 KLOAD, read as 0
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 BUSY, 1 KLOAD_BUSY, 2 KVALID, 3 STOPPED, 7:4 PHASE
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 DONE, 1 ERROR, 2 ABORTED, 3 KLOAD_DONE
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - 3:0, one enable per ``IRQ_STATUS`` bit
+   * - 0x014
+     - ``KVALID``
+     - RW
+     - 0
+     - 0 kernels valid
+   * - 0x018
+     - ``ERR_CAUSE``
+     - RO, any write clears the log
+     - 0
+     - 3:0 CAUSE, 8 OVERFLOW
+   * - 0x01C
+     - ``ERR_ADDR``
+     - RO
+     - 0
+     - 31:0 address of the first error
+   * - 0x020
+     - ``WIDTH``
+     - RW, S
+     - 0
+     - 8:0 frame width in pixels
+   * - 0x024
+     - ``HEIGHT``
+     - RW, S
+     - 0
+     - 8:0 frame height in pixels
+   * - 0x028
+     - ``VAR_THRESHOLD``
+     - RW, S
+     - 0
+     - 15:0 variance threshold
+   * - 0x02C
+     - ``COH_THRESHOLD``
+     - RW, S
+     - 0
+     - 7:0 coherence threshold
+   * - 0x030
+     - ``TARGET_DEV``
+     - RW, S
+     - 0
+     - 7:0 target deviation
+   * - 0x034
+     - ``DEFAULT_FREQ``
+     - RW, S
+     - 0
+     - 2:0 default frequency bin
+   * - 0x038
+     - ``OUT_SHIFT``
+     - RW, S
+     - 0
+     - 4:0 output shift
+   * - 0x03C
+     - ``OUT_OFFSET``
+     - RW, S
+     - 0
+     - 7:0 output offset, unsigned
+   * - 0x040
+     - ``FILL_VALUE``
+     - RW, S
+     - 0
+     - 7:0 value of background pixels
+   * - 0x044
+     - ``FRAME_BASE``
+     - RW, S
+     - 0
+     - 31:0 frame address, memory-attached build only
+   * - 0x048
+     - ``IMAGE_BASE``
+     - RW, S
+     - 0
+     - 31:0 enhanced image address
+   * - 0x04C
+     - ``MAP_BASE``
+     - RW, S
+     - 0
+     - 31:0 block map address
+   * - 0x050
+     - ``KERNEL_BASE``
+     - RW
+     - 0
+     - 31:0 kernel address, memory-attached build only
+   * - 0x080 to 0x09C
+     - ``CYCLES``
+     - RO
+     - 0
+     - job and phase cycle counters, see below
+   * - 0x0C0 to 0x0EC
+     - ``ENABLES``
+     - RO
+     - 0
+     - clock-enable counters, see below
+   * - 0x2000 to 0x38FC
+     - kernel window
+     - RW
+     - none
+     - sensor-attached build only, see below
+
+``STATUS.PHASE`` holds the phase code of the running job: 0 idle, 1 check,
+2 fill, 3 pass 1, 4 field, 5 pass 2, 6 fill-in, 7 pass 3, 8 drain, 9 abort
+drain, 10 kernel load.
+
+Commands
+~~~~~~~~
+
+You write ``CTRL`` with exactly one command bit set. A write with more than one
+command bit set is refused with PSLVERR and does nothing. A write of 0 does
+nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Accepted when
+     - Effect
+   * - START
+     - no job or kernel load is active and the Q-channel is in run or denied
+     - shadows the job registers, clears the counters and starts a job
+   * - ABORT
+     - always
+     - ends a running job as aborted; ignored when no job runs
+   * - KLOAD
+     - memory-attached build, no job or kernel load is active and the
+       Q-channel is in run or denied
+     - clears ``KVALID`` and loads the 40 kernels from ``KERNEL_BASE``
+
+A refused command is answered with PSLVERR and changes nothing. KLOAD is always
+refused in the sensor-attached build.
+
+Interrupt and error log
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A job ends with exactly one of DONE, ERROR or ABORTED set in ``IRQ_STATUS``. A
+kernel load ends with KLOAD_DONE, and also with ERROR when it failed. ``o_irq``
+is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. It is driven from a
+flop and follows the status by one cycle. Writing 1 to a status bit clears it.
+If a bit is set and cleared in the same cycle, it stays set.
+
+The error log keeps the first error since it was last cleared. When an error
+occurs with ``ERR_CAUSE.CAUSE`` at zero, the cause and address are stored.
+When the log is already full, only ``OVERFLOW`` is set. Any write to
+``ERR_CAUSE`` clears cause, overflow and ``ERR_ADDR``. If an error arrives in
+the cycle of that write, the error is stored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Name
+     - ``ERR_ADDR``
+     - Raised when
+   * - 1
+     - SIZE
+     - 0
+     - at START, width or height out of range or not a multiple of 16
+   * - 2
+     - ALIGN
+     - 0
+     - at START, a used base address has bits 2:0 set, or at KLOAD the
+       kernel base has
+   * - 3
+     - KERNELS
+     - 0
+     - at START, ``KVALID`` is clear
+   * - 4
+     - READ
+     - burst address
+     - a frame read returned SLVERR or DECERR
+   * - 5
+     - KERNEL_READ
+     - burst address
+     - a kernel read returned SLVERR or DECERR
+   * - 6
+     - WRITE
+     - burst address
+     - a write response was SLVERR or DECERR
+   * - 7
+     - FRAME
+     - 0
+     - the sensor stream sent a malformed frame
+
+The checks at START run in the order SIZE, ALIGN, KERNELS, and the first that
+fails is the cause. The used base addresses are ``FRAME_BASE`` (memory-attached
+build only), ``IMAGE_BASE`` and ``MAP_BASE``. A failed check ends the job two
+cycles after START with ERROR and no bus traffic.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits, cleared when a START is accepted, and holds its value
+after the job. They count cycles while ``STATUS.BUSY`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counts cycles
+   * - 0x080
+     - of the whole job
+   * - 0x084
+     - in the fill phase
+   * - 0x088
+     - in pass 1
+   * - 0x08C
+     - in the field phase
+   * - 0x090
+     - in pass 2
+   * - 0x094
+     - in the fill-in phase
+   * - 0x098
+     - in pass 3
+   * - 0x09C
+     - in the drain phase (including an abort drain)
+   * - 0x0C0 + 4u
+     - with the clock enable of unit u high: 0 fill, 1 frame buffer,
+       2 grad, 3 orient, 4 segm, 5 freq, 6 kernel bank, 7 gabor, 8 write DMA,
+       9 block map
+   * - 0x0E8
+     - with the gabor adder-tree clock enable high
+   * - 0x0EC
+     - with the gabor normalization clock enable high
+
+The job cycle count minus the fill count is the figure of the cycle target.
+
+Kernel window
+~~~~~~~~~~~~~
+
+In the sensor-attached build the kernel SRAM appears at 0x2000 to 0x38FC.
+Byte offset ``a = PADDR - 0x2000`` addresses SRAM word ``a / 16``, 32-bit lane
+``(a / 4) mod 4`` (lane 0 is bits 31:0). Writes honour ``i_pstrb``. An access
+takes a few wait states. It is refused with PSLVERR while a job is active or in
+the stopped state. Writing the window does not change ``KVALID``. Set it once
+all 400 words are written. In the memory-attached build an access to the window
+is refused with PSLVERR.
+
+Job sequence
+------------
+
+A job runs these phases in order. Each starts when the one before has ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Work
+   * - check
+     - configuration checks, one cycle
+   * - fill
+     - the frame enters the frame buffer
+   * - pass 1
+     - gradients and block sums, at 4 pixels per cycle
+   * - field
+     - orientation smoothing of the last blocks, close and open of the mask
+   * - pass 2
+     - frequency of every foreground block
+   * - fill-in
+     - frequency of failed blocks from their neighbours, final bins written
+   * - pass 3
+     - normalization, Gabor filter, image writes
+   * - drain
+     - map writes, last write responses
+
+When a read or write error occurs, or ABORT is written, the job leaves its
+phase for the abort drain. No new AXI burst is issued, issued write bursts get
+all their data, and every outstanding response is collected. The job then ends
+with ERROR or ABORTED. What was written before is left in memory. An error that
+arrives during the abort drain only reaches the error log.
+
+A job that ends with DONE has written every byte of the image and the map
+exactly once and nothing else.
+
+Memory formats
+--------------
+
+Frame
+~~~~~
+
+In the memory-attached build the frame is ``H`` rows of ``W`` bytes from
+``FRAME_BASE``, with no gap between rows. Pixel (row ``y``, column ``x``) is at
+byte ``FRAME_BASE + y * W + x``.
+
+Image
+~~~~~
+
+The enhanced image has the same layout from ``IMAGE_BASE``.
+
+Map
+~~~
+
+The map holds ``(W / 16) * (H / 16)`` records of 32 bits in raster block order
+from ``MAP_BASE``, little endian. When the count is odd, the last beat has
+strobes 0x0F.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - orientation bin
+   * - 6:4
+     - frequency bin
+   * - 7
+     - foreground
+   * - 15:8
+     - coherence
+   * - 23:16
+     - block mean
+   * - 31:24
+     - block gain, unsigned with 5 fraction bits
+
+Kernels
+~~~~~~~
+
+The 40 canonical kernels take 6,400 bytes. Kernel ``q = 8 * o + f`` has
+canonical orientation ``o`` (0 to 4) and frequency bin ``f`` (0 to 7) and fills
+128-bit words ``10q`` to ``10q + 9``. Word ``w`` holds coefficients ``12w`` to
+``12w + 11``, coefficient ``12w + j`` in bits ``10j + 9 : 10j`` as a two's
+complement number. Word 9 holds coefficients 108 to 112 and its upper bits are
+ignored. A word is 16 little-endian bytes at byte offset ``16 * (10q + w)``, in
+memory from ``KERNEL_BASE`` and in the kernel window.
+
+AXI and stream behaviour
+------------------------
+
+Read master
+~~~~~~~~~~~
+
+The frame is read in INCR bursts of at most 16 beats of 8 bytes, in ascending
+address order. A burst never crosses a 4 KB boundary or the end of a frame row.
+At most 4 bursts are outstanding (address accepted, last beat not yet
+received). ``o_rready`` is high whenever the read master is active. A kernel
+load reads 6,400 bytes from ``KERNEL_BASE`` under the same rules without row
+ends. When a beat returns SLVERR or DECERR, the address of its burst is logged,
+no further burst is issued, the outstanding bursts are received and discarded,
+and the job or load ends with an error. A failed kernel load leaves ``KVALID``
+clear. A successful one sets it and KLOAD_DONE.
+
+Write master
+~~~~~~~~~~~~
+
+Image rows and the map are written in INCR bursts of at most 16 beats that
+never cross a 4 KB boundary or the end of an image row. Image beats have all
+strobes set. At most 4 bursts are outstanding (address issued, response not
+yet received). An address is issued only when all the data of its burst is in
+the write buffer, so every issued burst completes. Write data may appear before
+its address. The order of bursts is free, but every burst's data follows the
+order of the addresses. ``o_bready`` is high whenever the write master is active.
+On SLVERR or DECERR the burst address is logged, no further address is issued,
+the issued bursts complete and their responses are collected, and the job ends
+with ERROR.
+
+Sensor stream
+~~~~~~~~~~~~~
+
+``o_tready`` is high only while a job is in its fill phase. Beats that arrive
+before the first beat with ``i_tuser`` are dropped. From that beat on, ``H``
+lines of ``W / 2`` beats are taken. ``i_tlast`` must be set on the last beat of
+every line and on no other beat, and ``i_tuser`` on the first beat only. A beat
+that breaks either rule makes the frame malformed: the capture stops,
+``o_tready`` falls, and the job ends with ERROR and cause FRAME before pass 1,
+so nothing is written. Beats after the last line are not taken.
+
+Algorithm
+---------
+
+All arithmetic is exact integer arithmetic. ``>>`` on a signed value is an
+arithmetic shift (floor). ``W`` and ``H`` are the shadowed width and height,
+``BW = W / 16`` and ``BH = H / 16``. Block ``(br, bc)`` holds pixels ``16br`` to
+``16br + 15`` by ``16bc`` to ``16bc + 15`` and has index ``b = br * BW + bc``.
+``p(y, x)`` is the frame pixel. ``P(y, x) = p(clamp(y, 0, H - 1), clamp(x, 0,
+W - 1))`` replicates the border.
+
+Angle convention
+~~~~~~~~~~~~~~~~
+
+``x`` is the column and grows to the right, ``y`` is the row and grows
+downward. Angles are measured from +x toward +y. A ridge direction of 0 degrees
+means horizontal ridges. Orientation bin ``k`` (0 to 15) is centred on a ridge
+direction of ``11.25 * k`` degrees.
+
+Pass 1 sums
+~~~~~~~~~~~
+
+For every pixel of the frame::
+
+    gx = P(y-1,x+1) + 2 P(y,x+1) + P(y+1,x+1) - P(y-1,x-1) - 2 P(y,x-1) - P(y+1,x-1)
+    gy = P(y+1,x-1) + 2 P(y+1,x) + P(y+1,x+1) - P(y-1,x-1) - 2 P(y-1,x) - P(y-1,x+1)
+
+For every block, over its 256 pixels: ``GXX = sum gx^2``, ``GYY = sum gy^2``,
+``GXY = sum gx * gy``, ``S1 = sum p``, ``S2 = sum p^2``.
+
+Block vector and coherence
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+::
+
+    vx = (GXX - GYY) >> 10
+    vy = (2 * GXY) >> 10
+    t  = (GXX + GYY) >> 10
+
+The coherence is ``coh = 0`` if ``t = 0``, else ``min(255, floor(155 * m / t))``
+where ``m`` is the magnitude from the CORDIC below applied to ``(vx, vy)``.
+
+CORDIC
+~~~~~~
+
+The CORDIC takes integers ``(x, y)`` and gives a magnitude ``m`` and a 16-bit
+angle ``z`` in units of 360/65536 degrees::
+
+    if x < 0: x, y, z = -x, -y, 32768  else: z = 0
+    for i in 0 .. 13:
+        if y >= 0: x, y, z = x + (y >> i), y - (x >> i), z + A[i]
+        else:      x, y, z = x - (y >> i), y + (x >> i), z - A[i]
+    m = x, z = z mod 65536
+
+with ``A = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1``.
+Both assignments of each step use the values from before the step.
+
+Smoothing and orientation bin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each block's vector is smoothed with the weights ``w(i) w(j)``,
+``w = 1, 2, 3, 2, 1``, over the 5 x 5 blocks around it. Blocks outside the
+frame are left out of the sum::
+
+    sx = sum over di, dj in -2..2 of w(di+2) w(dj+2) vx(br+di, bc+dj)
+    sy = the same for vy
+
+If ``sx = sy = 0`` the orientation bin is 0. Otherwise the CORDIC is applied to
+``(sx, sy)`` and the bin is ``((z + 34816) mod 65536) >> 12``. The doubled
+angle ``z`` maps to the ridge direction ``z / 2 + 90`` degrees, so the bins are
+centred on multiples of 11.25 degrees, an angle exactly on a bin edge belongs
+to the upper bin, and bin 15 wraps to bin 0.
+
+Segmentation
+~~~~~~~~~~~~
+
+::
+
+    mean     = (S1 + 128) >> 8
+    variance = (256 * S2 - S1^2) >> 16
+    raw      = variance >= VAR_THRESHOLD and coh >= COH_THRESHOLD
+
+The raw mask of ``BH x BW`` bits is closed, then opened, with a 3 x 3 square:
+``final = D(E(E(D(raw))))``. The dilation ``D`` sets a block if any block of
+its 3 x 3 neighbourhood inside the frame is set. The erosion ``E`` sets a block
+if every block of its 3 x 3 neighbourhood inside the frame is set. Blocks
+outside the frame take no part, so the frame edge neither grows nor shrinks
+the mask. The final bit is the record's foreground bit.
+
+Gain
+~~~~
+
+The gain is ``target deviation / sqrt(variance)`` with 5 fraction bits. If
+``variance = 0`` the gain is 255. Otherwise choose ``e`` in -4 to 2 so that
+``m = variance << (-2e)`` for ``e <= 0``, or ``m = variance >> (2e)`` for
+``e > 0``, lies in 256 to 1023. Then::
+
+    y0   = R[(m >> 4) - 16]
+    a    = y0 * y0
+    b    = (m * a) >> 16
+    y1   = (y0 * (196608 - b)) >> 17
+    gain = min(255, (TARGET_DEV * y1 + 2^(10+e)) >> (11 + e))
+
+The table ``R`` holds ``round(65536 / sqrt(16 i + 8))`` for ``i`` = 16 to 63::
+
+    4033 3917 3809 3710 3619 3533 3454 3380 3310 3245 3183 3124 3069 3017 2967 2919
+    2874 2831 2789 2750 2712 2675 2641 2607 2574 2543 2513 2484 2456 2429 2403 2377
+    2353 2329 2306 2283 2261 2240 2219 2199 2180 2161 2142 2124 2106 2089 2072 2056
+
+Frequency
+~~~~~~~~~
+
+Pass 2 visits the final foreground blocks. Block ``(br, bc)`` with orientation
+bin ``k`` is sampled on a 32 x 16 grid centred at ``cx = 16bc + 8``,
+``cy = 16br + 8``, with ``i`` running across the ridges and ``j`` along them::
+
+    u = i - 16, v = j - 8           for i in 0..31, j in 0..15
+    X = clamp((256 cx + u S[k] + v C[k] + 128) >> 8, 0, W - 1)
+    Y = clamp((256 cy - u C[k] + v S[k] + 128) >> 8, 0, H - 1)
+    sig[i] = sum over j of p(Y, X)
+
+with ``C[k] = round(256 cos(11.25 k degrees))`` and ``S[k] = round(256 sin(11.25
+k degrees))``::
+
+    C = 256 251 237 213 181 142 98 50 0 -50 -98 -142 -181 -213 -237 -251
+    S = 0 50 98 142 181 213 237 251 256 251 237 213 181 142 98 50
+
+The signature is smoothed, ``s[i] = sig[i-1] + 2 sig[i] + sig[i+1]`` for ``i``
+= 1 to 30. Position ``i`` in 2 to 29 is a peak if ``s[i] > s[i-1]`` and
+``s[i] >= s[i+1]``. Let ``n`` be the number of peaks and ``span`` the distance
+from the first to the last. The block fails if ``n < 2``, if ``4 span < 20 (n -
+1)`` or if ``4 span > 60 (n - 1)``. Otherwise its bin is the number of edges
+``E = 25, 30, 35, 40, 45, 50, 55`` with ``4 span >= E (n - 1)``. Bin ``f`` thus
+covers mean ridge periods from ``5 + 1.25 f`` to ``6.25 + 1.25 f`` pixels.
+
+The fill-in then runs 4 iterations over all blocks. A block is valid if it is
+foreground and has a bin. In each iteration every foreground block that is not
+valid looks at the valid blocks among its 8 neighbours inside the frame, as
+they were at the start of the iteration. If there are ``c > 0`` of them with bin
+sum ``s``, it takes the bin ``floor((2s + c) / (2c))`` and is valid from the
+next iteration on. After the 4 iterations every foreground block still not
+valid takes ``DEFAULT_FREQ``. Every background block has frequency bin 0.
+
+Kernel of a block
+~~~~~~~~~~~~~~~~~
+
+A foreground block with orientation bin ``k`` and frequency bin ``f`` uses
+canonical kernel ``q = 8 o + f`` under transform ``t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins ``k``
+     - ``o``
+     - ``t``
+   * - 0 to 4
+     - ``k``
+     - 0
+   * - 5 to 8
+     - ``8 - k``
+     - 1
+   * - 9 to 12
+     - ``k - 8``
+     - 2
+   * - 13 to 15
+     - ``16 - k``
+     - 3
+
+The kernel coefficient at window offset ``(dr, dc)``, each in -7 to 7, is the
+canonical coefficient at offset ``(sr, sc)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``t``
+     - ``(sr, sc)``
+   * - 0
+     - ``(dr, dc)``
+   * - 1
+     - ``(dc, dr)``
+   * - 2
+     - ``(dc, -dr)``
+   * - 3
+     - ``(-dr, dc)``
+   * - 4
+     - ``(-dr, -dc)``
+   * - 5
+     - ``(-dc, -dr)``
+   * - 6
+     - ``(-dc, dr)``
+   * - 7
+     - ``(dr, -dc)``
+
+Canonical offset ``(sr, sc)`` has index ``s = 15 (sr + 7) + (sc + 7)``. If
+``s > 112`` the coefficient is number ``224 - s``, else number ``s``.
+Transforms 4 to 7 equal 0 to 3 on point-symmetric kernels and are not used by
+the bin table.
+
+Pass 3
+~~~~~~
+
+Every pixel is normalized with the mean and gain of its own block::
+
+    n(y, x) = clamp((((p(y, x) - mean) * gain) + 16) >> 5, -128, 127)
+
+For an output pixel ``(y, x)`` in a background block the output is
+``FILL_VALUE``. In a foreground block with kernel ``K``::
+
+    acc = sum over dr, dc in -7..7 of K(dr, dc) * n(clamp(y + dr, 0, H - 1), clamp(x + dc, 0, W - 1))
+    r   = acc                                   if OUT_SHIFT = 0
+    r   = (acc + 2^(OUT_SHIFT - 1)) >> OUT_SHIFT  otherwise
+    out = clamp(r + OUT_OFFSET, 0, 255)
+
+``acc`` fits 26 bits. The neighbourhood of an output may reach into background
+blocks, whose pixels are normalized like any other.
