@@ -1,0 +1,1 @@
+rtl/ngb_clock_gate.sv

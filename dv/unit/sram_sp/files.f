@@ -1,0 +1,1 @@
+rtl/ngb_sram_sp.sv

@@ -1,0 +1,1 @@
+rtl/ngb_sync.sv
