@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+"""Accuracy targets of one job."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import ngb_kernels  # noqa: E402
+import ngb_prints  # noqa: E402
+import ngb_reference  # noqa: E402
+
+ORIENT_REFERENCE_TARGET = 98.0
+ORIENT_ANALYTIC_TARGET = 95.0
+FILTER_MAX_TARGET = 4.0
+FILTER_MEAN_TARGET = 0.5
+BIN_WIDTH = 11.25
+UNJUDGED_ANALYTIC_KINDS = ("edges",)
+
+
+def circular_bin_distance(a, b):
+    d = np.abs(np.asarray(a) - np.asarray(b)) % 16
+    return np.minimum(d, 16 - d)
+
+
+def circular_angle_distance(a, b):
+    d = np.abs(np.asarray(a, dtype=float) - np.asarray(b, dtype=float)) % 180.0
+    return np.minimum(d, 180.0 - d)
+
+
+def float_kernel(k, f):
+    return ngb_kernels.gabor_float(ngb_kernels.bin_angle_deg(int(k)), ngb_kernels.bin_period(int(f)))
+
+
+def float_filter(pixels, rtl, job):
+    """Return SciPy's float result with the RTL's block maps."""
+    from scipy import ndimage
+
+    ones = np.ones((ngb_reference.BLOCK, ngb_reference.BLOCK))
+    mean = np.kron(rtl["mean"].astype(float), ones)
+    gain = np.kron(rtl["gain"].astype(float), ones)
+    norm = np.clip((pixels.astype(float) - mean) * gain / 32.0, -128.0, 127.0)
+    out = np.full(pixels.shape, float(job.fill_value))
+    fg = rtl["foreground"]
+    for k, f in sorted({(int(k), int(f)) for k, f in zip(rtl["orient"][fg], rtl["freq"][fg])}):
+        acc = ndimage.correlate(norm, float_kernel(k, f), mode="nearest")
+        value = np.clip(np.floor(acc / 2.0 ** job.out_shift + job.out_offset + 0.5), 0, 255)
+        blocks = fg & (rtl["orient"] == k) & (rtl["freq"] == f)
+        mask = np.kron(blocks, ones).astype(bool)
+        out[mask] = value[mask]
+    return out
+
+
+class Report:
+    """Collect figures and their verdicts."""
+
+    def __init__(self, allow_empty):
+        self.allow_empty = allow_empty
+        self.failures = 0
+
+    def figure(self, label, value, target_text, passed, detail=""):
+        verdict = "PASS" if passed else "FAIL"
+        if not passed:
+            self.failures += 1
+        print("%-52s %10s  target %-10s %s%s" % (label, value, target_text, verdict,
+                                                   ("  (" + detail + ")") if detail else ""))
+
+    def percentage(self, label, hits, total, target):
+        if total == 0:
+            self.figure(label, "no blocks", ">= %.0f%%" % target, self.allow_empty,
+                        "nothing to measure")
+            return
+        value = 100.0 * hits / total
+        self.figure(label, "%.2f%%" % value, ">= %.0f%%" % target, value >= target,
+                    "%d of %d blocks" % (hits, total))
+
+
+def measure(pixels, meta, rtl, rtl_image, job, report, exact_table=None):
+    h, w = pixels.shape
+
+    # Compare with the double-precision reference
+    print("running double-precision reference", flush=True)
+    ref = ngb_reference.float_field(pixels, job)
+    coherent = rtl["foreground"] & (rtl["coherence"] >= job.coh_threshold)
+    near = circular_bin_distance(rtl["orient"], ref["orient"]) <= 1
+    report.percentage("(1) coherent fg blocks within 1 bin of NumPy",
+                      int((near & coherent).sum()), int(coherent.sum()), ORIENT_REFERENCE_TARGET)
+
+    # Compare with the analytic field
+    analytic = np.array([[np.nan if a is None else a for a in row]
+                         for row in meta["block_orientation_deg"]], dtype=float)
+    contact = np.array(meta["block_contact"], dtype=bool) & ~np.isnan(analytic)
+    counted = rtl["foreground"] & contact
+    close = circular_angle_distance(BIN_WIDTH * rtl["orient"], np.nan_to_num(analytic)) <= BIN_WIDTH
+    if meta["kind"] in UNJUDGED_ANALYTIC_KINDS:
+        value = 100.0 * (close & counted).sum() / max(1, counted.sum())
+        print("%-52s %9.2f%%  not judged, piecewise field by design (kind %s)"
+              % ("(2) contact fg blocks within 1 bin of analytic", value, meta["kind"]))
+    else:
+        report.percentage("(2) contact fg blocks within 1 bin of analytic",
+                          int((close & counted).sum()), int(counted.sum()), ORIENT_ANALYTIC_TARGET)
+
+    # Show the looser reading, analytic angle binned first
+    analytic_bin = np.floor(np.mod(np.nan_to_num(analytic) + BIN_WIDTH / 2, 180.0) / BIN_WIDTH) % 16
+    loose = circular_bin_distance(rtl["orient"], analytic_bin.astype(np.int64)) <= 1
+    if counted.any():
+        print("%-52s %9.2f%%  for information, analytic angle binned first"
+              % ("(2i) contact fg blocks in same or adjacent bin", 100.0 * (loose & counted).sum() / counted.sum()))
+
+    # Compare the filter with SciPy
+    print("running scipy.ndimage.correlate with float kernels", flush=True)
+    expected = float_filter(pixels, rtl, job)
+    fg_pixels = np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
+    if fg_pixels.any():
+        error = np.abs(rtl_image.astype(float) - expected)[fg_pixels]
+        report.figure("(3a) filter max abs error over fg pixels", "%.0f LSB" % error.max(),
+                      "<= %.0f" % FILTER_MAX_TARGET, error.max() <= FILTER_MAX_TARGET,
+                      "%d pixels" % error.size)
+        report.figure("(3b) filter mean abs error over fg pixels", "%.3f LSB" % error.mean(),
+                      "<= %.1f" % FILTER_MEAN_TARGET, error.mean() <= FILTER_MEAN_TARGET)
+    else:
+        report.figure("(3) filter error over fg pixels", "no pixels", "<= 4, 0.5",
+                      report.allow_empty, "nothing to measure")
+
+    # Check background fill
+    bg_pixels = ~fg_pixels
+    wrong = int((rtl_image[bg_pixels] != job.fill_value).sum())
+    report.figure("(4) bg pixels equal to FILL_VALUE", "%d wrong" % wrong, "0 wrong", wrong == 0,
+                  "%d pixels" % int(bg_pixels.sum()))
+
+    # Compare bit for bit with the fixed-point reference
+    if exact_table is not None:
+        print("running fixed-point reference", flush=True)
+        field = ngb_reference.fixed_field(pixels, job)
+        records = ngb_reference.pack_records(field)
+        rtl_records = ngb_reference.pack_records(rtl)
+        bad_records = int((records != rtl_records).sum())
+        report.figure("(5a) records equal to fixed-point reference", "%d differ" % bad_records,
+                      "0 differ", bad_records == 0, "%d records" % records.size)
+        image = ngb_reference.fixed_image(pixels, field, job, exact_table)
+        bad_pixels = int((image != rtl_image).sum())
+        report.figure("(5b) pixels equal to fixed-point reference", "%d differ" % bad_pixels,
+                      "0 differ", bad_pixels == 0, "%d pixels" % image.size)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Measure the accuracy targets of one job.")
+    parser.add_argument("case", help="case name in the case folder")
+    parser.add_argument("--cases", default="dv/tests/cases")
+    parser.add_argument("--map", required=True, help="block map, one 32-bit record per line")
+    parser.add_argument("--image", required=True, help="enhanced image, 64-bit words as frames")
+    parser.add_argument("--allow-empty", action="store_true",
+                        help="pass a figure with nothing to measure, as on a flat frame")
+    parser.add_argument("--exact", action="store_true",
+                        help="also compare bit for bit with the fixed-point reference")
+    parser.add_argument("--kernels", default=None, help="kernels.hex for --exact")
+    ngb_reference.add_job_arguments(parser)
+    args = parser.parse_args(argv)
+    job = ngb_reference.job_from_arguments(args)
+
+    # Read inputs
+    try:
+        pixels, meta = ngb_prints.load_case(args.cases, args.case)
+        h, w = pixels.shape
+        rtl = ngb_reference.unpack_records(
+            ngb_reference.read_map_hex(args.map, h // 16, w // 16))
+        rtl_image = ngb_prints.read_frame(args.image, w, h)
+        table = None
+        if args.exact:
+            table = ngb_reference.kernel_table_from_hex(
+                args.kernels or os.path.join(args.cases, "kernels.hex"))
+    except (OSError, ValueError, KeyError) as error:
+        print("FAIL unreadable input: %s" % error)
+        return 2
+
+    print("measuring %s (%s)" % (args.case, job.describe()), flush=True)
+    report = Report(args.allow_empty)
+    measure(pixels, meta, rtl, rtl_image, job, report, table)
+    print("targets: %d failed" % report.failures)
+    return 1 if report.failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

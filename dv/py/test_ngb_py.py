@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Self checks of the Python references and cases."""
+
+import argparse
+import json
+import math
+import os
+import subprocess
+import sys
+import tempfile
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+import ngb_kernels  # noqa: E402
+import ngb_prints  # noqa: E402
+import ngb_reference  # noqa: E402
+
+CASES = os.path.join(HERE, "..", "tests", "cases")
+QUICK_CASES = [name for name in ngb_prints.CASES if "256x400" not in name]
+
+
+class Runner:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, name, condition, detail=""):
+        if condition:
+            self.passed += 1
+            print("PASS %s" % name, flush=True)
+        else:
+            self.failed += 1
+            print("FAIL %s %s" % (name, detail), flush=True)
+
+
+def check_kernels(run):
+    run.check("kernel self check", ngb_kernels.self_check() == 0)
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "kernels.hex")
+        ngb_kernels.write_kernel_hex(path)
+        with open(path) as fresh, open(os.path.join(CASES, "kernels.hex")) as committed:
+            run.check("kernels.hex matches its generator", fresh.read() == committed.read())
+    shift, _ = ngb_kernels.recommend_shift()
+    run.check("recommended shift is 13", shift == 13, "got %d" % shift)
+
+
+def check_cordic(run):
+    worst_angle = worst_gain = 0.0
+    rng = np.random.default_rng(7)
+    for x, y in rng.integers(-2 ** 20, 2 ** 20, size=(2000, 2)):
+        if x == 0 and y == 0:
+            continue
+        m, z = ngb_reference.cordic(x, y)
+        angle = math.degrees(math.atan2(y, x)) % 360.0
+        diff = abs((z * 360.0 / 65536 - angle + 180.0) % 360.0 - 180.0)
+        worst_angle = max(worst_angle, diff)
+        worst_gain = max(worst_gain, abs(m / math.hypot(x, y) - ngb_reference.CORDIC_GAIN))
+    run.check("CORDIC angle within 0.05 degree", worst_angle < 0.05, "worst %.4f" % worst_angle)
+    run.check("CORDIC gain within 1e-3", worst_gain < 1e-3, "worst %.5f" % worst_gain)
+
+
+def check_gain(run):
+    worst = 0.0
+    for variance in range(1, 16257):
+        gain = ngb_reference.fixed_gain(variance, 28)
+        ideal = min(255.0, 28 * 32 / math.sqrt(variance))
+        worst = max(worst, abs(gain - ideal))
+    run.check("gain within 1 LSB of the ideal", worst <= 1.0, "worst %.3f" % worst)
+
+
+def check_case_files(run, names, regenerate):
+    for name in names:
+        pixels, meta = ngb_prints.load_case(CASES, name)
+        bh, bw = meta["height"] // 16, meta["width"] // 16
+        shape_ok = (len(meta["block_orientation_deg"]) == bh
+                    and all(len(row) == bw for row in meta["block_orientation_deg"])
+                    and len(meta["block_contact"]) == bh and len(meta["block_period"]) == bh)
+        run.check("%s metadata shape" % name, shape_ok)
+        if regenerate:
+            frame = ngb_prints.build_case(name)
+            run.check("%s matches its generator" % name, np.array_equal(frame.pixels, pixels))
+            run.check("%s metadata matches its generator" % name,
+                      json.loads(json.dumps(frame.metadata())) == meta)
+
+
+def field_of(name, job=None):
+    pixels, meta = ngb_prints.load_case(CASES, name)
+    return pixels, meta, ngb_reference.fixed_field(pixels, job or ngb_reference.Job())
+
+
+def check_directed(run):
+    expected = {
+        "stripes_000_64x64": {0},
+        "stripes_005p625_64x64": {0, 1},
+        "stripes_030_64x64": {3},
+        "stripes_045_64x64": {4},
+        "stripes_090_64x64": {8},
+        "stripes_123p75_64x64": {11},
+        "stripes_174p375_64x64": {15, 0},
+    }
+    for name, bins in expected.items():
+        _, _, field = field_of(name)
+        seen = set(int(k) for k in field["orient"].ravel())
+        run.check("%s orientation bins %s" % (name, sorted(bins)), seen <= bins, "seen %s" % sorted(seen))
+
+    # Flat frame
+    _, _, field = field_of("flat_64x64")
+    run.check("flat frame has no foreground", not field["foreground"].any())
+    run.check("flat frame has bin 0, coherence 0, gain 255",
+              (field["orient"] == 0).all() and (field["coherence"] == 0).all()
+              and (field["gain"] == 255).all())
+
+    # Frequency cases
+    _, _, field = field_of("nopeaks_128x128")
+    run.check("nopeaks frame is all foreground", field["foreground"].all())
+    run.check("nopeaks frame finds fewer than two peaks in every block",
+              (field["peaks"] < 2).all(), "max %d" % field["peaks"].max())
+    run.check("nopeaks frame takes the default bin", (field["freq"] == 3).all())
+    for name, period in (("period5_64x64", 5.0), ("period10_64x64", 10.0), ("period15_64x64", 15.0)):
+        _, _, field = field_of(name)
+        ideal = min(7, max(0, int((period - 5.0) // 1.25)))
+        # Clamped windows at the frame corners may find false peaks
+        measured = field["freq"][field["freq_measured"]]
+        good = int((np.abs(measured - ideal) <= 1).sum())
+        run.check("%s at least 12 of 16 blocks measure a bin within 1 of %d" % (name, ideal),
+                  good >= 12, "%d blocks, seen %s" % (good, sorted(measured.tolist())))
+
+
+def check_targets_script(run):
+    job = ngb_reference.Job()
+    table = ngb_reference.kernel_table_from_hex(os.path.join(CASES, "kernels.hex"))
+    pixels, _, field = field_of("stripes_030_64x64")
+    image = ngb_reference.fixed_image(pixels, field, job, table)
+    script = os.path.join(HERE, "ngb_targets.py")
+    with tempfile.TemporaryDirectory() as tmp:
+        map_path = os.path.join(tmp, "map.hex")
+        image_path = os.path.join(tmp, "image.hex")
+        ngb_reference.write_map_hex(map_path, ngb_reference.pack_records(field))
+
+        def run_targets(img):
+            ngb_prints.write_hex64(image_path, ngb_prints.frame_words(img))
+            result = subprocess.run([sys.executable, script, "stripes_030_64x64", "--cases", CASES,
+                                     "--map", map_path, "--image", image_path, "--exact"],
+                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+            return result.returncode
+
+        run.check("targets pass on the fixed-point reference", run_targets(image) == 0)
+        bad = image.copy()
+        bad[20, 20] = (int(bad[20, 20]) + 6) % 256
+        run.check("targets fail on a 6 LSB pixel error", run_targets(bad) == 1)
+        with open(map_path, "w") as handle:
+            handle.write("00000000\n")
+        run.check("targets fail on a short map", run_targets(image) == 2)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Self checks of the Python references and cases.")
+    parser.add_argument("--full", action="store_true",
+                        help="regenerate every case, about a minute, instead of the small ones")
+    args = parser.parse_args(argv)
+    run = Runner()
+    print("checking kernels", flush=True)
+    check_kernels(run)
+    print("checking CORDIC and gain", flush=True)
+    check_cordic(run)
+    check_gain(run)
+    print("checking case files", flush=True)
+    check_case_files(run, ngb_prints.CASES, regenerate=False)
+    check_case_files(run, ngb_prints.CASES if args.full else QUICK_CASES, regenerate=True)
+    print("checking directed cases", flush=True)
+    check_directed(run)
+    print("checking the targets script", flush=True)
+    check_targets_script(run)
+    print("%d passed, %d failed" % (run.passed, run.failed))
+    return 1 if run.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
