@@ -978,3 +978,19 @@ For an output pixel ``(y, x)`` in a background block the output is
 
 ``acc`` fits 26 bits. The neighbourhood of an output may reach into background
 blocks, whose pixels are normalized like any other.
+
+Kernel set used by the tests
+----------------------------
+
+The block works with any kernel set in the format above. The tests, the filter
+target and the examples use the set written by ``dv/py/ngb_kernels.py``. Its
+canonical kernel ``(o, f)`` has ridge direction ``theta = 11.25 o`` degrees and
+ridge period ``lambda = 5.625 + 1.25 f`` pixels::
+
+    g(dr, dc) = exp(-(dr^2 + dc^2) / 32) * cos(2 pi (dc sin(theta) - dr cos(theta)) / lambda)
+    g0        = g - env * sum(g) / sum(env),   env = exp(-(dr^2 + dc^2) / 32)
+    k         = g0 * 511 / max |g0|
+
+The unquantized kernel is ``k`` and the stored coefficient is ``k`` rounded
+half away from zero. With an output shift of 13, a matched stripe of amplitude
+40 after normalization gives a response of about 116 LSB.
