@@ -555,7 +555,8 @@ the cycle of that write, the error is stored.
    * - 1
      - SIZE
      - 0
-     - at START, width or height out of range or not a multiple of 16
+     - at START, width not in 64 to 256 or height not in 64 to 400, or either
+       not a multiple of 16
    * - 2
      - ALIGN
      - 0
@@ -849,8 +850,9 @@ The raw mask of ``BH x BW`` bits is closed, then opened, with a 3 x 3 square:
 ``final = D(E(E(D(raw))))``. The dilation ``D`` sets a block if any block of
 its 3 x 3 neighbourhood inside the frame is set. The erosion ``E`` sets a block
 if every block of its 3 x 3 neighbourhood inside the frame is set. Blocks
-outside the frame take no part, so the frame edge neither grows nor shrinks
-the mask. The final bit is the record's foreground bit.
+outside the frame take no part in either operation. The final bit is the
+record's foreground bit. Orientation, coherence, mean and gain are computed
+and written for background blocks as for any other.
 
 Gain
 ~~~~

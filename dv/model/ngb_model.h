@@ -1,0 +1,156 @@
+/* Ningbo-GFB reference model */
+#ifndef NGB_MODEL_H
+#define NGB_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Geometry */
+#define NGB_BLOCK_SIZE 16
+#define NGB_MIN_WIDTH 64
+#define NGB_MAX_WIDTH 256
+#define NGB_MIN_HEIGHT 64
+#define NGB_MAX_HEIGHT 400
+#define NGB_MAX_BLOCKS ((NGB_MAX_WIDTH / NGB_BLOCK_SIZE) * (NGB_MAX_HEIGHT / NGB_BLOCK_SIZE))
+
+/* Kernels */
+#define NGB_KERNEL_COUNT 40
+#define NGB_KERNEL_WORDS 10
+#define NGB_KERNEL_BYTES (NGB_KERNEL_COUNT * NGB_KERNEL_WORDS * 16)
+#define NGB_COEFFICIENTS 113
+#define NGB_KERNEL_RADIUS 7
+#define NGB_KERNEL_TAPS 15
+#define NGB_KERNEL_WINDOW (NGB_KERNEL_TAPS * NGB_KERNEL_TAPS)
+
+/* Frequency */
+#define NGB_SIGNATURE_LENGTH 32
+#define NGB_SIGNATURE_SAMPLES 16
+#define NGB_FILL_IN_ITERATIONS 4
+#define NGB_FREQUENCY_FAILED (-1)
+#define NGB_FREQUENCY_NOT_VISITED (-2)
+
+/* Record fields */
+#define NGB_RECORD_ORIENTATION_SHIFT 0
+#define NGB_RECORD_FREQUENCY_SHIFT 4
+#define NGB_RECORD_FOREGROUND_SHIFT 7
+#define NGB_RECORD_COHERENCE_SHIFT 8
+#define NGB_RECORD_MEAN_SHIFT 16
+#define NGB_RECORD_GAIN_SHIFT 24
+
+/* Results of ngb_run_job, numbered like the error causes */
+#define NGB_OK 0
+#define NGB_ERROR_SIZE 1
+
+typedef struct {
+  uint32_t gxx;
+  uint32_t gyy;
+  int32_t gxy;
+  uint32_t pixel_sum;
+  uint32_t square_sum;
+} ngb_sums_t;
+
+/* Shadowed job registers. ngb_run_job uses only the bits of each register field. */
+typedef struct {
+  uint32_t width;
+  uint32_t height;
+  uint32_t variance_threshold;
+  uint32_t coherence_threshold;
+  uint32_t target_deviation;
+  uint32_t default_frequency;
+  uint32_t output_shift;
+  uint32_t output_offset;
+  uint32_t fill_value;
+} ngb_config_t;
+
+/* Intermediate values of every block, in raster block order */
+typedef struct {
+  int block_width;
+  int block_height;
+  ngb_sums_t sums[NGB_MAX_BLOCKS];
+  int32_t vx[NGB_MAX_BLOCKS];
+  int32_t vy[NGB_MAX_BLOCKS];
+  uint32_t t[NGB_MAX_BLOCKS];
+  uint32_t coherence[NGB_MAX_BLOCKS];
+  int64_t sx[NGB_MAX_BLOCKS];
+  int64_t sy[NGB_MAX_BLOCKS];
+  uint8_t orientation[NGB_MAX_BLOCKS];
+  uint32_t mean[NGB_MAX_BLOCKS];
+  uint32_t variance[NGB_MAX_BLOCKS];
+  uint32_t gain[NGB_MAX_BLOCKS];
+  uint8_t raw_mask[NGB_MAX_BLOCKS];
+  uint8_t final_mask[NGB_MAX_BLOCKS];
+  /* Signature of each visited block, zero for background blocks */
+  uint32_t signature[NGB_MAX_BLOCKS][NGB_SIGNATURE_LENGTH];
+  /* Bin of pass 2, NGB_FREQUENCY_FAILED or NGB_FREQUENCY_NOT_VISITED */
+  int8_t measured_frequency[NGB_MAX_BLOCKS];
+  uint8_t frequency[NGB_MAX_BLOCKS];
+  uint32_t records[NGB_MAX_BLOCKS];
+} ngb_trace_t;
+
+/* Arithmetic helpers */
+int64_t ngb_shift_right(int64_t value, int amount);
+int64_t ngb_clamp(int64_t value, int64_t low, int64_t high);
+
+/* CORDIC, magnitude and 16-bit angle */
+void ngb_cordic(int64_t x, int64_t y, int64_t *magnitude, uint32_t *angle);
+
+/* Pass 1 */
+void ngb_block_sums(const uint8_t *frame, int width, int height, int br, int bc, ngb_sums_t *sums);
+void ngb_block_vector(const ngb_sums_t *sums, int32_t *vx, int32_t *vy, uint32_t *t);
+uint32_t ngb_coherence_of_vector(int32_t vx, int32_t vy, uint32_t t);
+uint32_t ngb_coherence(const ngb_sums_t *sums);
+
+/* Smoothing and orientation */
+void ngb_smooth(const int32_t *vx, const int32_t *vy, int bw, int bh, int br, int bc, int64_t *sx,
+                int64_t *sy);
+int ngb_angle_bin(uint32_t angle);
+int ngb_orientation_bin(int64_t sx, int64_t sy);
+
+/* Segmentation and gain */
+uint32_t ngb_mean(uint32_t pixel_sum);
+uint32_t ngb_variance(uint32_t pixel_sum, uint32_t square_sum);
+int ngb_raw_foreground(uint32_t variance, uint32_t coherence, uint32_t variance_threshold,
+                       uint32_t coherence_threshold);
+void ngb_dilate(const uint8_t *in, int bw, int bh, uint8_t *out);
+void ngb_erode(const uint8_t *in, int bw, int bh, uint8_t *out);
+void ngb_morphology(const uint8_t *raw, int bw, int bh, uint8_t *final_mask);
+uint32_t ngb_gain(uint32_t variance, uint32_t target_deviation);
+
+/* Frequency */
+void ngb_frequency_signature(const uint8_t *frame, int width, int height, int br, int bc,
+                             int orientation_bin, uint32_t signature[NGB_SIGNATURE_LENGTH]);
+int ngb_frequency_bin(const uint32_t signature[NGB_SIGNATURE_LENGTH]);
+void ngb_fill_in(const uint8_t *foreground, const int8_t *measured, int bw, int bh,
+                 uint32_t default_frequency, uint8_t *frequency);
+
+/* Kernels */
+void ngb_kernel_select(int orientation_bin, int *canonical_orientation, int *transform);
+void ngb_canonical_coefficients(const uint8_t *kernel_bytes, int q,
+                                int16_t coefficients[NGB_COEFFICIENTS]);
+void ngb_transformed_kernel(const uint8_t *kernel_bytes, int q, int t,
+                            int16_t coefficients[NGB_KERNEL_WINDOW]);
+void ngb_block_kernel(const uint8_t *kernel_bytes, int orientation_bin, int frequency_bin,
+                      int16_t coefficients[NGB_KERNEL_WINDOW]);
+void ngb_coefficient_file(const uint8_t *kernel_bytes, int q, int t,
+                          int16_t file[NGB_COEFFICIENTS]);
+
+/* Pass 3 */
+int32_t ngb_normalize(uint32_t pixel, uint32_t mean, uint32_t gain);
+int64_t ngb_correlate(const int8_t *normalized, int width, int height, int y, int x,
+                      const int16_t coefficients[NGB_KERNEL_WINDOW]);
+uint32_t ngb_output_pixel(int64_t acc, uint32_t output_shift, uint32_t output_offset);
+uint32_t ngb_record(int orientation_bin, int frequency_bin, int foreground, uint32_t coherence,
+                    uint32_t mean, uint32_t gain);
+
+/* Whole job. Returns NGB_OK, or NGB_ERROR_SIZE with nothing written. */
+int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t *kernel_bytes,
+                uint32_t *records, uint8_t *image, ngb_trace_t *trace);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,418 @@
+#!/usr/bin/env python3
+"""Python binding of the Ningbo-GFB reference model."""
+
+import ctypes
+import os
+import subprocess
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+LIBRARY_NAME = "libngb_model.so"
+SOURCES = [os.path.join(ROOT, "dv", "model", name) for name in ("ngb_model.c", "ngb_model.h")]
+
+MAX_BLOCKS = 400
+KERNEL_BYTES = 6400
+COEFFICIENTS = 113
+KERNEL_WINDOW = 225
+SIGNATURE_LENGTH = 32
+FREQUENCY_FAILED = -1
+FREQUENCY_NOT_VISITED = -2
+CONFIG_FIELDS = ("width", "height", "variance_threshold", "coherence_threshold",
+                 "target_deviation", "default_frequency", "output_shift", "output_offset",
+                 "fill_value")
+
+
+class Sums(ctypes.Structure):
+    _fields_ = [("gxx", ctypes.c_uint32), ("gyy", ctypes.c_uint32), ("gxy", ctypes.c_int32),
+                ("pixel_sum", ctypes.c_uint32), ("square_sum", ctypes.c_uint32)]
+
+    def as_dict(self):
+        return {name: getattr(self, name) for name, _ in self._fields_}
+
+
+class Config(ctypes.Structure):
+    _fields_ = [(name, ctypes.c_uint32) for name in CONFIG_FIELDS]
+
+
+class Trace(ctypes.Structure):
+    _fields_ = [
+        ("block_width", ctypes.c_int),
+        ("block_height", ctypes.c_int),
+        ("sums", Sums * MAX_BLOCKS),
+        ("vx", ctypes.c_int32 * MAX_BLOCKS),
+        ("vy", ctypes.c_int32 * MAX_BLOCKS),
+        ("t", ctypes.c_uint32 * MAX_BLOCKS),
+        ("coherence", ctypes.c_uint32 * MAX_BLOCKS),
+        ("sx", ctypes.c_int64 * MAX_BLOCKS),
+        ("sy", ctypes.c_int64 * MAX_BLOCKS),
+        ("orientation", ctypes.c_uint8 * MAX_BLOCKS),
+        ("mean", ctypes.c_uint32 * MAX_BLOCKS),
+        ("variance", ctypes.c_uint32 * MAX_BLOCKS),
+        ("gain", ctypes.c_uint32 * MAX_BLOCKS),
+        ("raw_mask", ctypes.c_uint8 * MAX_BLOCKS),
+        ("final_mask", ctypes.c_uint8 * MAX_BLOCKS),
+        ("signature", (ctypes.c_uint32 * SIGNATURE_LENGTH) * MAX_BLOCKS),
+        ("measured_frequency", ctypes.c_int8 * MAX_BLOCKS),
+        ("frequency", ctypes.c_uint8 * MAX_BLOCKS),
+        ("records", ctypes.c_uint32 * MAX_BLOCKS),
+    ]
+
+
+def _library_path():
+    build_dir = os.environ.get("MODEL_BUILD_DIR", "build/model")
+    if not os.path.isabs(build_dir):
+        build_dir = os.path.join(ROOT, build_dir)
+    return os.path.join(build_dir, LIBRARY_NAME)
+
+
+def _load():
+    """Load the shared library, building it first when it is missing or older than its sources."""
+    path = os.environ.get("NGB_MODEL_LIBRARY") or _library_path()
+    stale = not os.path.exists(path) or any(
+        os.path.getmtime(source) > os.path.getmtime(path) for source in SOURCES)
+    if stale and not os.environ.get("NGB_MODEL_LIBRARY"):
+        build_dir = os.path.relpath(os.path.dirname(path), ROOT)
+        subprocess.run(["make", "--no-print-directory", "-f", "dv/model/model.mk",
+                        "MODEL_BUILD_DIR=" + build_dir, os.path.join(build_dir, LIBRARY_NAME)],
+                       cwd=ROOT, check=True)
+    library = ctypes.CDLL(path)
+
+    def declare(name, result, *arguments):
+        function = getattr(library, name)
+        function.restype = result
+        function.argtypes = list(arguments)
+
+    c_int, c_u32, c_i64 = ctypes.c_int, ctypes.c_uint32, ctypes.c_int64
+    u8p = ctypes.POINTER(ctypes.c_uint8)
+    i8p = ctypes.POINTER(ctypes.c_int8)
+    i16p = ctypes.POINTER(ctypes.c_int16)
+    i32p = ctypes.POINTER(ctypes.c_int32)
+    u32p = ctypes.POINTER(ctypes.c_uint32)
+    i64p = ctypes.POINTER(ctypes.c_int64)
+    sums_p = ctypes.POINTER(Sums)
+    declare("ngb_shift_right", c_i64, c_i64, c_int)
+    declare("ngb_cordic", None, c_i64, c_i64, i64p, u32p)
+    declare("ngb_block_sums", None, u8p, c_int, c_int, c_int, c_int, sums_p)
+    declare("ngb_block_vector", None, sums_p, i32p, i32p, u32p)
+    declare("ngb_coherence_of_vector", c_u32, ctypes.c_int32, ctypes.c_int32, c_u32)
+    declare("ngb_coherence", c_u32, sums_p)
+    declare("ngb_smooth", None, i32p, i32p, c_int, c_int, c_int, c_int, i64p, i64p)
+    declare("ngb_angle_bin", c_int, c_u32)
+    declare("ngb_orientation_bin", c_int, c_i64, c_i64)
+    declare("ngb_mean", c_u32, c_u32)
+    declare("ngb_variance", c_u32, c_u32, c_u32)
+    declare("ngb_morphology", None, u8p, c_int, c_int, u8p)
+    declare("ngb_gain", c_u32, c_u32, c_u32)
+    declare("ngb_frequency_signature", None, u8p, c_int, c_int, c_int, c_int, c_int, u32p)
+    declare("ngb_frequency_bin", c_int, u32p)
+    declare("ngb_fill_in", None, u8p, i8p, c_int, c_int, c_u32, u8p)
+    declare("ngb_kernel_select", None, c_int, ctypes.POINTER(c_int), ctypes.POINTER(c_int))
+    declare("ngb_canonical_coefficients", None, u8p, c_int, i16p)
+    declare("ngb_transformed_kernel", None, u8p, c_int, c_int, i16p)
+    declare("ngb_block_kernel", None, u8p, c_int, c_int, i16p)
+    declare("ngb_coefficient_file", None, u8p, c_int, c_int, i16p)
+    declare("ngb_normalize", ctypes.c_int32, c_u32, c_u32, c_u32)
+    declare("ngb_correlate", c_i64, i8p, c_int, c_int, c_int, c_int, i16p)
+    declare("ngb_output_pixel", c_u32, c_i64, c_u32, c_u32)
+    declare("ngb_record", c_u32, c_int, c_int, c_int, c_u32, c_u32, c_u32)
+    declare("ngb_run_job", c_int, ctypes.POINTER(Config), u8p, u8p, u32p, u8p,
+            ctypes.POINTER(Trace))
+    return library
+
+
+_lib = _load()
+
+
+def _pointer(array, ctype):
+    return array.ctypes.data_as(ctypes.POINTER(ctype))
+
+
+def _input(array, dtype):
+    return np.ascontiguousarray(array, dtype=dtype)
+
+
+def _kernel_input(kernel_bytes):
+    data = _input(np.frombuffer(bytes(kernel_bytes), dtype=np.uint8)
+                  if isinstance(kernel_bytes, (bytes, bytearray)) else kernel_bytes, np.uint8)
+    if data.size != KERNEL_BYTES:
+        raise ValueError("kernel image holds %d bytes, expected %d" % (data.size, KERNEL_BYTES))
+    return data
+
+
+def _sums(sums):
+    if isinstance(sums, Sums):
+        return sums
+    return Sums(**sums)
+
+
+# Arithmetic and orientation
+
+def shift_right(value, amount):
+    return _lib.ngb_shift_right(int(value), int(amount))
+
+
+def cordic(x, y):
+    """Return the magnitude and the 16-bit angle."""
+    magnitude = ctypes.c_int64()
+    angle = ctypes.c_uint32()
+    _lib.ngb_cordic(int(x), int(y), ctypes.byref(magnitude), ctypes.byref(angle))
+    return magnitude.value, angle.value
+
+
+def block_sums(frame, br, bc):
+    """Return the pass 1 sums of block (br, bc) of a frame of shape (H, W) as a dict."""
+    data = _input(frame, np.uint8)
+    sums = Sums()
+    _lib.ngb_block_sums(_pointer(data, ctypes.c_uint8), data.shape[1], data.shape[0], br, bc,
+                        ctypes.byref(sums))
+    return sums.as_dict()
+
+
+def block_vector(sums):
+    vx, vy, t = ctypes.c_int32(), ctypes.c_int32(), ctypes.c_uint32()
+    _lib.ngb_block_vector(ctypes.byref(_sums(sums)), ctypes.byref(vx), ctypes.byref(vy),
+                          ctypes.byref(t))
+    return vx.value, vy.value, t.value
+
+
+def coherence(sums):
+    return _lib.ngb_coherence(ctypes.byref(_sums(sums)))
+
+
+def coherence_of_vector(vx, vy, t):
+    return _lib.ngb_coherence_of_vector(vx, vy, t)
+
+
+def smooth(vx, vy, br, bc):
+    """Smooth block (br, bc) of vector fields of shape (BH, BW)."""
+    x = _input(vx, np.int32)
+    y = _input(vy, np.int32)
+    sx, sy = ctypes.c_int64(), ctypes.c_int64()
+    _lib.ngb_smooth(_pointer(x, ctypes.c_int32), _pointer(y, ctypes.c_int32), x.shape[1],
+                    x.shape[0], br, bc, ctypes.byref(sx), ctypes.byref(sy))
+    return sx.value, sy.value
+
+
+def angle_bin(angle):
+    return _lib.ngb_angle_bin(int(angle))
+
+
+def orientation_bin(sx, sy):
+    return _lib.ngb_orientation_bin(int(sx), int(sy))
+
+
+# Segmentation
+
+def mean(pixel_sum):
+    return _lib.ngb_mean(int(pixel_sum))
+
+
+def variance(pixel_sum, square_sum):
+    return _lib.ngb_variance(int(pixel_sum), int(square_sum))
+
+
+def gain(variance_value, target_deviation):
+    return _lib.ngb_gain(int(variance_value), int(target_deviation))
+
+
+def morphology(raw):
+    """Close then open a mask of shape (BH, BW)."""
+    data = _input(np.asarray(raw) != 0, np.uint8)
+    out = np.zeros_like(data)
+    _lib.ngb_morphology(_pointer(data, ctypes.c_uint8), data.shape[1], data.shape[0],
+                        _pointer(out, ctypes.c_uint8))
+    return out
+
+
+# Frequency
+
+def frequency_signature(frame, br, bc, orientation):
+    data = _input(frame, np.uint8)
+    out = np.zeros(SIGNATURE_LENGTH, dtype=np.uint32)
+    _lib.ngb_frequency_signature(_pointer(data, ctypes.c_uint8), data.shape[1], data.shape[0],
+                                 br, bc, orientation, _pointer(out, ctypes.c_uint32))
+    return out
+
+
+def frequency_bin(signature):
+    """Return the bin of a 32-point signature, or -1 when the block fails."""
+    data = _input(signature, np.uint32)
+    if data.size != SIGNATURE_LENGTH:
+        raise ValueError("a signature has %d points" % SIGNATURE_LENGTH)
+    return _lib.ngb_frequency_bin(_pointer(data, ctypes.c_uint32))
+
+
+def fill_in(foreground, measured, default_frequency):
+    """Fill failed foreground blocks; measured holds a bin or a negative value."""
+    mask = _input(np.asarray(foreground) != 0, np.uint8)
+    bins = _input(measured, np.int8)
+    out = np.zeros_like(mask)
+    _lib.ngb_fill_in(_pointer(mask, ctypes.c_uint8), _pointer(bins, ctypes.c_int8),
+                     mask.shape[1], mask.shape[0], default_frequency,
+                     _pointer(out, ctypes.c_uint8))
+    return out
+
+
+# Kernels
+
+def kernel_select(orientation):
+    o, t = ctypes.c_int(), ctypes.c_int()
+    _lib.ngb_kernel_select(orientation, ctypes.byref(o), ctypes.byref(t))
+    return o.value, t.value
+
+
+def canonical_coefficients(kernel_bytes, q):
+    data = _kernel_input(kernel_bytes)
+    out = np.zeros(COEFFICIENTS, dtype=np.int16)
+    _lib.ngb_canonical_coefficients(_pointer(data, ctypes.c_uint8), q,
+                                    _pointer(out, ctypes.c_int16))
+    return out
+
+
+def transformed_kernel(kernel_bytes, q, t):
+    data = _kernel_input(kernel_bytes)
+    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
+    _lib.ngb_transformed_kernel(_pointer(data, ctypes.c_uint8), q, t,
+                                _pointer(out, ctypes.c_int16))
+    return out.reshape(15, 15)
+
+
+def block_kernel(kernel_bytes, orientation, frequency):
+    """Return the 15 x 15 kernel of a block, indexed [dr + 7, dc + 7]."""
+    data = _kernel_input(kernel_bytes)
+    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
+    _lib.ngb_block_kernel(_pointer(data, ctypes.c_uint8), orientation, frequency,
+                          _pointer(out, ctypes.c_int16))
+    return out.reshape(15, 15)
+
+
+def coefficient_file(kernel_bytes, q, t):
+    data = _kernel_input(kernel_bytes)
+    out = np.zeros(COEFFICIENTS, dtype=np.int16)
+    _lib.ngb_coefficient_file(_pointer(data, ctypes.c_uint8), q, t,
+                              _pointer(out, ctypes.c_int16))
+    return out
+
+
+# Pass 3
+
+def normalize(pixel, mean_value, gain_value):
+    return _lib.ngb_normalize(int(pixel), int(mean_value), int(gain_value))
+
+
+def correlate(normalized, y, x, kernel):
+    data = _input(normalized, np.int8)
+    coefficients = _input(kernel, np.int16)
+    return _lib.ngb_correlate(_pointer(data, ctypes.c_int8), data.shape[1], data.shape[0], y, x,
+                              _pointer(coefficients, ctypes.c_int16))
+
+
+def output_pixel(acc, output_shift, output_offset):
+    return _lib.ngb_output_pixel(int(acc), int(output_shift), int(output_offset))
+
+
+def record(orientation, frequency, foreground, coherence_value, mean_value, gain_value):
+    return _lib.ngb_record(orientation, frequency, int(bool(foreground)), coherence_value,
+                           mean_value, gain_value)
+
+
+def decode_records(records):
+    """Split records into a dict of NumPy arrays, one per field."""
+    r = np.asarray(records, dtype=np.uint32)
+    return {
+        "orientation": r & 15,
+        "frequency": (r >> 4) & 7,
+        "foreground": (r >> 7) & 1,
+        "coherence": (r >> 8) & 255,
+        "mean": (r >> 16) & 255,
+        "gain": (r >> 24) & 255,
+    }
+
+
+# Whole job
+
+class JobError(Exception):
+    pass
+
+
+def run_job(frame, kernel_bytes, trace=False, **registers):
+    """Run one job over a frame of shape (H, W).
+
+    registers are the shadowed job registers by their config field name, each defaulting to
+    its reset value 0. Returns records of shape (BH, BW), the image of shape (H, W) and, with
+    trace, a dict of per-block intermediate values.
+    """
+    data = _input(frame, np.uint8)
+    height, width = data.shape
+    unknown = set(registers) - set(CONFIG_FIELDS[2:])
+    if unknown:
+        raise TypeError("unknown registers: %s" % ", ".join(sorted(unknown)))
+    config = Config(width=width, height=height, **registers)
+    kernels = _kernel_input(kernel_bytes)
+    records = np.zeros(MAX_BLOCKS, dtype=np.uint32)
+    image = np.zeros((height, width), dtype=np.uint8)
+    trace_struct = Trace() if trace else None
+    status = _lib.ngb_run_job(ctypes.byref(config), _pointer(data, ctypes.c_uint8),
+                              _pointer(kernels, ctypes.c_uint8),
+                              _pointer(records, ctypes.c_uint32),
+                              _pointer(image, ctypes.c_uint8),
+                              ctypes.byref(trace_struct) if trace else None)
+    if status != 0:
+        raise JobError("the job ends with error cause %d" % status)
+    bh, bw = height // 16, width // 16
+    records = records[:bh * bw].reshape(bh, bw)
+    if not trace:
+        return records, image, None
+    return records, image, _trace_dict(trace_struct, bh, bw)
+
+
+def _trace_dict(trace, bh, bw):
+    blocks = bh * bw
+
+    def field(name, dtype):
+        return np.ctypeslib.as_array(getattr(trace, name)).astype(dtype)[:blocks].reshape(bh, bw)
+
+    sums = np.ctypeslib.as_array(trace.sums)[:blocks]
+    out = {name: sums[name].reshape(bh, bw).astype(np.int64)
+           for name in ("gxx", "gyy", "gxy", "pixel_sum", "square_sum")}
+    for name, dtype in (("vx", np.int64), ("vy", np.int64), ("t", np.int64),
+                        ("coherence", np.int64), ("sx", np.int64), ("sy", np.int64),
+                        ("orientation", np.int64), ("mean", np.int64), ("variance", np.int64),
+                        ("gain", np.int64), ("raw_mask", np.uint8), ("final_mask", np.uint8),
+                        ("measured_frequency", np.int64), ("frequency", np.int64),
+                        ("records", np.uint32)):
+        out[name] = field(name, dtype)
+    out["signature"] = np.ctypeslib.as_array(trace.signature)[:blocks].reshape(
+        bh, bw, SIGNATURE_LENGTH).astype(np.int64)
+    return out
+
+
+# File formats
+
+def read_hex64_bytes(path):
+    """Read $readmemh text of 64-bit little-endian words into bytes."""
+    data = bytearray()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("//")[0].strip()
+            if not text:
+                continue
+            if text.startswith("@"):
+                raise ValueError("%s:%d: address records are not supported" % (path, number))
+            data += int(text, 16).to_bytes(8, "little")
+    return bytes(data)
+
+
+def read_frame(path, width, height):
+    data = read_hex64_bytes(path)
+    if len(data) != width * height:
+        raise ValueError("%s holds %d bytes, expected %d" % (path, len(data), width * height))
+    return np.frombuffer(data, dtype=np.uint8).reshape(height, width).copy()
+
+
+def read_kernels(path):
+    data = read_hex64_bytes(path)
+    if len(data) != KERNEL_BYTES:
+        raise ValueError("%s holds %d bytes, expected %d" % (path, len(data), KERNEL_BYTES))
+    return np.frombuffer(data, dtype=np.uint8).copy()

@@ -1,0 +1,432 @@
+/* Ningbo-GFB model DPI-C wrapper */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ngb_model.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+#define NGB_DPI extern "C"
+#else
+#define NGB_DPI
+#endif
+
+/* Intermediate values of the last ngb_dpi_run_job */
+static ngb_trace_t *last_trace;
+
+static int open_length(const svOpenArrayHandle handle) {
+  return svDimensions(handle) == 1 ? svSize(handle, 1) : -1;
+}
+
+static void *open_element(const svOpenArrayHandle handle, int index) {
+  return svGetArrElemPtr1(handle, svLow(handle, 1) + index);
+}
+
+/* Check an open array against the length the call needs */
+static int check_length(const char *function, const char *name, const svOpenArrayHandle handle,
+                        int needed) {
+  int length = open_length(handle);
+  if (length < needed) {
+    fprintf(stderr, "%s: %s holds %d elements, needs %d\n", function, name, length, needed);
+    return 0;
+  }
+  return 1;
+}
+
+static void copy_bytes_in(const svOpenArrayHandle handle, uint8_t *bytes, int count) {
+  int i;
+  for (i = 0; i < count; i++) {
+    bytes[i] = *(const uint8_t *)open_element(handle, i);
+  }
+}
+
+NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
+                            unsigned int variance_threshold, unsigned int coherence_threshold,
+                            unsigned int target_deviation, unsigned int default_frequency,
+                            unsigned int output_shift, unsigned int output_offset,
+                            unsigned int fill_value, const svOpenArrayHandle frame,
+                            const svOpenArrayHandle kernels, const svOpenArrayHandle records,
+                            const svOpenArrayHandle image) {
+  ngb_config_t config;
+  uint8_t *frame_bytes;
+  uint8_t *image_bytes;
+  uint8_t kernel_bytes[NGB_KERNEL_BYTES];
+  uint32_t record_words[NGB_MAX_BLOCKS];
+  int pixels;
+  int blocks;
+  int status;
+  int i;
+
+  config.width = width;
+  config.height = height;
+  config.variance_threshold = variance_threshold;
+  config.coherence_threshold = coherence_threshold;
+  config.target_deviation = target_deviation;
+  config.default_frequency = default_frequency;
+  config.output_shift = output_shift;
+  config.output_offset = output_offset;
+  config.fill_value = fill_value;
+
+  /* Check the array sizes against the register field bits */
+  pixels = (int)((width & 0x1FF) * (height & 0x1FF));
+  blocks = (int)(((width & 0x1FF) / 16) * ((height & 0x1FF) / 16));
+  if (!check_length("ngb_dpi_run_job", "kernels", kernels, NGB_KERNEL_BYTES)) {
+    return -1;
+  }
+  if (!last_trace) {
+    last_trace = (ngb_trace_t *)calloc(1, sizeof(ngb_trace_t));
+  }
+  frame_bytes = (uint8_t *)calloc((size_t)pixels + 1, 1);
+  image_bytes = (uint8_t *)calloc((size_t)pixels + 1, 1);
+  if (!last_trace || !frame_bytes || !image_bytes) {
+    free(frame_bytes);
+    free(image_bytes);
+    return -1;
+  }
+
+  /* Run the job */
+  copy_bytes_in(kernels, kernel_bytes, NGB_KERNEL_BYTES);
+  status = NGB_ERROR_SIZE;
+  if (open_length(frame) >= pixels) {
+    copy_bytes_in(frame, frame_bytes, pixels);
+    status = ngb_run_job(&config, frame_bytes, kernel_bytes, record_words, image_bytes, last_trace);
+  }
+
+  /* Return the records and the image */
+  if (status == NGB_OK) {
+    if (!check_length("ngb_dpi_run_job", "records", records, blocks) ||
+        !check_length("ngb_dpi_run_job", "image", image, pixels)) {
+      status = -1;
+    } else {
+      for (i = 0; i < blocks; i++) {
+        *(uint32_t *)open_element(records, i) = record_words[i];
+      }
+      for (i = 0; i < pixels; i++) {
+        *(uint8_t *)open_element(image, i) = image_bytes[i];
+      }
+    }
+  } else if (status == NGB_ERROR_SIZE && open_length(frame) < pixels &&
+             (width & 0x1FF) >= NGB_MIN_WIDTH) {
+    check_length("ngb_dpi_run_job", "frame", frame, pixels);
+  }
+  free(frame_bytes);
+  free(image_bytes);
+  return status;
+}
+
+NGB_DPI void ngb_dpi_trace_block(int block, unsigned int *gxx, unsigned int *gyy, int *gxy,
+                                 unsigned int *pixel_sum, unsigned int *square_sum, int *vx,
+                                 int *vy, unsigned int *t, long long *sx, long long *sy,
+                                 unsigned char *raw_mask, signed char *measured_frequency) {
+  const ngb_trace_t *trace = last_trace;
+  if (!trace || block < 0 || block >= NGB_MAX_BLOCKS) {
+    fprintf(stderr, "ngb_dpi_trace_block: no job run or block %d out of range\n", block);
+    return;
+  }
+  *gxx = trace->sums[block].gxx;
+  *gyy = trace->sums[block].gyy;
+  *gxy = trace->sums[block].gxy;
+  *pixel_sum = trace->sums[block].pixel_sum;
+  *square_sum = trace->sums[block].square_sum;
+  *vx = trace->vx[block];
+  *vy = trace->vy[block];
+  *t = trace->t[block];
+  *sx = trace->sx[block];
+  *sy = trace->sy[block];
+  *raw_mask = trace->raw_mask[block];
+  *measured_frequency = trace->measured_frequency[block];
+}
+
+NGB_DPI void ngb_dpi_trace_signature(int block, const svOpenArrayHandle signature) {
+  int i;
+  if (!last_trace || block < 0 || block >= NGB_MAX_BLOCKS ||
+      !check_length("ngb_dpi_trace_signature", "signature", signature, NGB_SIGNATURE_LENGTH)) {
+    return;
+  }
+  for (i = 0; i < NGB_SIGNATURE_LENGTH; i++) {
+    *(uint32_t *)open_element(signature, i) = last_trace->signature[block][i];
+  }
+}
+
+NGB_DPI void ngb_dpi_cordic(long long x, long long y, long long *magnitude, unsigned int *angle) {
+  int64_t m;
+  uint32_t z;
+  ngb_cordic(x, y, &m, &z);
+  *magnitude = m;
+  *angle = z;
+}
+
+NGB_DPI void ngb_dpi_block_sums(const svOpenArrayHandle frame, int width, int height, int br,
+                                int bc, unsigned int *gxx, unsigned int *gyy, int *gxy,
+                                unsigned int *pixel_sum, unsigned int *square_sum) {
+  ngb_sums_t sums;
+  uint8_t *bytes;
+  if (width <= 0 || height <= 0 ||
+      !check_length("ngb_dpi_block_sums", "frame", frame, width * height)) {
+    return;
+  }
+  bytes = (uint8_t *)malloc((size_t)(width * height));
+  if (!bytes) {
+    return;
+  }
+  copy_bytes_in(frame, bytes, width * height);
+  ngb_block_sums(bytes, width, height, br, bc, &sums);
+  free(bytes);
+  *gxx = sums.gxx;
+  *gyy = sums.gyy;
+  *gxy = sums.gxy;
+  *pixel_sum = sums.pixel_sum;
+  *square_sum = sums.square_sum;
+}
+
+NGB_DPI void ngb_dpi_block_vector(unsigned int gxx, unsigned int gyy, int gxy, int *vx, int *vy,
+                                  unsigned int *t) {
+  ngb_sums_t sums;
+  int32_t x;
+  int32_t y;
+  uint32_t total;
+  memset(&sums, 0, sizeof(sums));
+  sums.gxx = gxx;
+  sums.gyy = gyy;
+  sums.gxy = gxy;
+  ngb_block_vector(&sums, &x, &y, &total);
+  *vx = x;
+  *vy = y;
+  *t = total;
+}
+
+NGB_DPI unsigned int ngb_dpi_coherence(unsigned int gxx, unsigned int gyy, int gxy) {
+  ngb_sums_t sums;
+  memset(&sums, 0, sizeof(sums));
+  sums.gxx = gxx;
+  sums.gyy = gyy;
+  sums.gxy = gxy;
+  return ngb_coherence(&sums);
+}
+
+NGB_DPI unsigned int ngb_dpi_coherence_of_vector(int vx, int vy, unsigned int t) {
+  return ngb_coherence_of_vector(vx, vy, t);
+}
+
+NGB_DPI void ngb_dpi_smooth(const svOpenArrayHandle vx, const svOpenArrayHandle vy, int bw, int bh,
+                            int br, int bc, long long *sx, long long *sy) {
+  int32_t x[NGB_MAX_BLOCKS];
+  int32_t y[NGB_MAX_BLOCKS];
+  int64_t sum_x;
+  int64_t sum_y;
+  int i;
+  if (bw <= 0 || bh <= 0 || bw * bh > NGB_MAX_BLOCKS ||
+      !check_length("ngb_dpi_smooth", "vx", vx, bw * bh) ||
+      !check_length("ngb_dpi_smooth", "vy", vy, bw * bh)) {
+    return;
+  }
+  for (i = 0; i < bw * bh; i++) {
+    x[i] = *(const int32_t *)open_element(vx, i);
+    y[i] = *(const int32_t *)open_element(vy, i);
+  }
+  ngb_smooth(x, y, bw, bh, br, bc, &sum_x, &sum_y);
+  *sx = sum_x;
+  *sy = sum_y;
+}
+
+NGB_DPI int ngb_dpi_orientation_bin(long long sx, long long sy) {
+  return ngb_orientation_bin(sx, sy);
+}
+
+NGB_DPI unsigned int ngb_dpi_mean(unsigned int pixel_sum) {
+  return ngb_mean(pixel_sum);
+}
+
+NGB_DPI unsigned int ngb_dpi_variance(unsigned int pixel_sum, unsigned int square_sum) {
+  return ngb_variance(pixel_sum, square_sum);
+}
+
+NGB_DPI unsigned int ngb_dpi_gain(unsigned int variance, unsigned int target_deviation) {
+  return ngb_gain(variance, target_deviation);
+}
+
+NGB_DPI void ngb_dpi_morphology(const svOpenArrayHandle raw, int bw, int bh,
+                                const svOpenArrayHandle final_mask) {
+  uint8_t in[NGB_MAX_BLOCKS];
+  uint8_t out[NGB_MAX_BLOCKS];
+  int i;
+  if (bw <= 0 || bh <= 0 || bw * bh > NGB_MAX_BLOCKS ||
+      !check_length("ngb_dpi_morphology", "raw", raw, bw * bh) ||
+      !check_length("ngb_dpi_morphology", "final_mask", final_mask, bw * bh)) {
+    return;
+  }
+  for (i = 0; i < bw * bh; i++) {
+    in[i] = (uint8_t)(*(const uint8_t *)open_element(raw, i) != 0);
+  }
+  ngb_morphology(in, bw, bh, out);
+  for (i = 0; i < bw * bh; i++) {
+    *(uint8_t *)open_element(final_mask, i) = out[i];
+  }
+}
+
+NGB_DPI int ngb_dpi_block_frequency(const svOpenArrayHandle frame, int width, int height, int br,
+                                    int bc, int orientation_bin,
+                                    const svOpenArrayHandle signature) {
+  uint32_t values[NGB_SIGNATURE_LENGTH];
+  uint8_t *bytes;
+  int i;
+  if (width <= 0 || height <= 0 ||
+      !check_length("ngb_dpi_block_frequency", "frame", frame, width * height) ||
+      !check_length("ngb_dpi_block_frequency", "signature", signature, NGB_SIGNATURE_LENGTH)) {
+    return -2;
+  }
+  bytes = (uint8_t *)malloc((size_t)(width * height));
+  if (!bytes) {
+    return -2;
+  }
+  copy_bytes_in(frame, bytes, width * height);
+  ngb_frequency_signature(bytes, width, height, br, bc, orientation_bin, values);
+  free(bytes);
+  for (i = 0; i < NGB_SIGNATURE_LENGTH; i++) {
+    *(uint32_t *)open_element(signature, i) = values[i];
+  }
+  return ngb_frequency_bin(values);
+}
+
+NGB_DPI int ngb_dpi_frequency_bin(const svOpenArrayHandle signature) {
+  uint32_t values[NGB_SIGNATURE_LENGTH];
+  int i;
+  if (!check_length("ngb_dpi_frequency_bin", "signature", signature, NGB_SIGNATURE_LENGTH)) {
+    return -2;
+  }
+  for (i = 0; i < NGB_SIGNATURE_LENGTH; i++) {
+    values[i] = *(const uint32_t *)open_element(signature, i);
+  }
+  return ngb_frequency_bin(values);
+}
+
+NGB_DPI void ngb_dpi_fill_in(const svOpenArrayHandle foreground, const svOpenArrayHandle measured,
+                             int bw, int bh, unsigned int default_frequency,
+                             const svOpenArrayHandle frequency) {
+  uint8_t mask[NGB_MAX_BLOCKS];
+  int8_t bins[NGB_MAX_BLOCKS];
+  uint8_t out[NGB_MAX_BLOCKS];
+  int i;
+  if (bw <= 0 || bh <= 0 || bw * bh > NGB_MAX_BLOCKS ||
+      !check_length("ngb_dpi_fill_in", "foreground", foreground, bw * bh) ||
+      !check_length("ngb_dpi_fill_in", "measured", measured, bw * bh) ||
+      !check_length("ngb_dpi_fill_in", "frequency", frequency, bw * bh)) {
+    return;
+  }
+  for (i = 0; i < bw * bh; i++) {
+    mask[i] = (uint8_t)(*(const uint8_t *)open_element(foreground, i) != 0);
+    bins[i] = *(const int8_t *)open_element(measured, i);
+  }
+  ngb_fill_in(mask, bins, bw, bh, default_frequency, out);
+  for (i = 0; i < bw * bh; i++) {
+    *(uint8_t *)open_element(frequency, i) = out[i];
+  }
+}
+
+static int read_kernels(const char *function, const svOpenArrayHandle kernels, uint8_t *bytes) {
+  if (!check_length(function, "kernels", kernels, NGB_KERNEL_BYTES)) {
+    return 0;
+  }
+  copy_bytes_in(kernels, bytes, NGB_KERNEL_BYTES);
+  return 1;
+}
+
+NGB_DPI void ngb_dpi_coefficient_file(const svOpenArrayHandle kernels, int q, int t,
+                                      const svOpenArrayHandle file) {
+  uint8_t bytes[NGB_KERNEL_BYTES];
+  int16_t values[NGB_COEFFICIENTS];
+  int i;
+  if (q < 0 || q >= NGB_KERNEL_COUNT || !read_kernels("ngb_dpi_coefficient_file", kernels, bytes) ||
+      !check_length("ngb_dpi_coefficient_file", "file", file, NGB_COEFFICIENTS)) {
+    return;
+  }
+  ngb_coefficient_file(bytes, q, t, values);
+  for (i = 0; i < NGB_COEFFICIENTS; i++) {
+    *(int16_t *)open_element(file, i) = values[i];
+  }
+}
+
+NGB_DPI void ngb_dpi_block_kernel(const svOpenArrayHandle kernels, int orientation_bin,
+                                  int frequency_bin, const svOpenArrayHandle coefficients) {
+  uint8_t bytes[NGB_KERNEL_BYTES];
+  int16_t values[NGB_KERNEL_WINDOW];
+  int i;
+  if (!read_kernels("ngb_dpi_block_kernel", kernels, bytes) ||
+      !check_length("ngb_dpi_block_kernel", "coefficients", coefficients, NGB_KERNEL_WINDOW)) {
+    return;
+  }
+  ngb_block_kernel(bytes, orientation_bin, frequency_bin, values);
+  for (i = 0; i < NGB_KERNEL_WINDOW; i++) {
+    *(int16_t *)open_element(coefficients, i) = values[i];
+  }
+}
+
+NGB_DPI int ngb_dpi_normalize(unsigned int pixel, unsigned int mean, unsigned int gain) {
+  return ngb_normalize(pixel, mean, gain);
+}
+
+NGB_DPI unsigned int ngb_dpi_output_pixel(long long acc, unsigned int output_shift,
+                                          unsigned int output_offset) {
+  return ngb_output_pixel(acc, output_shift & 0x1F, output_offset & 0xFF);
+}
+
+NGB_DPI unsigned int ngb_dpi_record(int orientation_bin, int frequency_bin, int foreground,
+                                    unsigned int coherence, unsigned int mean, unsigned int gain) {
+  return ngb_record(orientation_bin, frequency_bin, foreground, coherence, mean, gain);
+}
+
+/* Element-wise job interface, for testbenches that keep their data in dynamic arrays */
+static uint8_t staged_frame[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
+static uint8_t staged_kernels[NGB_KERNEL_BYTES];
+static uint8_t staged_image[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
+static uint32_t staged_records[NGB_MAX_BLOCKS];
+
+NGB_DPI void ngb_dpi_set_frame_byte(unsigned int index, unsigned char value) {
+  if (index < sizeof(staged_frame)) {
+    staged_frame[index] = value;
+  } else {
+    fprintf(stderr, "ngb_dpi_set_frame_byte: index %u out of range\n", index);
+  }
+}
+
+NGB_DPI void ngb_dpi_set_kernel_byte(unsigned int index, unsigned char value) {
+  if (index < sizeof(staged_kernels)) {
+    staged_kernels[index] = value;
+  } else {
+    fprintf(stderr, "ngb_dpi_set_kernel_byte: index %u out of range\n", index);
+  }
+}
+
+NGB_DPI int ngb_dpi_run_set_job(unsigned int width, unsigned int height,
+                                unsigned int variance_threshold, unsigned int coherence_threshold,
+                                unsigned int target_deviation, unsigned int default_frequency,
+                                unsigned int output_shift, unsigned int output_offset,
+                                unsigned int fill_value) {
+  ngb_config_t config;
+  config.width = width;
+  config.height = height;
+  config.variance_threshold = variance_threshold;
+  config.coherence_threshold = coherence_threshold;
+  config.target_deviation = target_deviation;
+  config.default_frequency = default_frequency;
+  config.output_shift = output_shift;
+  config.output_offset = output_offset;
+  config.fill_value = fill_value;
+  if (!last_trace) {
+    last_trace = (ngb_trace_t *)calloc(1, sizeof(ngb_trace_t));
+    if (!last_trace) {
+      return -1;
+    }
+  }
+  return ngb_run_job(&config, staged_frame, staged_kernels, staged_records, staged_image,
+                     last_trace);
+}
+
+NGB_DPI unsigned char ngb_dpi_get_image_byte(unsigned int index) {
+  return index < sizeof(staged_image) ? staged_image[index] : 0;
+}
+
+NGB_DPI unsigned int ngb_dpi_get_record(unsigned int index) {
+  return index < NGB_MAX_BLOCKS ? staged_records[index] : 0;
+}

@@ -1,0 +1,213 @@
+// Ningbo-GFB model imports
+package ngb_model_dpi_pkg;
+
+  // Whole job. Returns 0, 1 for a size error, or -1 for a short array.
+  // Open-array actuals must be fixed-size unpacked arrays, because Verilator 5.052 refuses
+  // dynamic arrays and queues. Declare arrays of the largest frame. The job uses the first
+  // W*H bytes of frame and image and the first (W/16)*(H/16) records. Output arrays are
+  // copied back whole, so their other elements are not kept.
+  import "DPI-C" function int ngb_dpi_run_job(
+    input int unsigned width,
+    input int unsigned height,
+    input int unsigned variance_threshold,
+    input int unsigned coherence_threshold,
+    input int unsigned target_deviation,
+    input int unsigned default_frequency,
+    input int unsigned output_shift,
+    input int unsigned output_offset,
+    input int unsigned fill_value,
+    input byte unsigned frame[],
+    input byte unsigned kernels[],
+    output int unsigned records[],
+    output byte unsigned image[]
+  );
+
+  // Element-wise job for data kept in dynamic arrays. Set the frame and the kernels byte by
+  // byte, run, then read the image and the records. Unset bytes keep earlier values.
+  import "DPI-C" function void ngb_dpi_set_frame_byte(
+    input int unsigned  index,
+    input byte unsigned value
+  );
+
+  import "DPI-C" function void ngb_dpi_set_kernel_byte(
+    input int unsigned  index,
+    input byte unsigned value
+  );
+
+  import "DPI-C" function int ngb_dpi_run_set_job(
+    input int unsigned width,
+    input int unsigned height,
+    input int unsigned variance_threshold,
+    input int unsigned coherence_threshold,
+    input int unsigned target_deviation,
+    input int unsigned default_frequency,
+    input int unsigned output_shift,
+    input int unsigned output_offset,
+    input int unsigned fill_value
+  );
+
+  import "DPI-C" function byte unsigned ngb_dpi_get_image_byte(input int unsigned index);
+
+  import "DPI-C" function int unsigned ngb_dpi_get_record(input int unsigned index);
+
+  // Intermediate values of one block of the last job, from either job call
+  import "DPI-C" function void ngb_dpi_trace_block(
+    input int block,
+    output int unsigned gxx,
+    output int unsigned gyy,
+    output int gxy,
+    output int unsigned pixel_sum,
+    output int unsigned square_sum,
+    output int vx,
+    output int vy,
+    output int unsigned t,
+    output longint sx,
+    output longint sy,
+    output byte unsigned raw_mask,
+    output byte measured_frequency
+  );
+
+  import "DPI-C" function void ngb_dpi_trace_signature(
+    input int block,
+    output int unsigned signature[]
+  );
+
+  // Orientation
+  import "DPI-C" function void ngb_dpi_cordic(
+    input longint x,
+    input longint y,
+    output longint magnitude,
+    output int unsigned angle
+  );
+
+  import "DPI-C" function void ngb_dpi_block_sums(
+    input byte unsigned frame[],
+    input int width,
+    input int height,
+    input int br,
+    input int bc,
+    output int unsigned gxx,
+    output int unsigned gyy,
+    output int gxy,
+    output int unsigned pixel_sum,
+    output int unsigned square_sum
+  );
+
+  import "DPI-C" function void ngb_dpi_block_vector(
+    input int unsigned gxx,
+    input int unsigned gyy,
+    input int gxy,
+    output int vx,
+    output int vy,
+    output int unsigned t
+  );
+
+  import "DPI-C" function int unsigned ngb_dpi_coherence(
+    input int unsigned gxx,
+    input int unsigned gyy,
+    input int gxy
+  );
+
+  import "DPI-C" function int unsigned ngb_dpi_coherence_of_vector(
+    input int vx,
+    input int vy,
+    input int unsigned t
+  );
+
+  import "DPI-C" function void ngb_dpi_smooth(
+    input int vx[],
+    input int vy[],
+    input int bw,
+    input int bh,
+    input int br,
+    input int bc,
+    output longint sx,
+    output longint sy
+  );
+
+  import "DPI-C" function int ngb_dpi_orientation_bin(
+    input longint sx,
+    input longint sy
+  );
+
+  // Segmentation
+  import "DPI-C" function int unsigned ngb_dpi_mean(input int unsigned pixel_sum);
+
+  import "DPI-C" function int unsigned ngb_dpi_variance(
+    input int unsigned pixel_sum,
+    input int unsigned square_sum
+  );
+
+  import "DPI-C" function int unsigned ngb_dpi_gain(
+    input int unsigned variance,
+    input int unsigned target_deviation
+  );
+
+  import "DPI-C" function void ngb_dpi_morphology(
+    input byte unsigned raw[],
+    input int bw,
+    input int bh,
+    output byte unsigned final_mask[]
+  );
+
+  // Frequency, a bin or -1 when the block fails
+  import "DPI-C" function int ngb_dpi_block_frequency(
+    input byte unsigned frame[],
+    input int width,
+    input int height,
+    input int br,
+    input int bc,
+    input int orientation_bin,
+    output int unsigned signature[]
+  );
+
+  import "DPI-C" function int ngb_dpi_frequency_bin(input int unsigned signature[]);
+
+  // Measured holds a bin, or -1 for a failed or unvisited block
+  import "DPI-C" function void ngb_dpi_fill_in(
+    input byte unsigned foreground[],
+    input byte measured[],
+    input int bw,
+    input int bh,
+    input int unsigned default_frequency,
+    output byte unsigned frequency[]
+  );
+
+  // Kernels
+  import "DPI-C" function void ngb_dpi_coefficient_file(
+    input byte unsigned kernels[],
+    input int q,
+    input int t,
+    output shortint file[]
+  );
+
+  import "DPI-C" function void ngb_dpi_block_kernel(
+    input byte unsigned kernels[],
+    input int orientation_bin,
+    input int frequency_bin,
+    output shortint coefficients[]
+  );
+
+  // Pass 3
+  import "DPI-C" function int ngb_dpi_normalize(
+    input int unsigned pixel,
+    input int unsigned mean,
+    input int unsigned gain
+  );
+
+  import "DPI-C" function int unsigned ngb_dpi_output_pixel(
+    input longint acc,
+    input int unsigned output_shift,
+    input int unsigned output_offset
+  );
+
+  import "DPI-C" function int unsigned ngb_dpi_record(
+    input int orientation_bin,
+    input int frequency_bin,
+    input int foreground,
+    input int unsigned coherence,
+    input int unsigned mean,
+    input int unsigned gain
+  );
+
+endpackage

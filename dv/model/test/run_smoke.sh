@@ -1,0 +1,91 @@
+#!/usr/bin/env bash
+# Run the command-line model over every case
+
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build_dir=${MODEL_BUILD_DIR:-build/model}
+cases=${CASES:-dv/tests/cases}
+out_dir=$build_dir/smoke
+cd "$root"
+mkdir -p "$out_dir"
+
+# Registers of every case run
+registers=(--var-threshold 100 --coh-threshold 40 --target-dev 40 --default-freq 3
+           --out-shift 13 --out-offset 128 --fill-value 255)
+
+passed=0
+failed=0
+shopt -s nullglob
+frames=("$cases"/*.frame.hex)
+if [ ${#frames[@]} -eq 0 ] || [ ! -f "$cases/kernels.hex" ]; then
+  echo "model smoke: FAIL, no frames or no kernels.hex in $cases"
+  exit 1
+fi
+for frame in "${frames[@]}"; do
+  name=$(basename "$frame" .frame.hex)
+  if ! [[ $name =~ _([0-9]+)x([0-9]+)$ ]]; then
+    echo "model smoke: $name: FAIL, no size in the name"
+    failed=$((failed + 1))
+    continue
+  fi
+  width=${BASH_REMATCH[1]}
+  height=${BASH_REMATCH[2]}
+
+  # Run and time the job
+  start=$EPOCHREALTIME
+  if ! "$build_dir/ngb_model" --width "$width" --height "$height" "${registers[@]}" \
+      --frame "$frame" --kernels "$cases/kernels.hex" \
+      --map-out "$out_dir/$name.map.hex" --image-out "$out_dir/$name.image.hex" \
+      >"$out_dir/$name.log" 2>&1; then
+    echo "model smoke: $name: FAIL, see $out_dir/$name.log"
+    failed=$((failed + 1))
+    continue
+  fi
+  seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.3f", end - start }')
+
+  # Check the line counts
+  map_lines=$(wc -l <"$out_dir/$name.map.hex")
+  image_lines=$(wc -l <"$out_dir/$name.image.hex")
+  if [ "$map_lines" -ne $(((width / 16) * (height / 16))) ] ||
+     [ "$image_lines" -ne $((width * height / 8)) ]; then
+    echo "model smoke: $name: FAIL, $map_lines map lines and $image_lines image lines"
+    failed=$((failed + 1))
+    continue
+  fi
+  printf 'model smoke: %s: pass, %s s\n' "$name" "$seconds"
+  passed=$((passed + 1))
+done
+
+# Compare the files with the Python binding
+echo "model smoke: comparing the files with the Python binding"
+if MODEL_BUILD_DIR=$build_dir python3 - "$cases" "$out_dir" <<'PYTHON'
+import glob, os, re, sys
+import numpy as np
+sys.path.insert(0, "dv/model")
+import ngb_model
+cases, out_dir = sys.argv[1], sys.argv[2]
+kernels = ngb_model.read_kernels(os.path.join(cases, "kernels.hex"))
+bad = 0
+for path in sorted(glob.glob(os.path.join(cases, "*.frame.hex"))):
+    name = os.path.basename(path)[:-len(".frame.hex")]
+    width, height = map(int, re.search(r"_(\d+)x(\d+)$", name).groups())
+    frame = ngb_model.read_frame(path, width, height)
+    records, image, _ = ngb_model.run_job(
+        frame, kernels, variance_threshold=100, coherence_threshold=40, target_deviation=40,
+        default_frequency=3, output_shift=13, output_offset=128, fill_value=255)
+    with open(os.path.join(out_dir, name + ".map.hex")) as handle:
+        cli_records = np.array([int(line, 16) for line in handle], dtype=np.uint32)
+    cli_image = ngb_model.read_frame(os.path.join(out_dir, name + ".image.hex"), width, height)
+    if not np.array_equal(cli_records, records.ravel()) or not np.array_equal(cli_image, image):
+        print("model smoke: %s: FAIL, files differ from the binding" % name)
+        bad += 1
+sys.exit(1 if bad else 0)
+PYTHON
+then
+  passed=$((passed + 1))
+else
+  failed=$((failed + 1))
+fi
+echo "model smoke: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,300 @@
+// Ningbo-GFB model DPI test
+module tb_model_dpi;
+  import ngb_model_dpi_pkg::*;
+
+  int passed = 0;
+  int failed = 0;
+
+  // Pass fixed-size unpacked arrays, the only open-array actuals Verilator takes
+  byte unsigned frame[64*64];
+  byte unsigned image[64*64];
+  // Receives nothing, because the call that takes it is refused
+  /* verilator lint_off UNUSEDSIGNAL */
+  byte unsigned short_image[100];
+  /* verilator lint_on UNUSEDSIGNAL */
+  byte unsigned kernels[6400];
+  byte unsigned kernels_pair[6400];
+  int unsigned records[16];
+  int unsigned signature[32];
+  shortint file[113];
+  shortint window[225];
+  byte unsigned raw[36];
+  byte unsigned final_mask[36];
+  byte unsigned foreground[9];
+  byte measured[9];
+  byte unsigned frequency[9];
+  int vectors_x[20];
+  int vectors_y[20];
+
+  // Arrays of the largest frame, of which a job uses the first W * H bytes
+  byte unsigned frame_max[256*400];
+  byte unsigned image_max[256*400];
+  int unsigned records_max[400];
+
+  task automatic check(input string what, input longint seen, input longint expected);
+    if (seen == expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: seen %0d, expected %0d", what, seen, expected);
+    end
+  endtask
+
+  // Pack coefficient i of kernel q as a 10-bit field
+  task automatic pack_coefficient(ref byte unsigned bytes[6400], input int q, input int i,
+                                  input int value);
+    int word = i / 12;
+    int first_bit = 10 * (i % 12);
+    int base = 16 * (10 * q + word);
+    for (int b = 0; b < 10; b++) begin
+      int position = first_bit + b;
+      bytes[base+position/8][position%8] = value[b];
+    end
+  endtask
+
+  function automatic int coefficient_value(input int q, input int i);
+    return ((q * 7 + i * 9) % 1024) - 512;
+  endfunction
+
+  initial begin
+    longint magnitude;
+    int unsigned angle;
+    int unsigned gxx;
+    int unsigned gyy;
+    int gxy;
+    int unsigned pixel_sum;
+    int unsigned square_sum;
+    int vx;
+    int vy;
+    int unsigned t;
+    longint sx;
+    longint sy;
+    byte unsigned raw_bit;
+    byte measured_bin;
+    int status;
+    int left_value;
+    int right_value;
+    int good;
+
+    $display("test: CORDIC");
+    ngb_dpi_cordic(1000, 0, magnitude, angle);
+    check("cordic(1000, 0) magnitude", magnitude, 1649);
+    check("cordic(1000, 0) angle", angle, 11);
+    ngb_dpi_cordic(0, 1000, magnitude, angle);
+    check("cordic(0, 1000) magnitude", magnitude, 1647);
+    check("cordic(0, 1000) angle", angle, 16391);
+    ngb_dpi_cordic(-1000, 0, magnitude, angle);
+    check("cordic(-1000, 0) magnitude", magnitude, 1649);
+    check("cordic(-1000, 0) angle", angle, 32779);
+    ngb_dpi_cordic(100000, -57735, magnitude, angle);
+    check("cordic(100000, -57735) magnitude", magnitude, 190153);
+    check("cordic(100000, -57735) angle", angle, 60075);
+
+    $display("test: orientation bin and coherence");
+    check("zero vector bin", ngb_dpi_orientation_bin(0, 0), 0);
+    check("bin of (1000, 0)", ngb_dpi_orientation_bin(1000, 0), 8);
+    check("bin of (-1000, 0)", ngb_dpi_orientation_bin(-1000, 0), 0);
+    check("bin of (0, -1000)", ngb_dpi_orientation_bin(0, -1000), 4);
+    check("bin of (1000, 1000)", ngb_dpi_orientation_bin(1000, 1000), 10);
+    check("coherence of a ramp", ngb_dpi_coherence(65536, 0, 0), 255);
+    check("coherence with t = 0", ngb_dpi_coherence(1000, 23, -5), 0);
+    check("coherence of a vector", ngb_dpi_coherence_of_vector(61, 0, 61), 255);
+    ngb_dpi_block_vector(100, 1000, -1, vx, vy, t);
+    check("vx floors", vx, -1);
+    check("vy floors", vy, -1);
+    check("t", t, 1);
+
+    $display("test: smoothing");
+    foreach (vectors_x[i]) begin
+      vectors_x[i] = 1;
+      vectors_y[i] = -2;
+    end
+    ngb_dpi_smooth(vectors_x, vectors_y, 4, 5, 0, 0, sx, sy);
+    check("corner sx", sx, 36);
+    check("corner sy", sy, -72);
+    ngb_dpi_smooth(vectors_x, vectors_y, 4, 5, 2, 1, sx, sy);
+    check("block (2, 1) sx", sx, 72);
+
+    $display("test: segmentation and gain");
+    check("gain variance 400 target 40", ngb_dpi_gain(400, 40), 64);
+    check("gain variance 0", ngb_dpi_gain(0, 40), 255);
+    check("gain variance 16256 target 40", ngb_dpi_gain(16256, 40), 10);
+    check("mean rounds half up", ngb_dpi_mean(128), 1);
+    check("variance of 2x over 16 columns", ngb_dpi_variance(3840, 79360), 85);
+    foreach (raw[i]) raw[i] = 0;
+    raw[0] = 1;
+    raw[1] = 1;
+    raw[6] = 1;
+    raw[7] = 1;
+    ngb_dpi_morphology(raw, 6, 6, final_mask);
+    good = 0;
+    foreach (final_mask[i]) good += final_mask[i];
+    check("corner 2 x 2 survives", good, 4);
+    foreach (raw[i]) raw[i] = 0;
+    raw[14] = 1;
+    raw[15] = 1;
+    raw[20] = 1;
+    raw[21] = 1;
+    ngb_dpi_morphology(raw, 6, 6, final_mask);
+    good = 0;
+    foreach (final_mask[i]) good += final_mask[i];
+    check("interior 2 x 2 vanishes", good, 0);
+
+    $display("test: frequency");
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        frame[y*64+x] = (y % 8 == 0) ? 8'd200 : 8'd50;
+      end
+    end
+    ngb_dpi_block_sums(frame, 64, 64, 1, 1, gxx, gyy, gxy, pixel_sum, square_sum);
+    check("stripe GXX", gxx, 0);
+    check("stripe GYY, rows 17, 23, 25 and 31", gyy, 4 * 16 * 600 * 600);
+    check("stripe GXY", gxy, 0);
+    check("stripe S1", pixel_sum, 16 * (200 + 7 * 50) * 2);
+    check("stripe S2", square_sum, 16 * (2 * 40000 + 14 * 2500));
+    check("stripe period 8 is bin 2", ngb_dpi_block_frequency(frame, 64, 64, 1, 1, 0, signature),
+          2);
+    check("stripe sig[0]", signature[0], 3200);
+    check("stripe sig[1]", signature[1], 800);
+    check("frequency bin of the signature", ngb_dpi_frequency_bin(signature), 2);
+    foreach (signature[i]) signature[i] = 0;
+    signature[2]  = 100;
+    signature[17] = 100;
+    check("period 15 is bin 7", ngb_dpi_frequency_bin(signature), 7);
+    signature[18] = 100;
+    signature[17] = 0;
+    check("period 16 fails", ngb_dpi_frequency_bin(signature), -1);
+    foreach (foreground[i]) begin
+      foreground[i] = 1;
+      measured[i]   = -1;
+    end
+    measured[0]   = 1;
+    measured[1]   = 2;
+    foreground[2] = 0;
+    foreground[3] = 0;
+    foreground[5] = 0;
+    foreground[6] = 0;
+    foreground[7] = 0;
+    foreground[8] = 0;
+    ngb_dpi_fill_in(foreground, measured, 3, 3, 6, frequency);
+    check("fill-in bins 1 and 2 round up", frequency[4], 2);
+    check("fill-in background", frequency[2], 0);
+
+    $display("test: kernels");
+    foreach (kernels[i]) kernels[i] = 8'hA5;
+    for (int q = 0; q < 40; q++) begin
+      for (int i = 0; i < 113; i++) begin
+        pack_coefficient(kernels, q, i, coefficient_value(q, i));
+      end
+    end
+    ngb_dpi_coefficient_file(kernels, 13, 0, file);
+    good = 1;
+    foreach (file[i]) if (file[i] != coefficient_value(13, i)) good = 0;
+    check("transform 0 file is the canonical kernel", good, 1);
+    ngb_dpi_coefficient_file(kernels, 13, 1, file);
+    check("transform 1 file[1] is canonical 15", file[1], coefficient_value(13, 15));
+    ngb_dpi_coefficient_file(kernels, 13, 3, file);
+    check("transform 3 file[7] is canonical 7", file[7], coefficient_value(13, 7));
+    check("transform 3 file[0] is canonical 224 - 210", file[0], coefficient_value(13, 14));
+    ngb_dpi_block_kernel(kernels, 5, 2, window);
+    check("bin 5 uses kernel 26 transposed", window[1], coefficient_value(26, 15));
+    check("block kernel is point symmetric", window[224-1], window[1]);
+    ngb_dpi_coefficient_file(kernels, 26, 5, file);
+    good = 1;
+    foreach (file[i]) if (file[i] != window[i]) good = 0;
+    check("transform 5 equals transform 1", good, 1);
+
+    $display("test: pass 3 arithmetic");
+    check("normalize saturates", ngb_dpi_normalize(200, 100, 64), 127);
+    check("normalize floors", ngb_dpi_normalize(99, 100, 17), -1);
+    check("normalize low", ngb_dpi_normalize(0, 255, 255), -128);
+    check("output shift 1 rounds -3", ngb_dpi_output_pixel(-3, 1, 128), 127);
+    check("output shift 13", ngb_dpi_output_pixel(900000, 13, 100), 210);
+    check("output saturates", ngb_dpi_output_pixel(1000, 0, 0), 255);
+    check("record packing", ngb_dpi_record(15, 7, 1, 'hAB, 'hCD, 'hEF), 'hEFCDABFF);
+
+    $display("test: job on a flat frame");
+    foreach (frame[i]) frame[i] = 128;
+    status = ngb_dpi_run_job(64, 64, 1, 0, 40, 0, 0, 0, 33, frame, kernels, records, image);
+    check("flat job status", status, 0);
+    good = 1;
+    foreach (records[i]) if (records[i] != 32'hFF80_0000) good = 0;
+    check("flat records", good, 1);
+    good = 1;
+    foreach (image[i]) if (image[i] != 33) good = 0;
+    check("flat image is the fill value", good, 1);
+    status = ngb_dpi_run_job(48, 64, 1, 0, 40, 0, 0, 0, 33, frame, kernels, records, image);
+    check("width 48 is a size error", status, 1);
+    status = ngb_dpi_run_job(64, 64, 1, 0, 40, 0, 0, 0, 33, frame, kernels, records, short_image);
+    check("short image array is refused", status, -1);
+
+    $display("test: job on stripes with fixed-size arrays");
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        frame[y*64+x] = ((y % 8 == 0) ? 8'd200 : 8'd50) + 8'(x % 3);
+      end
+    end
+    foreach (kernels_pair[i]) kernels_pair[i] = 0;
+    // Set coefficient 111 to 1, bit 30 of word 9
+    for (int q = 0; q < 40; q++) begin
+      kernels_pair[16*(10*q+9)+3][6] = 1'b1;
+    end
+    status = ngb_dpi_run_job(64, 64, 0, 0, 40, 0, 0, 128, 0, frame, kernels_pair, records, image);
+    check("stripe job status", status, 0);
+    good = 1;
+    foreach (records[i]) if (records[i][7:0] != 8'hA0) good = 0;
+    check("stripe records bin 0, frequency 2, foreground", good, 1);
+    good = 1;
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        automatic int left = (x > 0) ? x - 1 : 0;
+        automatic int right = (x < 63) ? x + 1 : 63;
+        automatic bit [15:0] left_fields = records[(y/16)*4+left/16][31:16];
+        automatic bit [15:0] right_fields = records[(y/16)*4+right/16][31:16];
+        automatic int expected;
+        left_value =
+            ngb_dpi_normalize(32'(frame[y*64+left]), 32'(left_fields[7:0]), 32'(left_fields[15:8]));
+        right_value = ngb_dpi_normalize(32'(frame[y*64+right]), 32'(right_fields[7:0]),
+                                        32'(right_fields[15:8]));
+        expected = 128 + left_value + right_value;
+        if (expected > 255) expected = 255;
+        if (expected < 0) expected = 0;
+        if (image[y*64+x] != expected) good = 0;
+      end
+    end
+    check("pair kernel image", good, 1);
+    ngb_dpi_trace_block(5, gxx, gyy, gxy, pixel_sum, square_sum, vx, vy, t, sx, sy, raw_bit,
+                        measured_bin);
+    check("trace raw mask", raw_bit, 1);
+    check("trace measured bin", measured_bin, 2);
+    check("trace mean matches the record", ngb_dpi_mean(pixel_sum), records[5][23:16]);
+    ngb_dpi_trace_signature(5, signature);
+    // Row 40 is a ridge, and columns 16 to 31 add 16 from the x mod 3 term
+    check("trace signature sample", signature[0], 16 * 200 + 16);
+
+    $display("test: job with arrays of the largest frame");
+    foreach (frame_max[i]) frame_max[i] = (i < 64 * 64) ? frame[i] : 8'hEE;
+    status = ngb_dpi_run_job(64, 64, 0, 0, 40, 0, 0, 128, 0, frame_max, kernels_pair, records_max,
+                             image_max);
+    check("largest-array job status", status, 0);
+    good = 1;
+    foreach (records[i]) if (records_max[i] != records[i]) good = 0;
+    foreach (image[i]) if (image_max[i] != image[i]) good = 0;
+    check("largest-array job matches", good, 1);
+
+    $display("test: element-wise job");
+    foreach (frame[i]) ngb_dpi_set_frame_byte(i, frame[i]);
+    foreach (kernels_pair[i]) ngb_dpi_set_kernel_byte(i, kernels_pair[i]);
+    status = ngb_dpi_run_set_job(64, 64, 0, 0, 40, 0, 0, 128, 0);
+    check("element-wise job status", status, 0);
+    good = 1;
+    foreach (records[i]) if (ngb_dpi_get_record(i) != records[i]) good = 0;
+    foreach (image[i]) if (ngb_dpi_get_image_byte(i) != image[i]) good = 0;
+    check("element-wise job matches", good, 1);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "model DPI test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,294 @@
+#!/usr/bin/env python3
+"""Check the model's Python binding against NumPy and the kernel generator."""
+
+import glob
+import json
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "py"))
+
+import ngb_model  # noqa: E402
+import ngb_kernels  # noqa: E402
+
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+
+# Registers of the case runs
+REGISTERS = dict(variance_threshold=100, coherence_threshold=40, target_deviation=40,
+                 default_frequency=3, output_shift=13, output_offset=128, fill_value=255)
+
+passed = 0
+failed = 0
+
+
+def check(condition, what):
+    global passed, failed
+    if condition:
+        passed += 1
+    else:
+        failed += 1
+        print("FAIL %s" % what)
+
+
+def numpy_sums(frame):
+    """Return GXX, GYY, GXY, S1 and S2 per block with NumPy."""
+    p = np.pad(frame.astype(np.int64), 1, mode="edge")
+    gx = (p[:-2, 2:] + 2 * p[1:-1, 2:] + p[2:, 2:] - p[:-2, :-2] - 2 * p[1:-1, :-2] - p[2:, :-2])
+    gy = (p[2:, :-2] + 2 * p[2:, 1:-1] + p[2:, 2:] - p[:-2, :-2] - 2 * p[:-2, 1:-1] - p[:-2, 2:])
+    height, width = frame.shape
+
+    def block_sum(values):
+        return values.reshape(height // 16, 16, width // 16, 16).sum(axis=(1, 3))
+
+    f = frame.astype(np.int64)
+    return (block_sum(gx * gx), block_sum(gy * gy), block_sum(gx * gy), block_sum(f),
+            block_sum(f * f))
+
+
+def numpy_image(frame, records, kernel_bytes, registers):
+    """Rebuild pass 3 from the records with NumPy and the generator's kernels."""
+    height, width = frame.shape
+    fields = ngb_model.decode_records(records)
+    mean = np.repeat(np.repeat(fields["mean"].astype(np.int64), 16, 0), 16, 1)
+    gain = np.repeat(np.repeat(fields["gain"].astype(np.int64), 16, 0), 16, 1)
+    normalized = np.clip(((frame.astype(np.int64) - mean) * gain + 16) >> 5, -128, 127)
+    padded = np.pad(normalized, 7, mode="edge")
+    table = ngb_kernels.decode_kernel_set(bytes(kernel_bytes))
+    shift = registers["output_shift"]
+    image = np.full((height, width), registers["fill_value"], dtype=np.int64)
+    for br in range(height // 16):
+        for bc in range(width // 16):
+            if not fields["foreground"][br, bc]:
+                continue
+            o, t = ngb_kernels.bin_transform(int(fields["orientation"][br, bc]))
+            canonical = ngb_kernels.kernel_from_coefficients(table[8 * o + fields["frequency"][br, bc]])
+            kernel = ngb_kernels.transform_kernel(canonical, t)
+            acc = np.zeros((16, 16), dtype=np.int64)
+            for dr in range(15):
+                for dc in range(15):
+                    window = padded[16 * br + dr:16 * br + dr + 16, 16 * bc + dc:16 * bc + dc + 16]
+                    acc += int(kernel[dr, dc]) * window
+            r = acc if shift == 0 else (acc + (1 << (shift - 1))) >> shift
+            image[16 * br:16 * br + 16, 16 * bc:16 * bc + 16] = np.clip(
+                r + registers["output_offset"], 0, 255)
+    return image.astype(np.uint8)
+
+
+# Second transcription of the block field, plain Python integers
+
+CORDIC_STEPS = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1]
+SEEDS = [4033, 3917, 3809, 3710, 3619, 3533, 3454, 3380, 3310, 3245, 3183, 3124, 3069, 3017,
+         2967, 2919, 2874, 2831, 2789, 2750, 2712, 2675, 2641, 2607, 2574, 2543, 2513, 2484,
+         2456, 2429, 2403, 2377, 2353, 2329, 2306, 2283, 2261, 2240, 2219, 2199, 2180, 2161,
+         2142, 2124, 2106, 2089, 2072, 2056]
+COSINE = [256, 251, 237, 213, 181, 142, 98, 50, 0, -50, -98, -142, -181, -213, -237, -251]
+SINE = [0, 50, 98, 142, 181, 213, 237, 251, 256, 251, 237, 213, 181, 142, 98, 50]
+
+
+def py_cordic(x, y):
+    z = 0
+    if x < 0:
+        x, y, z = -x, -y, 32768
+    for i, step in enumerate(CORDIC_STEPS):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + step
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - step
+    return x, z % 65536
+
+
+def py_gain(v, target):
+    if v == 0:
+        return 255
+    for e in range(-4, 3):
+        m = v << (-2 * e) if e <= 0 else v >> (2 * e)
+        if 256 <= m <= 1023:
+            break
+    y0 = SEEDS[(m >> 4) - 16]
+    b = (m * y0 * y0) >> 16
+    y1 = (y0 * (196608 - b)) >> 17
+    return min(255, (target * y1 + 2 ** (10 + e)) >> (11 + e))
+
+
+def py_morphology(mask):
+    bh, bw = len(mask), len(mask[0])
+
+    def step(m, dilate):
+        out = [[0] * bw for _ in range(bh)]
+        for r in range(bh):
+            for c in range(bw):
+                values = [m[rr][cc] for rr in range(r - 1, r + 2) for cc in range(c - 1, c + 2)
+                          if 0 <= rr < bh and 0 <= cc < bw]
+                out[r][c] = int(any(values)) if dilate else int(all(values))
+        return out
+
+    return step(step(step(step(mask, True), False), False), True)
+
+
+def py_bin(sig):
+    s = [None] + [sig[i - 1] + 2 * sig[i] + sig[i + 1] for i in range(1, 31)]
+    peaks = [i for i in range(2, 30) if s[i] > s[i - 1] and s[i] >= s[i + 1]]
+    n = len(peaks)
+    if n < 2:
+        return -1
+    span = peaks[-1] - peaks[0]
+    if 4 * span < 20 * (n - 1) or 4 * span > 60 * (n - 1):
+        return -1
+    return sum(1 for e in (25, 30, 35, 40, 45, 50, 55) if 4 * span >= e * (n - 1))
+
+
+def py_field(frame, gxx, gyy, gxy, s1, s2, registers):
+    """Return every block-field value of the model trace, from the sums."""
+    height, width = frame.shape
+    bh, bw = gxx.shape
+    out = {name: np.zeros((bh, bw), dtype=np.int64) for name in (
+        "vx", "vy", "t", "coherence", "sx", "sy", "orientation", "gain", "raw_mask",
+        "final_mask", "measured_frequency", "frequency")}
+    for r in range(bh):
+        for c in range(bw):
+            vx = (int(gxx[r, c]) - int(gyy[r, c])) >> 10
+            vy = (2 * int(gxy[r, c])) >> 10
+            t = (int(gxx[r, c]) + int(gyy[r, c])) >> 10
+            coh = 0 if t == 0 else min(255, (155 * py_cordic(vx, vy)[0]) // t)
+            variance = (256 * int(s2[r, c]) - int(s1[r, c]) ** 2) >> 16
+            out["vx"][r, c], out["vy"][r, c], out["t"][r, c], out["coherence"][r, c] = vx, vy, t, coh
+            out["gain"][r, c] = py_gain(variance, registers["target_deviation"])
+            out["raw_mask"][r, c] = int(variance >= registers["variance_threshold"]
+                                        and coh >= registers["coherence_threshold"])
+    weights = [1, 2, 3, 2, 1]
+    for r in range(bh):
+        for c in range(bw):
+            sx = sy = 0
+            for di in range(-2, 3):
+                for dj in range(-2, 3):
+                    if 0 <= r + di < bh and 0 <= c + dj < bw:
+                        w = weights[di + 2] * weights[dj + 2]
+                        sx += w * int(out["vx"][r + di, c + dj])
+                        sy += w * int(out["vy"][r + di, c + dj])
+            out["sx"][r, c], out["sy"][r, c] = sx, sy
+            out["orientation"][r, c] = 0 if sx == 0 and sy == 0 else (
+                ((py_cordic(sx, sy)[1] + 34816) % 65536) >> 12)
+    final = py_morphology(out["raw_mask"].tolist())
+    out["final_mask"][:] = final
+    valid = {}
+    for r in range(bh):
+        for c in range(bw):
+            if not final[r][c]:
+                out["measured_frequency"][r, c] = -2
+                continue
+            k = int(out["orientation"][r, c])
+            cx, cy = 16 * c + 8, 16 * r + 8
+            sig = []
+            for i in range(32):
+                total = 0
+                for j in range(16):
+                    u, v = i - 16, j - 8
+                    x = min(max((256 * cx + u * SINE[k] + v * COSINE[k] + 128) >> 8, 0), width - 1)
+                    y = min(max((256 * cy - u * COSINE[k] + v * SINE[k] + 128) >> 8, 0), height - 1)
+                    total += int(frame[y, x])
+                sig.append(total)
+            out["measured_frequency"][r, c] = py_bin(sig)
+            if out["measured_frequency"][r, c] >= 0:
+                valid[(r, c)] = int(out["measured_frequency"][r, c])
+    for _ in range(4):
+        new = dict(valid)
+        for r in range(bh):
+            for c in range(bw):
+                if not final[r][c] or (r, c) in valid:
+                    continue
+                bins = [valid[(rr, cc)] for rr in range(r - 1, r + 2) for cc in range(c - 1, c + 2)
+                        if (rr, cc) != (r, c) and (rr, cc) in valid]
+                if bins:
+                    new[(r, c)] = (2 * sum(bins) + len(bins)) // (2 * len(bins))
+        valid = new
+    for r in range(bh):
+        for c in range(bw):
+            out["frequency"][r, c] = (valid.get((r, c), registers["default_frequency"])
+                                      if final[r][c] else 0)
+    return out
+
+
+def angle_distance(bin_value, degrees):
+    difference = (bin_value * 11.25 - degrees) % 180.0
+    return min(difference, 180.0 - difference) / 11.25
+
+
+def main():
+    print("test: binding values", flush=True)
+    check(ngb_model.cordic(1000, 0) == (1649, 11), "cordic(1000, 0)")
+    check(ngb_model.gain(400, 40) == 64, "gain(400, 40)")
+    check(ngb_model.orientation_bin(0, 0) == 0, "zero vector bin")
+    check(ngb_model.frequency_bin(np.zeros(32)) == -1, "flat signature fails")
+
+    print("test: block kernels against the kernel generator", flush=True)
+    kernel_bytes = np.frombuffer(ngb_kernels.kernel_set_bytes(), dtype=np.uint8)
+    for k in range(16):
+        for f in range(8):
+            model = ngb_model.block_kernel(kernel_bytes, k, f)
+            check(np.array_equal(model, ngb_kernels.bin_quantized(k, f)),
+                  "block kernel bin %d frequency %d" % (k, f))
+            o, t = ngb_model.kernel_select(k)
+            check(np.array_equal(ngb_model.coefficient_file(kernel_bytes, 8 * o + f, t),
+                                 model.ravel()[:113]), "coefficient file bin %d" % k)
+
+    names = sorted(os.path.basename(path)[:-len(".frame.hex")]
+                   for path in glob.glob(os.path.join(CASES, "*.frame.hex")))
+    check(len(names) > 0, "cases found in %s" % CASES)
+    committed = ngb_model.read_kernels(os.path.join(CASES, "kernels.hex"))
+    check(np.array_equal(committed, kernel_bytes), "kernels.hex matches the generator")
+    for name in names:
+        with open(os.path.join(CASES, name + ".json")) as handle:
+            meta = json.load(handle)
+        frame = ngb_model.read_frame(os.path.join(CASES, name + ".frame.hex"), meta["width"],
+                                     meta["height"])
+        print("test: case %s" % name, flush=True)
+        records, image, trace = ngb_model.run_job(frame, committed, trace=True, **REGISTERS)
+
+        # Compare pass 1 sums with NumPy
+        gxx, gyy, gxy, s1, s2 = numpy_sums(frame)
+        check(np.array_equal(trace["gxx"], gxx) and np.array_equal(trace["gyy"], gyy)
+              and np.array_equal(trace["gxy"], gxy), "%s gradient sums" % name)
+        check(np.array_equal(trace["pixel_sum"], s1) and np.array_equal(trace["square_sum"], s2),
+              "%s pixel sums" % name)
+        check(np.array_equal(trace["mean"], (s1 + 128) >> 8), "%s mean" % name)
+        check(np.array_equal(trace["variance"], (256 * s2 - s1 * s1) >> 16), "%s variance" % name)
+        check(np.array_equal(trace["records"], records), "%s trace records" % name)
+
+        # Compare the block field with the second transcription
+        field = py_field(frame, gxx, gyy, gxy, s1, s2, REGISTERS)
+        for key, values in field.items():
+            check(np.array_equal(trace[key], values), "%s %s" % (name, key))
+
+        # Compare pass 3 with NumPy and the generator's kernels
+        check(np.array_equal(numpy_image(frame, records, committed, REGISTERS), image),
+              "%s image" % name)
+
+        # Report orientation against the analytic field
+        fields = ngb_model.decode_records(records)
+        truth = meta.get("block_orientation_deg")
+        within = total = 0
+        for br in range(records.shape[0]):
+            for bc in range(records.shape[1]):
+                angle = truth[br][bc] if truth else None
+                if angle is None or not fields["foreground"][br, bc]:
+                    continue
+                total += 1
+                within += angle_distance(int(fields["orientation"][br, bc]), angle) <= 1.0
+        print("  %d of %d blocks foreground, orientation within one bin of the analytic field "
+              "in %s, frequency bins %s" % (
+                  int(fields["foreground"].sum()), records.size,
+                  "%d of %d" % (within, total) if total else "no blocks",
+                  np.bincount(fields["frequency"][fields["foreground"] == 1].ravel(),
+                              minlength=8).tolist()))
+
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,847 @@
+/* Ningbo-GFB model self tests */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ngb_model.h"
+
+static int passed;
+static int failed;
+
+static void check(int condition, const char *what, long long seen, long long expected) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: seen %lld, expected %lld\n", what, seen, expected);
+  }
+}
+
+#define CHECK_EQUAL(what, seen, expected) \
+  check((long long)(seen) == (long long)(expected), what, (long long)(seen), (long long)(expected))
+
+static void section(const char *name) {
+  printf("test: %s (%d passed, %d failed so far)\n", name, passed, failed);
+  fflush(stdout);
+}
+
+/* Pack coefficient i of kernel q into a kernel image */
+static void pack_coefficient(uint8_t *bytes, int q, int i, int value) {
+  int word = i / 12;
+  int bit = 10 * (i % 12);
+  uint8_t *base = bytes + 16 * (10 * q + word);
+  uint32_t field = (uint32_t)value & 0x3FF;
+  int b;
+
+  for (b = 0; b < 10; b++) {
+    int position = bit + b;
+    if (field & (1u << b)) {
+      base[position / 8] |= (uint8_t)(1u << (position % 8));
+    } else {
+      base[position / 8] &= (uint8_t)~(1u << (position % 8));
+    }
+  }
+}
+
+static void test_shift_right(void) {
+  section("floor shift");
+  CHECK_EQUAL("-1 >> 1", ngb_shift_right(-1, 1), -1);
+  CHECK_EQUAL("-3 >> 1", ngb_shift_right(-3, 1), -2);
+  CHECK_EQUAL("-4 >> 2", ngb_shift_right(-4, 2), -1);
+  CHECK_EQUAL("-5 >> 2", ngb_shift_right(-5, 2), -2);
+  CHECK_EQUAL("5 >> 1", ngb_shift_right(5, 1), 2);
+  CHECK_EQUAL("-1024 >> 10", ngb_shift_right(-1024, 10), -1);
+  CHECK_EQUAL("-1025 >> 10", ngb_shift_right(-1025, 10), -2);
+  CHECK_EQUAL("-7 >> 0", ngb_shift_right(-7, 0), -7);
+}
+
+static void test_cordic(void) {
+  /* Exact values from a separate Python transcription of the CORDIC text */
+  static const struct {
+    int64_t x, y, magnitude;
+    uint32_t angle;
+    int bin;
+  } cases[] = {
+      {1000, 0, 1649, 11, 8},       {0, 1000, 1647, 16391, 12},   {-1000, 0, 1649, 32779, 0},
+      {0, -1000, 1649, 49163, 4},   {1000, 1000, 2333, 8189, 10}, {-1, 0, 14, 30971, 0},
+      {-1000, -1, 1652, 32781, 0},  {100000, -57735, 190153, 60075, 7},
+  };
+  /* Nominal angles and gain-scaled radii, to a tolerance */
+  static const struct {
+    int64_t x, y;
+    double angle, radius;
+  } nominal[] = {{1000, 0, 0, 1000}, {0, 1000, 16384, 1000}, {-1000, 0, 32768, 1000},
+                 {0, -1000, 49152, 1000}, {1000, 1000, 8192, 1414.2}};
+  size_t n;
+  char what[96];
+
+  section("CORDIC");
+  for (n = 0; n < sizeof(cases) / sizeof(cases[0]); n++) {
+    int64_t magnitude;
+    uint32_t angle;
+    ngb_cordic(cases[n].x, cases[n].y, &magnitude, &angle);
+    snprintf(what, sizeof(what), "cordic(%lld, %lld) magnitude", (long long)cases[n].x,
+             (long long)cases[n].y);
+    CHECK_EQUAL(what, magnitude, cases[n].magnitude);
+    snprintf(what, sizeof(what), "cordic(%lld, %lld) angle", (long long)cases[n].x,
+             (long long)cases[n].y);
+    CHECK_EQUAL(what, angle, cases[n].angle);
+    snprintf(what, sizeof(what), "orientation bin of (%lld, %lld)", (long long)cases[n].x,
+             (long long)cases[n].y);
+    CHECK_EQUAL(what, ngb_orientation_bin(cases[n].x, cases[n].y), cases[n].bin);
+  }
+  for (n = 0; n < sizeof(nominal) / sizeof(nominal[0]); n++) {
+    int64_t magnitude;
+    uint32_t angle;
+    double error;
+    double expected_magnitude = 1.646760 * nominal[n].radius;
+    ngb_cordic(nominal[n].x, nominal[n].y, &magnitude, &angle);
+    error = (double)angle - nominal[n].angle;
+    snprintf(what, sizeof(what), "cordic(%lld, %lld) angle within 16 of nominal",
+             (long long)nominal[n].x, (long long)nominal[n].y);
+    check(error > -16 && error < 16, what, angle, (long long)nominal[n].angle);
+    snprintf(what, sizeof(what), "cordic(%lld, %lld) magnitude within 1%% of nominal",
+             (long long)nominal[n].x, (long long)nominal[n].y);
+    check(magnitude > 0.99 * expected_magnitude && magnitude < 1.01 * expected_magnitude, what,
+          magnitude, (long long)expected_magnitude);
+  }
+}
+
+static void test_orientation_bins(void) {
+  section("orientation bins and edges");
+  CHECK_EQUAL("zero vector bin", ngb_orientation_bin(0, 0), 0);
+  CHECK_EQUAL("angle 0 is 90 degrees, bin 8", ngb_angle_bin(0), 8);
+  CHECK_EQUAL("angle 2047 below edge", ngb_angle_bin(2047), 8);
+  CHECK_EQUAL("angle 2048 on edge goes up", ngb_angle_bin(2048), 9);
+  CHECK_EQUAL("angle 30719 in bin 15", ngb_angle_bin(30719), 15);
+  CHECK_EQUAL("angle 30720 wraps to bin 0", ngb_angle_bin(30720), 0);
+  CHECK_EQUAL("angle 32768 is 180 degrees, bin 0", ngb_angle_bin(32768), 0);
+  CHECK_EQUAL("angle 34815 in bin 0", ngb_angle_bin(34815), 0);
+  CHECK_EQUAL("angle 34816 on edge goes up", ngb_angle_bin(34816), 1);
+  CHECK_EQUAL("angle 63487 in bin 7", ngb_angle_bin(63487), 7);
+  CHECK_EQUAL("angle 63488 on edge goes up", ngb_angle_bin(63488), 8);
+  CHECK_EQUAL("angle 65535 in bin 8", ngb_angle_bin(65535), 8);
+}
+
+static void test_block_sums(void) {
+  static uint8_t frame[64 * 64];
+  ngb_sums_t sums;
+  int32_t vx;
+  int32_t vy;
+  uint32_t t;
+  int y;
+  int x;
+
+  /* Column ramp p = 2x: gx is 16 inside and 8 on the border columns */
+  section("pass 1 sums on a ramp");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)(2 * x);
+    }
+  }
+  ngb_block_sums(frame, 64, 64, 0, 0, &sums);
+  CHECK_EQUAL("ramp GXX block (0, 0)", sums.gxx, 16 * (64 + 15 * 256));
+  CHECK_EQUAL("ramp GYY block (0, 0)", sums.gyy, 0);
+  CHECK_EQUAL("ramp GXY block (0, 0)", sums.gxy, 0);
+  CHECK_EQUAL("ramp S1 block (0, 0)", sums.pixel_sum, 3840);
+  CHECK_EQUAL("ramp S2 block (0, 0)", sums.square_sum, 79360);
+  ngb_block_sums(frame, 64, 64, 2, 3, &sums);
+  CHECK_EQUAL("ramp GXX block (2, 3)", sums.gxx, 16 * (64 + 15 * 256));
+  ngb_block_sums(frame, 64, 64, 1, 1, &sums);
+  CHECK_EQUAL("ramp GXX block (1, 1)", sums.gxx, 256 * 256);
+  ngb_block_vector(&sums, &vx, &vy, &t);
+  CHECK_EQUAL("ramp vx", vx, 64);
+  CHECK_EQUAL("ramp vy", vy, 0);
+  CHECK_EQUAL("ramp t", t, 64);
+  CHECK_EQUAL("ramp coherence saturates", ngb_coherence(&sums), 255);
+  CHECK_EQUAL("ramp mean", ngb_mean(sums.pixel_sum), (16 * (32 + 62) * 8 + 128) / 256);
+  ngb_block_sums(frame, 64, 64, 0, 0, &sums);
+  CHECK_EQUAL("ramp variance is 4 var(0..15)", ngb_variance(sums.pixel_sum, sums.square_sum), 85);
+  CHECK_EQUAL("ramp mean block (0, 0)", ngb_mean(sums.pixel_sum), 15);
+
+  /* Diagonal ramp p = x + y gives GXY = GXX = GYY inside */
+  section("pass 1 sums on a diagonal");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)(x + y);
+    }
+  }
+  ngb_block_sums(frame, 64, 64, 1, 1, &sums);
+  CHECK_EQUAL("diagonal GXX", sums.gxx, 256 * 64);
+  CHECK_EQUAL("diagonal GYY", sums.gyy, 256 * 64);
+  CHECK_EQUAL("diagonal GXY", sums.gxy, 256 * 64);
+  ngb_block_vector(&sums, &vx, &vy, &t);
+  CHECK_EQUAL("diagonal vx", vx, 0);
+  CHECK_EQUAL("diagonal vy", vy, 32);
+  CHECK_EQUAL("diagonal t", t, 32);
+
+  /* Negative cross term floors */
+  sums.gxx = 100;
+  sums.gyy = 1000;
+  sums.gxy = -1;
+  ngb_block_vector(&sums, &vx, &vy, &t);
+  CHECK_EQUAL("vx floors toward minus infinity", vx, -1);
+  CHECK_EQUAL("vy floors toward minus infinity", vy, -1);
+  CHECK_EQUAL("t of small sums", t, 1);
+
+  /* Zero gradient */
+  section("flat block");
+  memset(frame, 77, sizeof(frame));
+  ngb_block_sums(frame, 64, 64, 1, 2, &sums);
+  CHECK_EQUAL("flat GXX", sums.gxx, 0);
+  CHECK_EQUAL("flat coherence with t = 0", ngb_coherence(&sums), 0);
+  CHECK_EQUAL("flat variance", ngb_variance(sums.pixel_sum, sums.square_sum), 0);
+  CHECK_EQUAL("flat mean", ngb_mean(sums.pixel_sum), 77);
+  CHECK_EQUAL("mean rounds half up", ngb_mean(128), 1);
+  CHECK_EQUAL("mean below half", ngb_mean(127), 0);
+}
+
+static void test_smoothing(void) {
+  int32_t vx[20];
+  int32_t vy[20];
+  int64_t sx;
+  int64_t sy;
+  int b;
+
+  section("smoothing weights and frame edge");
+  for (b = 0; b < 20; b++) {
+    vx[b] = 1;
+    vy[b] = -2;
+  }
+  ngb_smooth(vx, vy, 4, 5, 0, 0, &sx, &sy);
+  CHECK_EQUAL("corner sx", sx, 36);
+  CHECK_EQUAL("corner sy", sy, -72);
+  ngb_smooth(vx, vy, 4, 5, 1, 1, &sx, &sy);
+  CHECK_EQUAL("block (1, 1) sx", sx, 64);
+  ngb_smooth(vx, vy, 4, 5, 2, 1, &sx, &sy);
+  CHECK_EQUAL("block (2, 1) sx", sx, 9 * 8);
+  memset(vx, 0, sizeof(vx));
+  vx[2 * 4 + 2] = 1;
+  ngb_smooth(vx, vy, 4, 5, 2, 2, &sx, &sy);
+  CHECK_EQUAL("centre weight 9", sx, 9);
+  ngb_smooth(vx, vy, 4, 5, 0, 1, &sx, &sy);
+  CHECK_EQUAL("weight 1 x 2 at offset (2, 1)", sx, 2);
+}
+
+static void test_segmentation(void) {
+  uint8_t raw[36];
+  uint8_t final_mask[36];
+  int b;
+  int ones;
+
+  section("gain");
+  CHECK_EQUAL("gain variance 400 target 40", ngb_gain(400, 40), 64);
+  CHECK_EQUAL("gain variance 0", ngb_gain(0, 40), 255);
+  CHECK_EQUAL("gain variance 0 target 0", ngb_gain(0, 0), 255);
+  CHECK_EQUAL("gain variance 100 target 40", ngb_gain(100, 40), 128);
+  CHECK_EQUAL("gain variance 4 target 1", ngb_gain(4, 1), 16);
+  CHECK_EQUAL("gain saturates", ngb_gain(1, 255), 255);
+  CHECK_EQUAL("gain variance 16256 target 40", ngb_gain(16256, 40), 10);
+  CHECK_EQUAL("gain variance 1023, e 0", ngb_gain(1023, 100), 100);
+  CHECK_EQUAL("gain variance 1024, e 1", ngb_gain(1024, 100), 100);
+  CHECK_EQUAL("gain variance 255, e -1", ngb_gain(255, 100), 200);
+  CHECK_EQUAL("gain variance 3, e -4", ngb_gain(3, 10), 185);
+  CHECK_EQUAL("gain variance 16383, e 2", ngb_gain(16383, 255), 64);
+  CHECK_EQUAL("gain variance 5000 target 200", ngb_gain(5000, 200), 91);
+  CHECK_EQUAL("gain target 0", ngb_gain(400, 0), 0);
+
+  section("raw mask thresholds");
+  CHECK_EQUAL("raw at both thresholds", ngb_raw_foreground(100, 40, 100, 40), 1);
+  CHECK_EQUAL("raw below variance", ngb_raw_foreground(99, 40, 100, 40), 0);
+  CHECK_EQUAL("raw below coherence", ngb_raw_foreground(100, 39, 100, 40), 0);
+
+  section("morphology edge rule");
+  memset(raw, 1, sizeof(raw));
+  ngb_morphology(raw, 6, 6, final_mask);
+  for (b = 0, ones = 0; b < 36; b++) {
+    ones += final_mask[b];
+  }
+  CHECK_EQUAL("full mask keeps its edge", ones, 36);
+
+  memset(raw, 0, sizeof(raw));
+  raw[0] = raw[1] = raw[6] = raw[7] = 1;
+  ngb_morphology(raw, 6, 6, final_mask);
+  for (b = 0, ones = 0; b < 36; b++) {
+    ones += final_mask[b];
+  }
+  CHECK_EQUAL("corner 2 x 2 survives", ones, 4);
+  CHECK_EQUAL("corner 2 x 2 block (1, 1)", final_mask[7], 1);
+
+  memset(raw, 0, sizeof(raw));
+  raw[2 * 6 + 2] = raw[2 * 6 + 3] = raw[3 * 6 + 2] = raw[3 * 6 + 3] = 1;
+  ngb_morphology(raw, 6, 6, final_mask);
+  for (b = 0, ones = 0; b < 36; b++) {
+    ones += final_mask[b];
+  }
+  CHECK_EQUAL("interior 2 x 2 vanishes", ones, 0);
+
+  memset(raw, 0, sizeof(raw));
+  raw[0] = 1;
+  ngb_morphology(raw, 6, 6, final_mask);
+  for (b = 0, ones = 0; b < 36; b++) {
+    ones += final_mask[b];
+  }
+  CHECK_EQUAL("single corner block vanishes", ones, 0);
+
+  memset(raw, 1, sizeof(raw));
+  raw[2 * 6 + 3] = 0;
+  ngb_morphology(raw, 6, 6, final_mask);
+  CHECK_EQUAL("close fills a hole", final_mask[2 * 6 + 3], 1);
+
+  /* A 3 x 3 square at the top edge survives, a 2-wide bar does not */
+  memset(raw, 0, sizeof(raw));
+  for (b = 0; b < 3; b++) {
+    raw[0 * 6 + 1 + b] = raw[1 * 6 + 1 + b] = raw[2 * 6 + 1 + b] = 1;
+  }
+  ngb_morphology(raw, 6, 6, final_mask);
+  for (b = 0, ones = 0; b < 36; b++) {
+    ones += final_mask[b];
+  }
+  CHECK_EQUAL("edge 3 x 3 square closes the gap to the edge", ones, 12);
+  CHECK_EQUAL("gap column filled", final_mask[1 * 6 + 0], 1);
+}
+
+static void test_signature(void) {
+  static uint8_t frame[64 * 64];
+  uint32_t signature[32];
+  int y;
+  int x;
+  int i;
+  int good;
+
+  /* Horizontal ridges every 8 rows, bin 0: sig[i] = 16 p(40 - i) for block (1, 1) */
+  section("stripe signature, bin 0");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)(y % 8 == 0 ? 200 : 50);
+    }
+  }
+  ngb_frequency_signature(frame, 64, 64, 1, 1, 0, signature);
+  for (i = 0, good = 1; i < 32; i++) {
+    uint32_t expected = (40 - i) % 8 == 0 ? 3200u : 800u;
+    if (signature[i] != expected) {
+      good = 0;
+      printf("  sig[%d] = %u, expected %u\n", i, signature[i], expected);
+    }
+  }
+  CHECK_EQUAL("stripe signature samples", good, 1);
+  CHECK_EQUAL("stripe period 8 is bin 2", ngb_frequency_bin(signature), 2);
+
+  /* Vertical ridges every 10 columns, bin 8: sig[i] = 16 p(cx + i - 16) */
+  section("stripe signature, bin 8");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)(x % 10 == 3 ? 250 : 10);
+    }
+  }
+  ngb_frequency_signature(frame, 64, 64, 2, 1, 8, signature);
+  for (i = 0, good = 1; i < 32; i++) {
+    uint32_t expected = (24 + i - 16) % 10 == 3 ? 4000u : 160u;
+    if (signature[i] != expected) {
+      good = 0;
+      printf("  sig[%d] = %u, expected %u\n", i, signature[i], expected);
+    }
+  }
+  CHECK_EQUAL("vertical stripe signature samples", good, 1);
+  CHECK_EQUAL("vertical stripe period 10 is bin 4", ngb_frequency_bin(signature), 4);
+
+  /* Clamp at the frame corner: block (0, 0) bin 0 rows below 0 repeat row 0 */
+  section("signature clamps at the corner");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)y;
+    }
+  }
+  ngb_frequency_signature(frame, 64, 64, 0, 0, 0, signature);
+  CHECK_EQUAL("corner sig[0] is row 24", signature[0], 16 * 24);
+  CHECK_EQUAL("corner sig[24] is row 0", signature[24], 0);
+  CHECK_EQUAL("corner sig[31] clamps to row 0", signature[31], 0);
+}
+
+static void set_peaks(uint32_t signature[32], const int *positions, int count) {
+  int n;
+
+  memset(signature, 0, 32 * sizeof(uint32_t));
+  for (n = 0; n < count; n++) {
+    signature[positions[n]] = 100;
+  }
+}
+
+static void test_frequency_bins(void) {
+  static const int period5[] = {2, 7, 12, 17, 22, 27};
+  static const int period6_25[] = {2, 8, 15, 21, 27};
+  static const int period6[] = {2, 8, 14, 20, 26};
+  static const int period15[] = {2, 17};
+  static const int period16[] = {2, 18};
+  static const int period4_75[] = {2, 7, 11, 16, 21};
+  static const int period8_75[] = {3, 12, 20, 29};
+  static const int single[] = {10};
+  static const int outside[] = {1, 30};
+  uint32_t signature[32];
+
+  section("frequency bin edges");
+  set_peaks(signature, period5, 6);
+  CHECK_EQUAL("period 5 is bin 0", ngb_frequency_bin(signature), 0);
+  set_peaks(signature, period6, 5);
+  CHECK_EQUAL("period 6 is bin 0", ngb_frequency_bin(signature), 0);
+  set_peaks(signature, period6_25, 5);
+  CHECK_EQUAL("period 6.25 is bin 1", ngb_frequency_bin(signature), 1);
+  set_peaks(signature, period8_75, 4);
+  CHECK_EQUAL("period 8.67 is bin 2", ngb_frequency_bin(signature), 2);
+  set_peaks(signature, period15, 2);
+  CHECK_EQUAL("period 15 is bin 7", ngb_frequency_bin(signature), 7);
+  set_peaks(signature, period16, 2);
+  CHECK_EQUAL("period 16 fails", ngb_frequency_bin(signature), -1);
+  set_peaks(signature, period4_75, 5);
+  CHECK_EQUAL("period 4.75 fails", ngb_frequency_bin(signature), -1);
+  set_peaks(signature, single, 1);
+  CHECK_EQUAL("one peak fails", ngb_frequency_bin(signature), -1);
+  set_peaks(signature, outside, 2);
+  CHECK_EQUAL("peaks at 1 and 30 are not counted", ngb_frequency_bin(signature), -1);
+  memset(signature, 0, sizeof(signature));
+  CHECK_EQUAL("flat signature fails", ngb_frequency_bin(signature), -1);
+
+  /* A plateau counts once, at its first position */
+  memset(signature, 0, sizeof(signature));
+  signature[5] = signature[6] = 100;
+  signature[16] = signature[17] = 100;
+  CHECK_EQUAL("plateaus at 5 and 16, period 11, bin 4", ngb_frequency_bin(signature), 4);
+}
+
+static void test_fill_in(void) {
+  uint8_t foreground[9];
+  int8_t measured[9];
+  uint8_t frequency[9];
+  uint8_t row_foreground[7];
+  int8_t row_measured[7];
+  uint8_t row_frequency[7];
+  int b;
+
+  section("fill-in rounding");
+  memset(foreground, 1, sizeof(foreground));
+  memset(measured, -1, sizeof(measured));
+  measured[0] = 1;
+  measured[1] = 2;
+  foreground[2] = foreground[3] = foreground[5] = foreground[6] = foreground[7] = foreground[8] = 0;
+  ngb_fill_in(foreground, measured, 3, 3, 6, frequency);
+  CHECK_EQUAL("bins 1 and 2 round up to 2", frequency[4], 2);
+  CHECK_EQUAL("valid block keeps its bin", frequency[0], 1);
+  CHECK_EQUAL("background block is 0", frequency[2], 0);
+
+  memset(foreground, 1, sizeof(foreground));
+  memset(measured, -1, sizeof(measured));
+  measured[0] = 0;
+  measured[1] = 1;
+  measured[2] = 1;
+  foreground[3] = foreground[5] = foreground[6] = foreground[7] = foreground[8] = 0;
+  ngb_fill_in(foreground, measured, 3, 3, 6, frequency);
+  CHECK_EQUAL("bins 0, 1, 1 give 1", frequency[4], 1);
+
+  memset(foreground, 1, sizeof(foreground));
+  memset(measured, 3, sizeof(measured));
+  measured[0] = 2;
+  measured[4] = -1;
+  ngb_fill_in(foreground, measured, 3, 3, 6, frequency);
+  CHECK_EQUAL("bins 2 and seven 3s give 3", frequency[4], 3);
+
+  /* A valid background block does not count */
+  memset(foreground, 1, sizeof(foreground));
+  memset(measured, -1, sizeof(measured));
+  measured[0] = 7;
+  foreground[0] = 0;
+  ngb_fill_in(foreground, measured, 3, 3, 5, frequency);
+  CHECK_EQUAL("no valid neighbour gives the default", frequency[4], 5);
+  CHECK_EQUAL("background with a measured bin is 0", frequency[0], 0);
+
+  section("fill-in iterations");
+  memset(row_foreground, 1, sizeof(row_foreground));
+  memset(row_measured, -1, sizeof(row_measured));
+  row_measured[0] = 6;
+  ngb_fill_in(row_foreground, row_measured, 7, 1, 1, row_frequency);
+  for (b = 1; b <= 4; b++) {
+    CHECK_EQUAL("filled within 4 steps", row_frequency[b], 6);
+  }
+  CHECK_EQUAL("step 5 takes the default", row_frequency[5], 1);
+  CHECK_EQUAL("step 6 takes the default", row_frequency[6], 1);
+}
+
+static void test_kernels(void) {
+  static uint8_t bytes[NGB_KERNEL_BYTES];
+  int16_t canonical[NGB_COEFFICIENTS];
+  int16_t window[8][NGB_KERNEL_WINDOW];
+  int16_t block[NGB_KERNEL_WINDOW];
+  int16_t file[NGB_COEFFICIENTS];
+  int q;
+  int i;
+  int t;
+  int k;
+  int good;
+
+  /* Distinct coefficients, point symmetric by construction */
+  section("kernel packing");
+  memset(bytes, 0xA5, sizeof(bytes));
+  for (q = 0; q < NGB_KERNEL_COUNT; q++) {
+    for (i = 0; i < NGB_COEFFICIENTS; i++) {
+      pack_coefficient(bytes, q, i, ((q * 7 + i * 9) % 1024) - 512);
+    }
+  }
+  for (q = 0, good = 1; q < NGB_KERNEL_COUNT; q++) {
+    ngb_canonical_coefficients(bytes, q, canonical);
+    for (i = 0; i < NGB_COEFFICIENTS; i++) {
+      if (canonical[i] != ((q * 7 + i * 9) % 1024) - 512) {
+        good = 0;
+      }
+    }
+  }
+  CHECK_EQUAL("coefficients unpack with sign", good, 1);
+  ngb_canonical_coefficients(bytes, 0, canonical);
+  CHECK_EQUAL("coefficient 0 of kernel 0", canonical[0], -512);
+  CHECK_EQUAL("coefficient 112 of kernel 0, word 9 lane 4", canonical[112], 1008 % 1024 - 512);
+
+  section("dihedral transforms");
+  ngb_canonical_coefficients(bytes, 13, canonical);
+  for (t = 0; t < 8; t++) {
+    ngb_transformed_kernel(bytes, 13, t, window[t]);
+  }
+  for (i = 0, good = 1; i < NGB_COEFFICIENTS; i++) {
+    if (window[0][i] != canonical[i] || window[0][224 - i] != canonical[i]) {
+      good = 0;
+    }
+  }
+  CHECK_EQUAL("transform 0 is the canonical kernel, point symmetric", good, 1);
+  for (t = 0; t < 4; t++) {
+    char what[64];
+    snprintf(what, sizeof(what), "transform %d equals transform %d", t + 4, t);
+    CHECK_EQUAL(what, memcmp(window[t], window[t + 4], sizeof(window[t])), 0);
+  }
+  for (i = 0, good = 1; i < NGB_KERNEL_WINDOW; i++) {
+    int r = i / 15;
+    int c = i % 15;
+    if (window[1][i] != window[0][c * 15 + r]) {
+      good = 0;
+    }
+    if (window[3][i] != window[0][(14 - r) * 15 + c]) {
+      good = 0;
+    }
+    if (window[2][i] != window[0][c * 15 + (14 - r)]) {
+      good = 0;
+    }
+  }
+  CHECK_EQUAL("transforms 1, 2, 3 are transpose, rotation, flip", good, 1);
+  CHECK_EQUAL("transform 1 tap (-7, -6) is canonical (-6, -7)", window[1][1], canonical[15]);
+  CHECK_EQUAL("transform 2 tap (-7, -7) is canonical (-7, 7)", window[2][0], canonical[14]);
+  CHECK_EQUAL("transform 3 tap (-7, 0) is canonical (7, 0)", window[3][7], canonical[224 - 217]);
+
+  section("bin table and coefficient file");
+  for (k = 0, good = 1; k < 16; k++) {
+    static const int expected_o[16] = {0, 1, 2, 3, 4, 3, 2, 1, 0, 1, 2, 3, 4, 3, 2, 1};
+    static const int expected_t[16] = {0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 3};
+    int o;
+    int f;
+    ngb_kernel_select(k, &o, &t);
+    if (o != expected_o[k] || t != expected_t[k]) {
+      good = 0;
+    }
+    for (f = 0; f < 8; f++) {
+      ngb_block_kernel(bytes, k, f, block);
+      ngb_transformed_kernel(bytes, 8 * o + f, t, window[0]);
+      if (memcmp(block, window[0], sizeof(block)) != 0) {
+        good = 0;
+      }
+      ngb_coefficient_file(bytes, 8 * o + f, t, file);
+      if (memcmp(file, block, sizeof(file)) != 0) {
+        good = 0;
+      }
+      for (i = 0; i < NGB_COEFFICIENTS; i++) {
+        if (block[224 - i] != file[i]) {
+          good = 0;
+        }
+      }
+    }
+  }
+  CHECK_EQUAL("block kernel follows the bin table, file is its first 113 taps", good, 1);
+}
+
+static void test_pass3_arithmetic(void) {
+  section("normalize");
+  CHECK_EQUAL("normalize saturates high", ngb_normalize(200, 100, 64), 127);
+  CHECK_EQUAL("normalize 1 step", ngb_normalize(101, 100, 32), 1);
+  CHECK_EQUAL("normalize half rounds up", ngb_normalize(99, 100, 16), 0);
+  CHECK_EQUAL("normalize floors below half", ngb_normalize(99, 100, 17), -1);
+  CHECK_EQUAL("normalize saturates low", ngb_normalize(0, 255, 255), -128);
+  CHECK_EQUAL("normalize gain 2.0", ngb_normalize(110, 100, 64), 20);
+
+  section("output pixel");
+  CHECK_EQUAL("shift 0 saturates", ngb_output_pixel(1000, 0, 0), 255);
+  CHECK_EQUAL("shift 0 adds offset", ngb_output_pixel(-5, 0, 10), 5);
+  CHECK_EQUAL("shift 0 below zero", ngb_output_pixel(-11, 0, 10), 0);
+  CHECK_EQUAL("shift 1 rounds -3 to -1", ngb_output_pixel(-3, 1, 128), 127);
+  CHECK_EQUAL("shift 1 rounds -2 to -1", ngb_output_pixel(-2, 1, 128), 127);
+  CHECK_EQUAL("shift 1 rounds 3 to 2", ngb_output_pixel(3, 1, 128), 130);
+  CHECK_EQUAL("shift 13", ngb_output_pixel(900000, 13, 100), 210);
+  CHECK_EQUAL("shift 31", ngb_output_pixel(33554431, 31, 7), 7);
+  CHECK_EQUAL("shift 31 negative", ngb_output_pixel(-33554432, 31, 7), 7);
+  CHECK_EQUAL("shift 31 floors", ngb_output_pixel(-1073741825LL, 31, 7), 6);
+
+  section("record packing");
+  CHECK_EQUAL("record fields", ngb_record(15, 7, 1, 0xAB, 0xCD, 0xEF), 0xEFCDABFFu);
+  CHECK_EQUAL("record background", ngb_record(3, 0, 0, 1, 2, 3), 0x03020103u);
+}
+
+static void test_job(void) {
+  static uint8_t frame[64 * 64];
+  static uint8_t image[64 * 64];
+  static uint8_t bytes[NGB_KERNEL_BYTES];
+  static ngb_trace_t trace;
+  uint32_t records[16];
+  ngb_config_t config;
+  int b;
+  int y;
+  int x;
+  int good;
+
+  memset(bytes, 0, sizeof(bytes));
+  memset(&config, 0, sizeof(config));
+
+  section("job size checks");
+  config.height = 64;
+  config.width = 48;
+  CHECK_EQUAL("width 48 refused", ngb_run_job(&config, frame, bytes, records, image, NULL),
+              NGB_ERROR_SIZE);
+  config.width = 272;
+  CHECK_EQUAL("width 272 refused", ngb_run_job(&config, frame, bytes, records, image, NULL),
+              NGB_ERROR_SIZE);
+  config.width = 72;
+  CHECK_EQUAL("width 72 refused", ngb_run_job(&config, frame, bytes, records, image, NULL),
+              NGB_ERROR_SIZE);
+  config.width = 64;
+  config.height = 416;
+  CHECK_EQUAL("height 416 refused", ngb_run_job(&config, frame, bytes, records, image, NULL),
+              NGB_ERROR_SIZE);
+
+  /* Flat frame, everything background by the variance threshold */
+  section("job on a flat frame");
+  memset(frame, 128, sizeof(frame));
+  config.height = 64;
+  config.variance_threshold = 1;
+  config.fill_value = 33;
+  config.target_deviation = 40;
+  CHECK_EQUAL("flat job runs", ngb_run_job(&config, frame, bytes, records, image, NULL), NGB_OK);
+  for (b = 0, good = 1; b < 16; b++) {
+    if (records[b] != 0xFF800000u) {
+      good = 0;
+    }
+  }
+  CHECK_EQUAL("flat background records", records[5], 0xFF800000u);
+  CHECK_EQUAL("flat background records all equal", good, 1);
+  for (y = 0, good = 1; y < 64 * 64; y++) {
+    if (image[y] != 33) {
+      good = 0;
+    }
+  }
+  CHECK_EQUAL("flat background image is the fill value", good, 1);
+
+  /* Flat frame, all foreground: no peaks anywhere, default bin */
+  config.variance_threshold = 0;
+  config.default_frequency = 5;
+  config.output_offset = 77;
+  ngb_run_job(&config, frame, bytes, records, image, &trace);
+  CHECK_EQUAL("flat foreground record", records[9], 0xFF8000D0u);
+  CHECK_EQUAL("flat foreground measured bin fails", trace.measured_frequency[9], -1);
+  CHECK_EQUAL("flat foreground pixel is the offset", image[1000], 77);
+
+  /* Horizontal stripes of period 8 with a one-tap pair kernel at (0, -1) and (0, 1) */
+  section("job on horizontal stripes");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)((y % 8 == 0 ? 200 : 50) + (x % 3));
+    }
+  }
+  for (b = 0; b < NGB_KERNEL_COUNT; b++) {
+    pack_coefficient(bytes, b, 111, 1);
+  }
+  memset(&config, 0, sizeof(config));
+  config.width = 64;
+  config.height = 64;
+  config.target_deviation = 40;
+  config.output_offset = 128;
+  ngb_run_job(&config, frame, bytes, records, image, &trace);
+  for (b = 0, good = 1; b < 16; b++) {
+    if ((records[b] & 0xFF) != 0xA0) {
+      good = 0;
+      printf("  record %d = %08x\n", b, records[b]);
+    }
+  }
+  CHECK_EQUAL("stripes give bin 0, frequency 2, foreground", good, 1);
+  for (y = 0, good = 1; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      int left = x > 0 ? x - 1 : 0;
+      int right = x < 63 ? x + 1 : 63;
+      uint32_t left_record = records[(y / 16) * 4 + left / 16];
+      uint32_t right_record = records[(y / 16) * 4 + right / 16];
+      int expected = 128 +
+                     ngb_normalize(frame[y * 64 + left], (left_record >> 16) & 255,
+                                   left_record >> 24) +
+                     ngb_normalize(frame[y * 64 + right], (right_record >> 16) & 255,
+                                   right_record >> 24);
+      expected = expected < 0 ? 0 : expected > 255 ? 255 : expected;
+      if (image[y * 64 + x] != expected) {
+        good = 0;
+      }
+    }
+  }
+  CHECK_EQUAL("pair kernel sums the left and right neighbours", good, 1);
+
+  /* Vertical stripes use transform 1, so the pair becomes (-1, 0) and (1, 0) */
+  section("job on vertical stripes");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)((x % 8 == 0 ? 200 : 50) + (y % 3));
+    }
+  }
+  ngb_run_job(&config, frame, bytes, records, image, &trace);
+  for (b = 0, good = 1; b < 16; b++) {
+    if ((records[b] & 0xFF) != 0xA8) {
+      good = 0;
+      printf("  record %d = %08x\n", b, records[b]);
+    }
+  }
+  CHECK_EQUAL("vertical stripes give bin 8, frequency 2, foreground", good, 1);
+  for (y = 0, good = 1; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      int up = y > 0 ? y - 1 : 0;
+      int down = y < 63 ? y + 1 : 63;
+      uint32_t up_record = records[(up / 16) * 4 + x / 16];
+      uint32_t down_record = records[(down / 16) * 4 + x / 16];
+      int expected =
+          128 + ngb_normalize(frame[up * 64 + x], (up_record >> 16) & 255, up_record >> 24) +
+          ngb_normalize(frame[down * 64 + x], (down_record >> 16) & 255, down_record >> 24);
+      expected = expected < 0 ? 0 : expected > 255 ? 255 : expected;
+      if (image[y * 64 + x] != expected) {
+        good = 0;
+      }
+    }
+  }
+  CHECK_EQUAL("pair kernel sums the upper and lower neighbours", good, 1);
+  CHECK_EQUAL("trace orientation", trace.orientation[5], 8);
+  CHECK_EQUAL("trace records", trace.records[5], records[5]);
+}
+
+/* Fixed-seed generator for the random jobs */
+static uint32_t random_state = 12345;
+
+static uint32_t next_random(void) {
+  random_state = random_state * 1103515245u + 12345u;
+  return random_state >> 8;
+}
+
+static void test_extremes(void) {
+  static uint8_t frame[64 * 64];
+  ngb_sums_t sums;
+  int y;
+  int x;
+
+  /* Columns 0, 0, 255, 255 give |gx| = 1020 at every inner pixel */
+  section("largest sums");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)(x % 4 >= 2 ? 255 : 0);
+    }
+  }
+  ngb_block_sums(frame, 64, 64, 1, 1, &sums);
+  CHECK_EQUAL("largest GXX", sums.gxx, 256 * 1020 * 1020);
+  CHECK_EQUAL("largest GXX fits 28 bits", sums.gxx < (1u << 28), 1);
+  CHECK_EQUAL("largest S1", sums.pixel_sum, 128 * 255);
+  CHECK_EQUAL("largest S2", sums.square_sum, 128 * 255 * 255);
+  CHECK_EQUAL("largest variance", ngb_variance(sums.pixel_sum, sums.square_sum), 16256);
+  CHECK_EQUAL("gain of the largest variance", ngb_gain(16256, 255), 64);
+}
+
+static void test_random_jobs(void) {
+  static uint8_t frame[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
+  static uint8_t image[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
+  static uint8_t bytes[NGB_KERNEL_BYTES];
+  static ngb_trace_t trace;
+  uint32_t records[NGB_MAX_BLOCKS];
+  int job;
+
+  /* Random sizes, registers and frames; check field widths and record consistency */
+  section("random jobs");
+  for (job = 0; job < 24; job++) {
+    ngb_config_t config;
+    int width = 16 * (4 + (int)(next_random() % 13));
+    int height = 16 * (4 + (int)(next_random() % 22));
+    int style = job % 3;
+    int blocks;
+    int b;
+    int i;
+    int good = 1;
+
+    for (i = 0; i < NGB_KERNEL_BYTES; i++) {
+      bytes[i] = (uint8_t)next_random();
+    }
+    for (i = 0; i < width * height; i++) {
+      int y = i / width;
+      int x = i % width;
+      if (style == 0) {
+        frame[i] = (uint8_t)next_random();
+      } else if (style == 1) {
+        frame[i] = (uint8_t)(((x / 2 + y / 3) % 2) ? 255 : 0);
+      } else {
+        frame[i] = (uint8_t)(128 + (int)(100.0 * ((x * 7 + y * 3) % 9 - 4) / 4.0));
+      }
+    }
+    config.width = (uint32_t)width;
+    config.height = (uint32_t)height;
+    config.variance_threshold = next_random() % 3000;
+    config.coherence_threshold = next_random() % 120;
+    config.target_deviation = next_random() % 256;
+    config.default_frequency = next_random() % 8;
+    config.output_shift = next_random() % 32;
+    config.output_offset = next_random() % 256;
+    config.fill_value = next_random() % 256;
+    if (ngb_run_job(&config, frame, bytes, records, image, &trace) != NGB_OK) {
+      check(0, "random job runs", job, 0);
+      continue;
+    }
+    blocks = (width / 16) * (height / 16);
+    for (b = 0; b < blocks; b++) {
+      uint32_t record = records[b];
+      int foreground = (int)((record >> 7) & 1);
+      /* Sums fit the widths of the shared package */
+      if (trace.sums[b].gxx >= (1u << 29) || trace.sums[b].gyy >= (1u << 29) ||
+          trace.sums[b].gxy >= (1 << 28) || trace.sums[b].gxy < -(1 << 28) ||
+          trace.sums[b].pixel_sum >= (1u << 16) || trace.sums[b].square_sum >= (1u << 24)) {
+        good = 0;
+      }
+      if (foreground != trace.final_mask[b] || (!foreground && ((record >> 4) & 7) != 0) ||
+          ((record >> 8) & 255) != trace.coherence[b] || (record & 15) != trace.orientation[b]) {
+        good = 0;
+      }
+      if (!foreground && image[(b / (width / 16)) * 16 * width + (b % (width / 16)) * 16] !=
+                             config.fill_value) {
+        good = 0;
+      }
+    }
+    check(good, "random job records and widths", job, 1);
+  }
+}
+
+int main(void) {
+  test_shift_right();
+  test_cordic();
+  test_orientation_bins();
+  test_block_sums();
+  test_smoothing();
+  test_segmentation();
+  test_signature();
+  test_frequency_bins();
+  test_fill_in();
+  test_kernels();
+  test_pass3_arithmetic();
+  test_job();
+  test_extremes();
+  test_random_jobs();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
