@@ -15,6 +15,9 @@ UNIT_TESTS += sram_sp
 UNIT_TESTS += sram_sp_macro
 UNIT_TESTS += sync
 
+# Reference checks: C model self tests, Python self tests, model against Python
+CHECK_TESTS := model py crosscheck
+
 # Top-level tests, one line each, run by dv/tb/run_top.sh NAME
 TOP_TESTS :=
 
@@ -75,10 +78,11 @@ test:
 	run() { \
 	  local kind=$$1 name=$$2; \
 	  if [ "$$kind" = unit ]; then bash dv/run_unit.sh "$$name"; \
+	  elif [ "$$kind" = check ]; then $(MAKE) --no-print-directory check-$$name; \
 	  elif [ -f dv/tb/run_top.sh ]; then bash dv/tb/run_top.sh "$$name"; \
 	  else echo "top $$name: FAIL, dv/tb/run_top.sh is missing"; return 1; fi; \
 	}; \
-	for entry in $(UNIT_TESTS:%=unit:%) $(TOP_TESTS:%=top:%); do \
+	for entry in $(CHECK_TESTS:%=check:%) $(UNIT_TESTS:%=unit:%) $(TOP_TESTS:%=top:%); do \
 	  kind=$${entry%%:*}; name=$${entry#*:}; \
 	  echo "test: $$kind $$name"; \
 	  if run $$kind $$name; then \
@@ -95,6 +99,16 @@ test:
 	if [ $$((passed + failed + known)) -eq 0 ]; then echo "test: FAIL, no test is listed"; failed=1; fi; \
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+
+check-model:
+	@$(MAKE) --no-print-directory -f dv/model/model.mk model-check
+
+check-py:
+	@python3 dv/py/test_ngb_py.py
+
+check-crosscheck:
+	@python3 dv/py/ngb_crosscheck.py
 
 unit-%:
 	@bash dv/run_unit.sh $*

@@ -39,7 +39,7 @@ if ! verilator --binary --timing --assert -j 2 \
     -f "$unit_dir/files.f" "$unit_dir/tb_$name.sv" >"$build_dir/build.log" 2>&1; then
   tail -n 30 "$build_dir/build.log"
   echo "unit $name: FAIL, build error"
-  exit 1
+  exit 3
 fi
 
 # Run with a fixed seed
@@ -56,12 +56,13 @@ timeout "$timeout_seconds" "$build_dir/obj/sim" \
   +verilator+rand+reset+2 "+verilator+seed+$seed" "${plusargs[@]}" \
   2>&1 | tee "$build_dir/run.log" || status=$?
 
-# Judge by exit status and the closing count line
+# Judge by exit status and the closing count line. A build error exits 3 and a
+# wall-clock time-out exits 4, so the mutant runner can tell them from a failed test.
 summary=$(grep -E '^([A-Za-z]+: )?[0-9]+ passed, [0-9]+ failed' "$build_dir/run.log" | tail -n 1 || true)
 elapsed=$((SECONDS - start))
 if [ "$status" -eq 124 ]; then
   echo "unit $name: FAIL, timed out after $timeout_seconds s"
-  exit 1
+  exit 4
 elif [ "$status" -ne 0 ]; then
   echo "unit $name: FAIL, simulation exited with status $status"
   exit 1
