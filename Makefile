@@ -14,6 +14,8 @@ UNIT_TESTS += clock_gate
 UNIT_TESTS += sram_sp
 UNIT_TESTS += sram_sp_macro
 UNIT_TESTS += sync
+UNIT_TESTS += kbank
+UNIT_TESTS += gabor
 
 # Reference checks: C model self tests, Python self tests, model against Python
 CHECK_TESTS := model py crosscheck

@@ -1,0 +1,173 @@
+/* Pass 3 reference from the specification */
+#include <stdint.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define REF_MAX_WIDTH 256
+#define REF_MAX_HEIGHT 400
+#define REF_MAX_BLOCKS ((REF_MAX_WIDTH / 16) * (REF_MAX_HEIGHT / 16))
+#define REF_KERNEL_WORDS 400
+#define REF_LANES 4
+#define REF_RADIUS 7
+#define REF_TAPS 15
+#define REF_LAST 112
+
+static int ref_width;
+static int ref_height;
+static uint8_t ref_frame[REF_MAX_WIDTH * REF_MAX_HEIGHT];
+static int8_t ref_normalized[REF_MAX_WIDTH * REF_MAX_HEIGHT];
+static uint8_t ref_image[REF_MAX_WIDTH * REF_MAX_HEIGHT];
+static uint32_t ref_records[REF_MAX_BLOCKS];
+static uint32_t ref_kernels[REF_KERNEL_WORDS][REF_LANES];
+
+/* Floor shift of a signed value */
+static int64_t shift_floor(int64_t value, int amount) {
+  int64_t divisor = (int64_t)1 << amount;
+  if (value >= 0) {
+    return value / divisor;
+  }
+  return -((-value + divisor - 1) / divisor);
+}
+
+static int64_t clamp64(int64_t value, int64_t low, int64_t high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+void ref_reset(int width, int height) {
+  ref_width = width;
+  ref_height = height;
+  memset(ref_frame, 0, sizeof(ref_frame));
+  memset(ref_records, 0, sizeof(ref_records));
+}
+
+void ref_set_pixel(int y, int x, int value) { ref_frame[y * ref_width + x] = (uint8_t)value; }
+
+void ref_set_record(int block, int record) { ref_records[block] = (uint32_t)record; }
+
+void ref_set_kernel_lane(int word, int lane, int value) {
+  ref_kernels[word][lane] = (uint32_t)value;
+}
+
+/* Canonical coefficient i of kernel q, 10 bits two's complement */
+static int canonical(int q, int i) {
+  int word = 10 * q + i / 12;
+  int bit = 10 * (i % 12);
+  int field = 0;
+  int k;
+  for (k = 0; k < 10; k++) {
+    int b = bit + k;
+    field |= (int)((ref_kernels[word][b / 32] >> (b % 32)) & 1u) << k;
+  }
+  return field >= 512 ? field - 1024 : field;
+}
+
+/* Kernel coefficient at offset (dr, dc) under transform t */
+static int kernel_tap(int q, int t, int dr, int dc) {
+  int sr;
+  int sc;
+  int s;
+  switch (t & 7) {
+    case 0: sr = dr; sc = dc; break;
+    case 1: sr = dc; sc = dr; break;
+    case 2: sr = dc; sc = -dr; break;
+    case 3: sr = -dr; sc = dc; break;
+    case 4: sr = -dr; sc = -dc; break;
+    case 5: sr = -dc; sc = -dr; break;
+    case 6: sr = -dc; sc = dr; break;
+    default: sr = dr; sc = -dc; break;
+  }
+  s = REF_TAPS * (sr + REF_RADIUS) + (sc + REF_RADIUS);
+  if (s > REF_LAST) {
+    s = 2 * REF_LAST - s;
+  }
+  return canonical(q, s);
+}
+
+/* Coefficient i of the file loaded for kernel q and transform t */
+int ref_coefficient(int q, int t, int i) {
+  return kernel_tap(q, t, i / REF_TAPS - REF_RADIUS, i % REF_TAPS - REF_RADIUS);
+}
+
+/* Kernel and transform of an orientation bin */
+static void kernel_select(int k, int f, int *q, int *t) {
+  int o;
+  if (k <= 4) {
+    o = k;
+    *t = 0;
+  } else if (k <= 8) {
+    o = 8 - k;
+    *t = 1;
+  } else if (k <= 12) {
+    o = k - 8;
+    *t = 2;
+  } else {
+    o = 16 - k;
+    *t = 3;
+  }
+  *q = 8 * o + f;
+}
+
+static int ref_taps[40][8][REF_TAPS * REF_TAPS];
+
+void ref_run(int output_shift, int output_offset, int fill_value) {
+  int bw = ref_width / 16;
+  int y;
+  int x;
+  int q;
+  int t;
+  int dr;
+  int dc;
+  /* Build every transformed kernel once */
+  for (q = 0; q < 40; q++) {
+    for (t = 0; t < 8; t++) {
+      for (dr = -REF_RADIUS; dr <= REF_RADIUS; dr++) {
+        for (dc = -REF_RADIUS; dc <= REF_RADIUS; dc++) {
+          ref_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] = kernel_tap(q, t, dr, dc);
+        }
+      }
+    }
+  }
+  for (y = 0; y < ref_height; y++) {
+    for (x = 0; x < ref_width; x++) {
+      uint32_t record = ref_records[(y / 16) * bw + x / 16];
+      int64_t mean = (record >> 16) & 255;
+      int64_t gain = (record >> 24) & 255;
+      int64_t product = ((int64_t)ref_frame[y * ref_width + x] - mean) * gain;
+      ref_normalized[y * ref_width + x] = (int8_t)clamp64(shift_floor(product + 16, 5), -128, 127);
+    }
+  }
+  for (y = 0; y < ref_height; y++) {
+    for (x = 0; x < ref_width; x++) {
+      uint32_t record = ref_records[(y / 16) * bw + x / 16];
+      int64_t acc = 0;
+      int64_t r;
+      if (((record >> 7) & 1) == 0) {
+        ref_image[y * ref_width + x] = (uint8_t)fill_value;
+        continue;
+      }
+      kernel_select((int)(record & 15), (int)((record >> 4) & 7), &q, &t);
+      for (dr = -REF_RADIUS; dr <= REF_RADIUS; dr++) {
+        int row = (int)clamp64(y + dr, 0, ref_height - 1);
+        for (dc = -REF_RADIUS; dc <= REF_RADIUS; dc++) {
+          int col = (int)clamp64(x + dc, 0, ref_width - 1);
+          acc += (int64_t)ref_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] *
+                 ref_normalized[row * ref_width + col];
+        }
+      }
+      r = acc;
+      if (output_shift != 0) {
+        r = shift_floor(acc + ((int64_t)1 << (output_shift - 1)), output_shift);
+      }
+      ref_image[y * ref_width + x] = (uint8_t)clamp64(r + output_offset, 0, 255);
+    }
+  }
+}
+
+int ref_output(int y, int x) { return ref_image[y * ref_width + x]; }
+
+#ifdef __cplusplus
+}
+#endif

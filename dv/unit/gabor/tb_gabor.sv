@@ -1,0 +1,730 @@
+// Pass 3 filter and kernel bank test
+
+module tb_gabor;
+  import ngb_pkg::*;
+
+  import "DPI-C" function void ref_reset(
+    input int width,
+    input int height
+  );
+  import "DPI-C" function void ref_set_pixel(
+    input int y,
+    input int x,
+    input int value
+  );
+  import "DPI-C" function void ref_set_record(
+    input int block,
+    input int record
+  );
+  import "DPI-C" function void ref_set_kernel_lane(
+    input int word,
+    input int lane,
+    input int value
+  );
+  import "DPI-C" function void ref_run(
+    input int output_shift,
+    input int output_offset,
+    input int fill_value
+  );
+  import "DPI-C" function int ref_output(
+    input int y,
+    input int x
+  );
+
+  localparam int SEED = 1;
+  // Frame buffer from rtl/, or the behavioural tile model when 0
+  localparam bit USE_FBUF = 1'b1;
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int ABORT_IDLE_CYCLES = 2;
+  localparam int KERNEL_LANES = KSRAM_DATA_WIDTH / 32;
+  localparam int TREE_TARGET_PERCENT = 65;
+  localparam string KERNEL_FILE = "dv/tests/cases/kernels.hex";
+
+  typedef enum int {
+    MASK_ALL,
+    MASK_NONE,
+    MASK_RANDOM,
+    MASK_CHECKER,
+    MASK_STAIRCASE,
+    MASK_PARTIAL,
+    MASK_SPLIT,
+    MASK_BINS
+  } mask_e;
+
+  typedef enum int {
+    CREDITS_FAST,
+    CREDITS_RANDOM,
+    CREDITS_STARVED
+  } credit_mode_e;
+
+  typedef struct {
+    string        name;
+    int           width;
+    int           height;
+    mask_e        mask;
+    int           bins_offset;
+    bit           ridges;
+    credit_mode_e credits;
+    int           grant_percent;
+    int           output_shift;
+    int           output_offset;
+    int           fill_value;
+    bit           check_timing;
+    bit           check_ratio;
+  } job_t;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Control
+  logic                                                        start;
+  logic                                                        abort;
+  job_config_t                                                 job_config;
+
+  // Tile port
+  logic                                                        tile_valid;
+  tile_request_t                                               tile_request;
+  logic                                                        tile_response_valid;
+  logic          [        FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] tile_data;
+
+  // Block map
+  logic                                                        bmap_valid;
+  bmap_request_t                                               bmap_request;
+  logic                                                        bmap_grant;
+  logic                                                        bmap_read_valid;
+  logic          [      RECORD_WIDTH-1:0]                      bmap_read_data;
+
+  // Kernel selection
+  logic                                                        next_valid;
+  logic          [KERNEL_INDEX_WIDTH-1:0]                      next_kernel;
+  logic          [   TRANSFORM_WIDTH-1:0]                      next_transform;
+  logic                                                        next_ready;
+  logic                                                        next_loaded;
+  logic                                                        advance;
+  logic signed   [        COEF_COUNT-1:0][     COEF_WIDTH-1:0] coefficients;
+
+  // Kernel load and window
+  logic                                                        load_valid;
+  logic          [  KSRAM_ADDR_WIDTH-1:0]                      load_address;
+  logic          [  KSRAM_DATA_WIDTH-1:0]                      load_data;
+  logic                                                        window_done;
+  logic          [    APB_DATA_WIDTH-1:0]                      window_read_data;
+
+  // Output bytes
+  logic                                                        pixel_valid;
+  logic          [       PIXEL_WIDTH-1:0]                      pixel;
+  logic                                                        credit_return;
+  logic                                                        tree_enable;
+  logic                                                        norm_enable;
+  logic                                                        busy;
+
+  ngb_gabor u_gabor (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_start          (start),
+      .i_abort          (abort),
+      .i_config         (job_config),
+      .o_busy           (busy),
+      .o_tile_valid     (tile_valid),
+      .o_tile_request   (tile_request),
+      .i_tile_valid     (tile_response_valid),
+      .i_tile_data      (tile_data),
+      .o_bmap_valid     (bmap_valid),
+      .o_bmap_request   (bmap_request),
+      .i_bmap_grant     (bmap_grant),
+      .i_bmap_read_valid(bmap_read_valid),
+      .i_bmap_read_data (bmap_read_data),
+      .o_next_valid     (next_valid),
+      .o_next_kernel    (next_kernel),
+      .o_next_transform (next_transform),
+      .i_next_ready     (next_ready),
+      .i_next_loaded    (next_loaded),
+      .o_advance        (advance),
+      .i_coefficients   (coefficients),
+      .o_pixel_valid    (pixel_valid),
+      .o_pixel          (pixel),
+      .i_credit_return  (credit_return),
+      .o_tree_enable    (tree_enable),
+      .o_norm_enable    (norm_enable)
+  );
+
+  ngb_kbank u_kbank (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_start              (start),
+      .i_load_valid         (load_valid),
+      .i_load_address       (load_address),
+      .i_load_data          (load_data),
+      .i_window_valid       (1'b0),
+      .i_window_write       (1'b0),
+      .i_window_address     ('0),
+      .i_window_write_data  ('0),
+      .i_window_write_strobe('0),
+      .o_window_done        (window_done),
+      .o_window_read_data   (window_read_data),
+      .i_next_valid         (next_valid),
+      .i_next_kernel        (next_kernel),
+      .i_next_transform     (next_transform),
+      .o_next_ready         (next_ready),
+      .o_next_loaded        (next_loaded),
+      .i_advance            (advance),
+      .o_coefficients       (coefficients)
+  );
+
+  // Frame, records and kernels of the current job
+  logic [PIXEL_WIDTH-1:0] frame[MAX_FRAME_HEIGHT][MAX_FRAME_WIDTH];
+  logic [RECORD_WIDTH-1:0] records[MAX_BLOCKS];
+  logic [KSRAM_DATA_WIDTH-1:0] kernels[KSRAM_DEPTH];
+
+  // Frame-buffer write port
+  logic fbuf_write_valid;
+  logic [ROW_WIDTH-1:0] fbuf_write_row;
+  logic [COL_WORD_WIDTH-1:0] fbuf_write_col_word;
+  logic [FBUF_DATA_WIDTH-1:0] fbuf_write_data;
+  logic model_tile_valid;
+  logic [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] model_tile_data;
+  logic fbuf_tile_valid;
+  logic [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] fbuf_tile_data;
+  logic gather_ready;
+  logic gather_valid;
+  logic [GATHER_SAMPLES-1:0][PIXEL_WIDTH-1:0] gather_pixels;
+  logic [GATHER_TAG_WIDTH-1:0] gather_tag;
+
+  ngb_fbuf u_fbuf (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_height        (job_config.height),
+      .i_write_valid   (fbuf_write_valid),
+      .i_write_row     (fbuf_write_row),
+      .i_write_col_word(fbuf_write_col_word),
+      .i_write_data    (fbuf_write_data),
+      .i_tile_valid    (tile_valid),
+      .i_tile_request  (tile_request),
+      .o_tile_valid    (fbuf_tile_valid),
+      .o_tile_data     (fbuf_tile_data),
+      .i_gather_valid  (1'b0),
+      .i_gather_samples('0),
+      .i_gather_tag    ('0),
+      .o_gather_ready  (gather_ready),
+      .o_gather_valid  (gather_valid),
+      .o_gather_pixels (gather_pixels),
+      .o_gather_tag    (gather_tag)
+  );
+
+  // Behavioural tile model, lanes one cycle after the request
+  always @(posedge clk) begin
+    model_tile_valid <= tile_valid;
+    if (tile_valid) begin
+      for (int lane = 0; lane < FBUF_BANKS; lane++) begin
+        int row;
+        row = int'(tile_request.first_row) + lane;
+        if (row < 0) row = 0;
+        if (row > int'(job_config.height) - 1) row = int'(job_config.height) - 1;
+        for (int pixel_index = 0; pixel_index < PIXELS_PER_WORD; pixel_index++) begin
+          model_tile_data[lane][8*pixel_index+:8] <= frame[row][8*tile_request.col_word+pixel_index];
+        end
+      end
+    end
+  end
+
+  assign tile_response_valid = USE_FBUF ? fbuf_tile_valid : model_tile_valid;
+  assign tile_data = USE_FBUF ? fbuf_tile_data : model_tile_data;
+
+  // Check the frame buffer against the model
+  always @(posedge clk) begin
+    if (USE_FBUF && rst_n && model_tile_valid &&
+        (!fbuf_tile_valid || fbuf_tile_data != model_tile_data)) begin
+      $display("  frame buffer tile differs from the model at cycle %0d", cycle);
+      tile_errors++;
+    end
+  end
+
+  // Grant block-map reads with a chosen probability
+  int   grant_percent;
+  logic grant_allow_r;
+
+  assign bmap_grant = bmap_valid && grant_allow_r;
+
+  always @(posedge clk) begin
+    grant_allow_r   <= ($urandom_range(99) < grant_percent);
+    bmap_read_valid <= bmap_grant && !bmap_request.write;
+    if (bmap_grant) begin
+      bmap_read_data <= records[bmap_request.address];
+    end
+  end
+
+  // Collect bytes and return credits
+  int unsigned        cycle;
+  credit_mode_e       credit_mode;
+  int                 bytes_received;
+  logic         [7:0] received         [MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT];
+  int                 credit_due       [                                 $];
+  int                 last_due;
+  int                 start_cycle;
+  int                 first_byte_cycle;
+  int                 strip_end_cycle  [                                 $];
+  int                 tree_cycles;
+  int                 norm_cycles;
+  logic               counting;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    credit_return <= 1'b0;
+    if (credit_due.size() > 0 && credit_due[0] <= int'(cycle)) begin
+      credit_return <= 1'b1;
+      void'(credit_due.pop_front());
+    end
+    if (counting) begin
+      tree_cycles += int'(tree_enable);
+      norm_cycles += int'(norm_enable);
+    end
+    if (pixel_valid) begin
+      if (bytes_received == 0) begin
+        first_byte_cycle = int'(cycle);
+      end
+      if (bytes_received < MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT) begin
+        received[bytes_received] = pixel;
+      end
+      bytes_received++;
+      if (bytes_received % (2 * int'(job_config.width)) == 0) begin
+        strip_end_cycle.push_back(int'(cycle));
+      end
+      if (bytes_received % CREDIT_RETURN_BYTES == 0) begin
+        int due;
+        case (credit_mode)
+          CREDITS_FAST:   due = int'(cycle) + 1;
+          CREDITS_RANDOM: due = int'(cycle) + int'($urandom_range(40));
+          default:        due = int'(cycle) + 100 + int'($urandom_range(400));
+        endcase
+        if (credit_mode == CREDITS_STARVED && due < last_due + 24) begin
+          due = last_due + 24;
+        end
+        if (due <= last_due) begin
+          due = last_due + 1;
+        end
+        last_due = due;
+        credit_due.push_back(due);
+      end
+    end
+  end
+
+  int passed;
+  int failed;
+  int tile_errors;
+
+  // Write all kernel words through the load port
+  task automatic load_kernels();
+    for (int word = 0; word < KSRAM_DEPTH; word++) begin
+      load_valid   <= 1'b1;
+      load_address <= KSRAM_ADDR_WIDTH'(word);
+      load_data    <= kernels[word];
+      @(posedge clk);
+      for (int lane = 0; lane < KERNEL_LANES; lane++) begin
+        ref_set_kernel_lane(word, lane, int'(kernels[word][32*lane+:32]));
+      end
+    end
+    load_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic random_kernels();
+    for (int word = 0; word < KSRAM_DEPTH; word++) begin
+      for (int lane = 0; lane < KERNEL_LANES; lane++) begin
+        kernels[word][32*lane+:32] = $urandom;
+      end
+    end
+  endtask
+
+  task automatic file_kernels();
+    logic [63:0] beats[2*KSRAM_DEPTH];
+    $readmemh(KERNEL_FILE, beats);
+    for (int word = 0; word < KSRAM_DEPTH; word++) begin
+      kernels[word] = {beats[2*word+1], beats[2*word]};
+      if ($isunknown(kernels[word])) begin
+        $fatal(1, "cannot read %s", KERNEL_FILE);
+      end
+    end
+  endtask
+
+  // Write the frame through the frame-buffer write port
+  task automatic write_frame(job_t job);
+    job_config.height = SIZE_WIDTH'(job.height);
+    for (int y = 0; y < job.height; y++) begin
+      for (int word = 0; word < job.width / PIXELS_PER_WORD; word++) begin
+        @(negedge clk);
+        fbuf_write_valid    = 1'b1;
+        fbuf_write_row      = ROW_WIDTH'(y);
+        fbuf_write_col_word = COL_WORD_WIDTH'(word);
+        for (int pixel_index = 0; pixel_index < PIXELS_PER_WORD; pixel_index++) begin
+          fbuf_write_data[8*pixel_index+:8] = frame[y][PIXELS_PER_WORD*word+pixel_index];
+        end
+      end
+    end
+    @(negedge clk);
+    fbuf_write_valid = 1'b0;
+  endtask
+
+  // Decide whether a block is foreground
+  function automatic bit block_foreground(job_t job, int br, int bc);
+    int bw;
+    int bh;
+    int background_target;
+    int cut;
+    bw = job.width / 16;
+    bh = job.height / 16;
+    background_target = (bw * bh * 2) / 5;
+    case (job.mask)
+      MASK_NONE:      return 1'b0;
+      MASK_RANDOM:    return $urandom_range(1) == 1;
+      MASK_CHECKER:   return ((br + bc) % 2) == 0;
+      MASK_STAIRCASE: return (bc >= br / 2) && (bc <= br / 2 + 3) || (bc + br / 3 == bw - 1);
+      MASK_PARTIAL: begin
+        // Left columns background, 40% of blocks
+        cut = background_target / bh;
+        return !(bc < cut || (bc == cut && br < background_target - cut * bh));
+      end
+      MASK_SPLIT: begin
+        // Background gap in the middle, 40% of blocks
+        cut = background_target / bh;
+        return !((bc >= (bw - cut) / 2 && bc < (bw - cut) / 2 + cut) ||
+                 (bc == (bw - cut) / 2 + cut && br < background_target - cut * bh));
+      end
+      default:        return 1'b1;
+    endcase
+  endfunction
+
+  // Build frame and records of a job
+  task automatic build_job(job_t job);
+    int bw;
+    bw = job.width / 16;
+    ref_reset(job.width, job.height);
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) begin
+        int value;
+        if (job.ridges) begin
+          value = 128 + int'(90.0 * $cos(0.9 * x + 0.4 * y + 0.002 * x * y));
+        end else begin
+          value = int'($urandom_range(255));
+        end
+        frame[y][x] = 8'(value);
+        ref_set_pixel(y, x, value);
+      end
+    end
+    write_frame(job);
+    for (int br = 0; br < job.height / 16; br++) begin
+      for (int bc = 0; bc < bw; bc++) begin
+        block_record_t record;
+        int            block;
+        int            combination;
+        block = br * bw + bc;
+        record.foreground = block_foreground(job, br, bc);
+        record.orientation = 4'($urandom_range(15));
+        record.frequency = 3'($urandom_range(7));
+        record.coherence = 8'($urandom_range(255));
+        record.mean = 8'($urandom_range(60, 200));
+        record.gain = ($urandom_range(3) == 0) ? 8'($urandom_range(255)) :
+            8'($urandom_range(8, 48));
+        if (job.mask == MASK_BINS) begin
+          combination        = (job.bins_offset + block) % 128;
+          record.orientation = 4'(combination % 16);
+          record.frequency   = 3'(combination / 16);
+        end
+        records[block] = record;
+        ref_set_record(block, int'(record));
+      end
+    end
+  endtask
+
+  // Run one job and compare every byte
+  task automatic run_job(job_t job);
+    int mismatches;
+    int watchdog;
+    int strips;
+    int strip_cycles;
+    int pass_cycles;
+    int expected_cycles;
+    int timing_errors;
+    bit ok;
+    build_job(job);
+    ref_run(job.output_shift, job.output_offset, job.fill_value);
+    job_config               = '0;
+    job_config.width         = SIZE_WIDTH'(job.width);
+    job_config.height        = SIZE_WIDTH'(job.height);
+    job_config.output_shift  = 5'(job.output_shift);
+    job_config.output_offset = 8'(job.output_offset);
+    job_config.fill_value    = 8'(job.fill_value);
+    grant_percent            = job.grant_percent;
+    credit_mode              = job.credits;
+    bytes_received           = 0;
+    credit_due.delete();
+    strip_end_cycle.delete();
+    last_due    = 0;
+    tree_cycles = 0;
+    norm_cycles = 0;
+    @(posedge clk);
+    start <= 1'b1;
+    counting <= 1'b1;
+    start_cycle = int'(cycle);
+    @(posedge clk);
+    start <= 1'b0;
+    watchdog = 0;
+    do begin
+      @(posedge clk);
+      watchdog++;
+    end while (busy && watchdog < WATCHDOG_CYCLES);
+    counting <= 1'b0;
+    pass_cycles = int'(cycle) - start_cycle;
+    ok = 1'b1;
+    if (watchdog >= WATCHDOG_CYCLES) begin
+      $display("  %s: watchdog expired after %0d cycles", job.name, watchdog);
+      ok = 1'b0;
+    end
+    repeat (4) @(posedge clk);
+
+    // Compare bytes in strip order
+    if (bytes_received != job.width * job.height) begin
+      $display("  %s: received %0d bytes, expected %0d", job.name, bytes_received,
+               job.width * job.height);
+      ok = 1'b0;
+    end
+    mismatches = 0;
+    for (int index = 0; index < bytes_received && index < job.width * job.height; index++) begin
+      int strip;
+      int position;
+      int y;
+      int x;
+      int expected;
+      strip    = index / (2 * job.width);
+      position = index % (2 * job.width);
+      x        = position / 2;
+      y        = 2 * strip + position % 2;
+      expected = ref_output(y, x);
+      if (int'(received[index]) != expected) begin
+        mismatches++;
+        if (mismatches <= 8) begin
+          $display("  %s: byte (%0d, %0d) seen %0d expected %0d, block record %08x", job.name, y,
+                   x, received[index], expected, records[(y/16)*(job.width/16)+x/16]);
+        end
+      end
+    end
+    if (mismatches != 0) begin
+      $display("  %s: %0d mismatching bytes", job.name, mismatches);
+      ok = 1'b0;
+    end
+    if (tile_errors != 0) begin
+      $display("  %s: %0d tiles differ between frame buffer and model", job.name, tile_errors);
+      ok = 1'b0;
+      tile_errors = 0;
+    end
+
+    // Check 2W + 28 cycles per strip
+    strips = job.height / 2;
+    strip_cycles = 2 * job.width + 28;
+    timing_errors = 0;
+    if (job.check_timing) begin
+      for (int strip = 1; strip < strip_end_cycle.size(); strip++) begin
+        if (strip_end_cycle[strip] - strip_end_cycle[strip-1] != strip_cycles) begin
+          timing_errors++;
+          if (timing_errors <= 4) begin
+            $display("  %s: strip %0d took %0d cycles, expected %0d", job.name, strip,
+                     strip_end_cycle[strip] - strip_end_cycle[strip-1], strip_cycles);
+          end
+        end
+      end
+      if (timing_errors != 0) ok = 1'b0;
+    end
+    expected_cycles = strips * strip_cycles;
+    $display("  %s: %0d x %0d, %0d pass-3 cycles = %0d x %0d + %0d, first byte after %0d",
+             job.name, job.width, job.height, pass_cycles, strips, strip_cycles,
+             pass_cycles - expected_cycles, first_byte_cycle - start_cycle);
+    $display("  %s: tree enable %0d cycles (%0.1f%%), norm enable %0d cycles (%0.1f%%)", job.name,
+             tree_cycles, 100.0 * tree_cycles / pass_cycles, norm_cycles,
+             100.0 * norm_cycles / pass_cycles);
+    if (job.check_ratio && (tree_cycles * 100 > TREE_TARGET_PERCENT * pass_cycles ||
+                            norm_cycles * 100 > TREE_TARGET_PERCENT * pass_cycles)) begin
+      $display("  %s: enable ratio above %0d%%", job.name, TREE_TARGET_PERCENT);
+      ok = 1'b0;
+    end
+    if (ok) begin
+      passed++;
+      $display("PASS %s", job.name);
+    end else begin
+      failed++;
+      $display("FAIL %s", job.name);
+    end
+  endtask
+
+  // Abort a job midway and check busy falls
+  task automatic run_abort(job_t job, int abort_after);
+    int idle_cycles;
+    build_job(job);
+    job_config        = '0;
+    job_config.width  = SIZE_WIDTH'(job.width);
+    job_config.height = SIZE_WIDTH'(job.height);
+    credit_mode       = job.credits;
+    grant_percent     = job.grant_percent;
+    bytes_received    = 0;
+    credit_due.delete();
+    last_due = 0;
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    repeat (abort_after) @(posedge clk);
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    idle_cycles = 0;
+    while (busy && idle_cycles < 10) begin
+      @(posedge clk);
+      idle_cycles++;
+    end
+    repeat (4) @(posedge clk);
+    if (idle_cycles <= ABORT_IDLE_CYCLES && !busy && !pixel_valid && !next_valid) begin
+      passed++;
+      $display("PASS %s: busy low %0d cycles after abort", job.name, idle_cycles + 1);
+    end else begin
+      failed++;
+      $display("FAIL %s: busy still high %0d cycles after abort", job.name, idle_cycles + 1);
+    end
+  endtask
+
+  function automatic job_t make_job(string name, int width, int height, mask_e mask);
+    job_t job;
+    job.name          = name;
+    job.width         = width;
+    job.height        = height;
+    job.mask          = mask;
+    job.bins_offset   = 0;
+    job.ridges        = 1'b0;
+    job.credits       = CREDITS_RANDOM;
+    job.grant_percent = 70;
+    job.output_shift  = 8;
+    job.output_offset = 128;
+    job.fill_value    = 37;
+    job.check_timing  = 1'b0;
+    job.check_ratio   = 1'b0;
+    return job;
+  endfunction
+
+  initial begin
+    job_t job;
+    void'($urandom(SEED));
+    passed              = 0;
+    failed              = 0;
+    cycle               = 0;
+    start               = 1'b0;
+    abort               = 1'b0;
+    load_valid          = 1'b0;
+    tile_errors         = 0;
+    fbuf_write_valid    = 1'b0;
+    fbuf_write_row      = '0;
+    fbuf_write_col_word = '0;
+    fbuf_write_data     = '0;
+    load_address        = '0;
+    load_data           = '0;
+    credit_mode         = CREDITS_FAST;
+    grant_percent       = 100;
+    counting            = 1'b0;
+    job_config          = '0;
+
+    rst_n               = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    $display("loading random kernels");
+    random_kernels();
+    load_kernels();
+
+    // Frame corners, all foreground
+    job = make_job("corners_64x64", 64, 64, MASK_ALL);
+    job.credits = CREDITS_FAST;
+    job.grant_percent = 100;
+    job.check_timing = 1'b1;
+    run_job(job);
+
+    job = make_job("corners_80x112_shift0", 80, 112, MASK_ALL);
+    job.output_shift = 0;
+    job.output_offset = 0;
+    run_job(job);
+
+    // Every orientation bin and frequency bin
+    for (int part = 0; part < 2; part++) begin
+      job = make_job($sformatf("bins_128x128_part%0d", part), 128, 128, MASK_BINS);
+      job.bins_offset = 64 * part;
+      job.output_shift = 6 + part;
+      run_job(job);
+    end
+
+    // Foreground edges in every direction
+    job = make_job("checker_96x80", 96, 80, MASK_CHECKER);
+    run_job(job);
+    job = make_job("staircase_128x96", 128, 96, MASK_STAIRCASE);
+    job.output_shift = 10;
+    job.output_offset = 90;
+    run_job(job);
+    job = make_job("random_mask_160x64", 160, 64, MASK_RANDOM);
+    job.output_shift = 31;
+    run_job(job);
+    job = make_job("background_64x64", 64, 64, MASK_NONE);
+    job.check_timing = 1'b1;
+    job.credits = CREDITS_FAST;
+    job.grant_percent = 100;
+    run_job(job);
+
+    // Credit starvation
+    job = make_job("starved_64x96", 64, 96, MASK_CHECKER);
+    job.credits = CREDITS_STARVED;
+    job.grant_percent = 30;
+    run_job(job);
+
+    // Kernel reload between two jobs with the same records
+    void'($urandom(SEED + 7));
+    job = make_job("reload_before_64x64", 64, 64, MASK_ALL);
+    run_job(job);
+    $display("reloading kernels");
+    random_kernels();
+    load_kernels();
+    void'($urandom(SEED + 7));
+    job = make_job("reload_after_64x64", 64, 64, MASK_ALL);
+    run_job(job);
+
+    // Abort and restart
+    job = make_job("abort_64x64", 64, 64, MASK_RANDOM);
+    run_abort(job, 700);
+    job = make_job("after_abort_64x64", 64, 64, MASK_RANDOM);
+    run_job(job);
+
+    // Shipped kernels on ridges, full size, enable ratios
+    $display("loading %s", KERNEL_FILE);
+    file_kernels();
+    load_kernels();
+    job = make_job("partial_256x400", 256, 400, MASK_PARTIAL);
+    job.ridges = 1'b1;
+    job.credits = CREDITS_FAST;
+    job.grant_percent = 100;
+    job.check_timing = 1'b1;
+    job.check_ratio = 1'b1;
+    job.output_shift = 6;
+    run_job(job);
+    job = make_job("split_256x400", 256, 400, MASK_SPLIT);
+    job.ridges = 1'b1;
+    job.credits = CREDITS_FAST;
+    job.grant_percent = 100;
+    job.check_timing = 1'b1;
+    job.output_shift = 6;
+    run_job(job);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "gabor test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+/* Coefficient file reference from the specification */
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define REF_KERNEL_WORDS 400
+#define REF_LANES 4
+#define REF_RADIUS 7
+#define REF_TAPS 15
+#define REF_LAST 112
+
+static uint32_t ref_kernels[REF_KERNEL_WORDS][REF_LANES];
+
+void ref_set_kernel_lane(int word, int lane, int value) {
+  ref_kernels[word][lane] = (uint32_t)value;
+}
+
+int ref_get_kernel_lane(int word, int lane) { return (int)ref_kernels[word][lane]; }
+
+/* Canonical coefficient i of kernel q, 10 bits two's complement */
+static int canonical(int q, int i) {
+  int word = 10 * q + i / 12;
+  int bit = 10 * (i % 12);
+  int field = 0;
+  int k;
+  for (k = 0; k < 10; k++) {
+    int b = bit + k;
+    field |= (int)((ref_kernels[word][b / 32] >> (b % 32)) & 1u) << k;
+  }
+  return field >= 512 ? field - 1024 : field;
+}
+
+/* Coefficient i of the file for kernel q under transform t */
+int ref_coefficient(int q, int t, int i) {
+  int dr = i / REF_TAPS - REF_RADIUS;
+  int dc = i % REF_TAPS - REF_RADIUS;
+  int sr;
+  int sc;
+  int s;
+  switch (t & 7) {
+    case 0: sr = dr; sc = dc; break;
+    case 1: sr = dc; sc = dr; break;
+    case 2: sr = dc; sc = -dr; break;
+    case 3: sr = -dr; sc = dc; break;
+    case 4: sr = -dr; sc = -dc; break;
+    case 5: sr = -dc; sc = -dr; break;
+    case 6: sr = -dc; sc = dr; break;
+    default: sr = dr; sc = -dc; break;
+  }
+  s = REF_TAPS * (sr + REF_RADIUS) + (sc + REF_RADIUS);
+  if (s > REF_LAST) {
+    s = 2 * REF_LAST - s;
+  }
+  return canonical(q, s);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,75 @@
+// Pass 3 filter types
+package ngb_gabor_pkg;
+  import ngb_pkg::*;
+
+  // Window and normalization
+  localparam int KERNEL_RADIUS = KERNEL_TAPS / 2;
+  localparam int WINDOW_ROWS = FBUF_BANKS;
+  localparam int WINDOW_COLS = KERNEL_TAPS;
+  localparam int NORM_LANES = FBUF_BANKS / 2;
+  localparam int NORM_WIDTH = 8;
+  localparam int DIFF_WIDTH = PIXEL_WIDTH + 1;
+  localparam int GAIN_WIDTH = 8;
+  localparam int SCALED_WIDTH = DIFF_WIDTH + GAIN_WIDTH + 1;
+  localparam int NORM_SHIFT = 5;
+  localparam int NORM_ROUND = 2 ** (NORM_SHIFT - 1);
+  localparam int PIXEL_INDEX_WIDTH = $clog2(PIXELS_PER_WORD);
+
+  // Multiply and add tree
+  localparam int PAIR_WIDTH = NORM_WIDTH + 1;
+  localparam int PRODUCT_WIDTH = PAIR_WIDTH + COEF_WIDTH;
+  localparam int ACC_WIDTH = 26;
+  localparam int TREE_STAGES = 5;
+
+  // Sequencing
+  localparam int STEP_WIDTH = 9;
+  localparam int STRIP_WIDTH = 8;
+  localparam int BLOCK_COL_WIDTH = BLOCK_X_WIDTH;
+  localparam int BLOCK_ROW_WIDTH = BLOCK_Y_WIDTH;
+  localparam int CREDIT_WIDTH = $clog2(IMAGE_BUFFER_BYTES + 1);
+  localparam int BYTES_PER_STEP = 2;
+  localparam int LOOKUPS = 3;
+  localparam int LOOKUP_LOW = 0;
+  localparam int LOOKUP_HIGH = 1;
+  localparam int LOOKUP_OUTPUT = 2;
+
+  // Cycles from issue to each stage
+  localparam int ISSUE_TO_NORM = 3;
+  localparam int ISSUE_TO_SHIFT = 7;
+  localparam int ISSUE_TO_TREE = 8;
+
+  // Mean and gain of one block
+  typedef struct packed {
+    logic [PIXEL_WIDTH-1:0] mean;
+    logic [GAIN_WIDTH-1:0]  gain;
+  } block_scale_t;
+
+  // Kernel choice of one block
+  typedef struct packed {
+    logic                          foreground;
+    logic [KERNEL_INDEX_WIDTH-1:0] kernel;
+    logic [TRANSFORM_WIDTH-1:0]    transform;
+  } block_kernel_t;
+
+  // Half a column to normalize
+  typedef struct packed {
+    logic                         valid;
+    logic                         half;
+    logic [PIXEL_INDEX_WIDTH-1:0] pixel;
+    block_scale_t                 scale_a;
+    block_scale_t                 scale_b;
+    logic [NORM_LANES-1:0]        lane_b;
+  } norm_slot_t;
+
+  // One cycle of an issued column step
+  typedef struct packed {
+    logic valid;
+    logic second;
+    logic shift;
+    logic output_valid;
+    logic foreground;
+    logic advance;
+    logic strip_last;
+  } step_event_t;
+
+endpackage

@@ -1,0 +1,285 @@
+// Pass 3 block records and kernel requests
+module ngb_gabor_records
+  import ngb_pkg::*;
+  import ngb_gabor_pkg::*;
+(
+    input  logic                                                        i_clk,
+    input  logic                                                        i_rst_n,
+    input  logic                                                        i_start,
+    input  logic                                                        i_abort,
+    input  logic                                                        i_busy,
+    // Only the block count of the width is used
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          [        SIZE_WIDTH-1:0]                      i_width,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [        SIZE_WIDTH-1:0]                      i_height,
+    // Lookups for the issue point
+    input  logic          [       STRIP_WIDTH-1:0]                      i_issue_strip,
+    output logic                                                        o_strip_ready,
+    input  logic          [   BLOCK_COL_WIDTH-1:0]                      i_scale_block,
+    output block_scale_t                                                o_scale_a,
+    output block_scale_t                                                o_scale_b,
+    input  logic          [           LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] i_lookup_block,
+    output logic          [           LOOKUPS-1:0]                      o_lookup_foreground,
+    // Block map reads
+    output logic                                                        o_bmap_valid,
+    output bmap_request_t                                               o_bmap_request,
+    input  logic                                                        i_bmap_grant,
+    input  logic                                                        i_bmap_read_valid,
+    input  logic          [      RECORD_WIDTH-1:0]                      i_bmap_read_data,
+    // Kernel requests in visit order
+    output logic                                                        o_next_valid,
+    output logic          [KERNEL_INDEX_WIDTH-1:0]                      o_next_kernel,
+    output logic          [   TRANSFORM_WIDTH-1:0]                      o_next_transform,
+    input  logic                                                        i_next_ready,
+    output logic                                                        o_request_sent
+);
+
+  localparam int BUFFERS = 2;
+  localparam int ROW_SPAN = FBUF_BANKS / 2;
+
+  typedef enum logic [1:0] {
+    FETCH_IDLE,
+    FETCH_REQUEST,
+    FETCH_WAIT
+  } fetch_state_e;
+
+  // Choose canonical kernel and transform of a record
+  function automatic block_kernel_t kernel_of(input logic foreground,
+                                              input logic [ORIENT_BIN_WIDTH-1:0] orientation,
+                                              input logic [FREQ_BIN_WIDTH-1:0] frequency);
+    block_kernel_t choice;
+    choice.foreground = foreground;
+    if (orientation <= 4'd4) begin
+      choice.kernel    = {orientation[2:0], frequency};
+      choice.transform = 3'd0;
+    end else if (orientation <= 4'd8) begin
+      choice.kernel    = {3'(4'd8 - orientation), frequency};
+      choice.transform = 3'd1;
+    end else if (orientation <= 4'd12) begin
+      choice.kernel    = {3'(orientation - 4'd8), frequency};
+      choice.transform = 3'd2;
+    end else begin
+      choice.kernel    = {3'(5'd16 - 5'(orientation)), frequency};
+      choice.transform = 3'd3;
+    end
+    return choice;
+  endfunction
+
+  // Job geometry
+  logic          [    BLOCK_COL_WIDTH:0] blocks_wide;
+  logic          [      STRIP_WIDTH-1:0] strips;
+
+  // Fetch state
+  fetch_state_e                          fetch_state_r;
+  logic          [      STRIP_WIDTH-1:0] fetched_r;
+  logic          [  BLOCK_COL_WIDTH-1:0] fetch_block_r;
+  logic                                  fetch_second_r;
+  logic                                  fetch_start;
+  logic                                  fetch_last;
+  logic          [       SIZE_WIDTH-1:0] fetch_row;
+  logic signed   [       SIZE_WIDTH+1:0] fetch_first_row;
+  logic          [         SIZE_WIDTH:0] fetch_last_row;
+  logic          [  BLOCK_ROW_WIDTH-1:0] row_a;
+  logic          [  BLOCK_ROW_WIDTH-1:0] row_b;
+  logic          [  BLOCK_ROW_WIDTH-1:0] row_output;
+  logic                                  two_rows;
+  logic                                  output_b;
+  logic          [BLOCK_INDEX_WIDTH-1:0] fetch_index;
+  logic                                  flight_last_r;
+  logic          [  BLOCK_COL_WIDTH-1:0] flight_block_r;
+  logic                                  flight_second_r;
+  logic                                  flight_output_r;
+  logic                                  flight_both_r;
+  // Coherence is not used in pass 3
+  // verilator lint_off UNUSEDSIGNAL
+  block_record_t                         read_record;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Record buffers, one per strip in flight
+  block_scale_t                          scale_a_r       [BUFFERS][MAX_BLOCKS_X];
+  block_scale_t                          scale_b_r       [BUFFERS][MAX_BLOCKS_X];
+  block_kernel_t                         choice_r        [BUFFERS][MAX_BLOCKS_X];
+
+  // Kernel walker
+  logic          [      STRIP_WIDTH-1:0] walk_strip_r;
+  logic          [  BLOCK_COL_WIDTH-1:0] walk_block_r;
+  logic                                  walk_active;
+  logic                                  walk_step;
+  block_kernel_t                         walk_choice;
+
+  assign blocks_wide = i_width[SIZE_WIDTH-1:BLOCK_COL_WIDTH];
+  assign strips = i_height[SIZE_WIDTH-1:1];
+
+  // Find the block rows of the strip being fetched
+  always_comb begin
+    fetch_row       = {fetched_r, 1'b0};
+    fetch_first_row = $signed({2'b00, fetch_row}) - (SIZE_WIDTH + 2)'(KERNEL_RADIUS);
+    fetch_last_row  = {1'b0, fetch_row} + (SIZE_WIDTH + 1)'(ROW_SPAN);
+    if (fetch_first_row < 0) begin
+      row_a = '0;
+    end else begin
+      row_a = BLOCK_ROW_WIDTH'(fetch_first_row >>> BLOCK_COL_WIDTH);
+    end
+    if (fetch_last_row > (SIZE_WIDTH + 1)'(i_height - 1'b1)) begin
+      row_b = BLOCK_ROW_WIDTH'((i_height - 1'b1) >> BLOCK_COL_WIDTH);
+    end else begin
+      row_b = BLOCK_ROW_WIDTH'(fetch_last_row >> BLOCK_COL_WIDTH);
+    end
+    row_output = BLOCK_ROW_WIDTH'(fetch_row >> BLOCK_COL_WIDTH);
+    two_rows   = (row_a != row_b);
+    output_b   = (row_output != row_a);
+  end
+
+  assign fetch_start = i_busy && (fetch_state_r == FETCH_IDLE) && (fetched_r < strips) &&
+      ({1'b0, fetched_r} <= {1'b0, i_issue_strip} + 1'b1) &&
+      ({1'b0, fetched_r} <= {1'b0, walk_strip_r} + 1'b1);
+  assign fetch_last = (fetch_second_r || !two_rows) &&
+      ({1'b0, fetch_block_r} == blocks_wide - 1'b1);
+  assign fetch_index = BLOCK_INDEX_WIDTH'(fetch_second_r ? row_b : row_a) *
+      BLOCK_INDEX_WIDTH'(blocks_wide) + BLOCK_INDEX_WIDTH'(fetch_block_r);
+
+  // Request records of both block rows, block by block
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_state_r  <= FETCH_IDLE;
+      fetched_r      <= '0;
+      fetch_block_r  <= '0;
+      fetch_second_r <= 1'b0;
+    end else if (i_start || i_abort) begin
+      fetch_state_r  <= FETCH_IDLE;
+      fetched_r      <= '0;
+      fetch_block_r  <= '0;
+      fetch_second_r <= 1'b0;
+    end else begin
+      case (fetch_state_r)
+        FETCH_IDLE: begin
+          if (fetch_start) begin
+            fetch_state_r  <= FETCH_REQUEST;
+            fetch_block_r  <= '0;
+            fetch_second_r <= 1'b0;
+          end
+        end
+        FETCH_REQUEST: begin
+          if (i_bmap_grant) begin
+            if (fetch_last) begin
+              fetch_state_r <= FETCH_WAIT;
+            end else if (two_rows && !fetch_second_r) begin
+              fetch_second_r <= 1'b1;
+            end else begin
+              fetch_second_r <= 1'b0;
+              fetch_block_r  <= fetch_block_r + 1'b1;
+            end
+          end
+        end
+        FETCH_WAIT: begin
+          if (i_bmap_read_valid && flight_last_r) begin
+            fetch_state_r <= FETCH_IDLE;
+            fetched_r     <= fetched_r + 1'b1;
+          end
+        end
+        default: fetch_state_r <= FETCH_IDLE;
+      endcase
+    end
+  end
+
+  assign o_bmap_valid = (fetch_state_r == FETCH_REQUEST);
+  always_comb begin
+    o_bmap_request            = '0;
+    o_bmap_request.write      = 1'b0;
+    o_bmap_request.address    = fetch_index;
+    o_bmap_request.write_data = '0;
+    o_bmap_request.write_mask = '0;
+  end
+
+  // Remember where the granted read goes
+  always_ff @(posedge i_clk) begin
+    if (o_bmap_valid && i_bmap_grant) begin
+      flight_last_r   <= fetch_last;
+      flight_block_r  <= fetch_block_r;
+      flight_second_r <= fetch_second_r;
+      flight_output_r <= (fetch_second_r == output_b);
+      flight_both_r   <= !two_rows;
+    end
+  end
+
+  // Store mean, gain and kernel choice
+  assign read_record = block_record_t'(i_bmap_read_data);
+
+  always_ff @(posedge i_clk) begin
+    if (i_bmap_read_valid) begin
+      if (!flight_second_r) begin
+        scale_a_r[fetched_r[0]][flight_block_r] <= {read_record.mean, read_record.gain};
+      end
+      if (flight_second_r || flight_both_r) begin
+        scale_b_r[fetched_r[0]][flight_block_r] <= {read_record.mean, read_record.gain};
+      end
+      if (flight_output_r) begin
+        choice_r[fetched_r[0]][flight_block_r] <=
+            kernel_of(read_record.foreground, read_record.orientation, read_record.frequency);
+      end
+    end
+  end
+
+  // Look up records for the issue point
+  assign o_strip_ready = i_busy && (fetched_r > i_issue_strip);
+  assign o_scale_a = scale_a_r[i_issue_strip[0]][i_scale_block];
+  assign o_scale_b = scale_b_r[i_issue_strip[0]][i_scale_block];
+  for (genvar lookup = 0; lookup < LOOKUPS; lookup++) begin : g_lookup
+    assign o_lookup_foreground[lookup] =
+        choice_r[i_issue_strip[0]][i_lookup_block[lookup]].foreground;
+  end
+
+  // Walk foreground blocks in visit order
+  assign walk_choice = choice_r[walk_strip_r[0]][walk_block_r];
+  assign walk_active = i_busy && (walk_strip_r < strips) && (fetched_r > walk_strip_r);
+  assign o_next_valid = walk_active && walk_choice.foreground;
+  assign o_next_kernel = walk_choice.kernel;
+  assign o_next_transform = walk_choice.transform;
+  assign o_request_sent = o_next_valid && i_next_ready;
+  assign walk_step = walk_active && (!walk_choice.foreground || i_next_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_strip_r <= '0;
+      walk_block_r <= '0;
+    end else if (i_start || i_abort) begin
+      walk_strip_r <= '0;
+      walk_block_r <= '0;
+    end else if (walk_step) begin
+      if ({1'b0, walk_block_r} == blocks_wide - 1'b1) begin
+        walk_block_r <= '0;
+        walk_strip_r <= walk_strip_r + 1'b1;
+      end else begin
+        walk_block_r <= walk_block_r + 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Check request held until accepted
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   o_next_valid && !i_next_ready |=>
+                   o_next_valid && $stable(
+      {o_next_kernel, o_next_transform}
+  ))
+  else $error("ngb_gabor_records: kernel request changed before it was accepted");
+
+  // Check block-map request held until granted
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   o_bmap_valid && !i_bmap_grant |=> o_bmap_valid && $stable(
+      o_bmap_request
+  ))
+  else $error("ngb_gabor_records: block-map request changed before grant");
+
+  // Check read data only for a granted read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_bmap_read_valid |-> (fetch_state_r != FETCH_IDLE) || i_start || i_abort)
+  else $error("ngb_gabor_records: block-map data without a request");
+
+  // Check a strip spans at most two block rows
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bmap_valid |-> (row_b - row_a) <= 1)
+  else $error("ngb_gabor_records: strip spans more than two block rows");
+`endif
+
+endmodule

@@ -1,0 +1,298 @@
+// Pass 3 multiply and add tree
+module ngb_gabor_tree
+  import ngb_pkg::*;
+  import ngb_gabor_pkg::*;
+(
+    input  logic                                                           i_clk,
+    input  logic                                                           i_rst_n,
+    input  logic                                                           i_flush,
+    input  logic        [            4:0]                                  i_output_shift,
+    input  logic        [PIXEL_WIDTH-1:0]                                  i_output_offset,
+    input  logic        [PIXEL_WIDTH-1:0]                                  i_fill_value,
+    // Output entering the tree
+    input  logic                                                           i_valid,
+    input  logic                                                           i_foreground,
+    input  logic                                                           i_second,
+    input  logic                                                           i_last,
+    input  logic signed [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] i_window,
+    input  logic signed [ COEF_COUNT-1:0][ COEF_WIDTH-1:0]                 i_coefficients,
+    // Output bytes
+    output logic                                                           o_pixel_valid,
+    output logic        [PIXEL_WIDTH-1:0]                                  o_pixel,
+    output logic                                                           o_pixel_last,
+    output logic                                                           o_enable,
+    output logic                                                           o_empty
+);
+
+  localparam int CENTER = COEF_COUNT - 1;
+  localparam int MIRROR_SUM = 2 * CENTER;
+  localparam int SUMS_1 = (COEF_COUNT + 1) / 2;
+  localparam int SUMS_2A = (SUMS_1 + 1) / 2;
+  localparam int SUMS_2 = (SUMS_2A + 1) / 2;
+  localparam int SUMS_3A = (SUMS_2 + 1) / 2;
+  localparam int SUMS_3 = (SUMS_3A + 1) / 2;
+  localparam int SUMS_4A = (SUMS_3 + 1) / 2;
+  localparam int WIDTH_1 = PRODUCT_WIDTH + 1;
+  localparam int WIDTH_2 = WIDTH_1 + 2;
+  localparam int WIDTH_3 = WIDTH_2 + 2;
+  localparam int WIDTH_4 = WIDTH_3 + 2;
+  localparam int ROUND_WIDTH = 34;
+  localparam int PIXEL_MAX = 2 ** PIXEL_WIDTH - 1;
+
+  // Stage enables, gated clocks and travelling bits
+  logic        [TREE_STAGES-1:0]                    stage_enable;
+  logic        [TREE_STAGES-1:0]                    stage_clk;
+  logic        [TREE_STAGES-1:0]                    stage_valid_r;
+  logic        [TREE_STAGES-1:0]                    stage_foreground_r;
+  logic        [TREE_STAGES-1:0]                    stage_last_r;
+
+  // Stage registers
+  logic signed [ COEF_COUNT-1:0][   PAIR_WIDTH-1:0] pair;
+  logic signed [ COEF_COUNT-1:0][   PAIR_WIDTH-1:0] pair_r;
+  logic signed [ COEF_COUNT-1:0][PRODUCT_WIDTH-1:0] product;
+  logic signed [     SUMS_1-1:0][      WIDTH_1-1:0] sum_1;
+  logic signed [     SUMS_1-1:0][      WIDTH_1-1:0] sum_1_r;
+  logic signed [    SUMS_2A-1:0][        WIDTH_1:0] sum_2a;
+  logic signed [     SUMS_2-1:0][      WIDTH_2-1:0] sum_2;
+  logic signed [     SUMS_2-1:0][      WIDTH_2-1:0] sum_2_r;
+  logic signed [    SUMS_3A-1:0][        WIDTH_2:0] sum_3a;
+  logic signed [     SUMS_3-1:0][      WIDTH_3-1:0] sum_3;
+  logic signed [     SUMS_3-1:0][      WIDTH_3-1:0] sum_3_r;
+  logic signed [    SUMS_4A-1:0][        WIDTH_3:0] sum_4a;
+  logic signed [            0:0][      WIDTH_4-1:0] sum_4;
+  logic signed [  ACC_WIDTH-1:0]                    acc_r;
+
+  // Output stage
+  logic                                             pixel_valid_r;
+  logic        [PIXEL_WIDTH-1:0]                    pixel_r;
+  logic                                             pixel_last_r;
+  logic        [PIXEL_WIDTH-1:0]                    pixel_filtered;
+
+  // Open each stage for the foreground output entering it
+  assign stage_enable[0] = i_valid && i_foreground;
+  for (genvar stage = 1; stage < TREE_STAGES; stage++) begin : g_enable
+    assign stage_enable[stage] = stage_valid_r[stage-1] && stage_foreground_r[stage-1];
+  end
+  assign o_enable = |stage_enable;
+
+  for (genvar stage = 0; stage < TREE_STAGES; stage++) begin : g_gate
+    ngb_clock_gate u_stage_gate (
+        .i_clk        (i_clk),
+        .i_enable     (stage_enable[stage] || !i_rst_n),
+        .i_test_enable(1'b0),
+        .o_clk        (stage_clk[stage])
+    );
+  end
+
+  // Move the output bits every cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      stage_valid_r      <= '0;
+      stage_foreground_r <= '0;
+      stage_last_r       <= '0;
+    end else begin
+      stage_valid_r      <= {stage_valid_r[TREE_STAGES-2:0], i_valid};
+      stage_foreground_r <= {stage_foreground_r[TREE_STAGES-2:0], i_foreground};
+      stage_last_r       <= {stage_last_r[TREE_STAGES-2:0], i_last};
+    end
+  end
+
+  // Pre-add symmetric pairs, rows 0 to 14 or 1 to 15
+  for (genvar index = 0; index < CENTER; index++) begin : g_pair
+    localparam int ROW = index / KERNEL_TAPS;
+    localparam int COL = index % KERNEL_TAPS;
+    localparam int MIRROR_ROW = (MIRROR_SUM - index) / KERNEL_TAPS;
+    localparam int MIRROR_COL = (MIRROR_SUM - index) % KERNEL_TAPS;
+    logic signed [NORM_WIDTH-1:0] tap;
+    logic signed [NORM_WIDTH-1:0] mirror;
+    assign tap = i_second ? i_window[ROW+1][COL] : i_window[ROW][COL];
+    assign mirror = i_second ? i_window[MIRROR_ROW+1][MIRROR_COL] :
+        i_window[MIRROR_ROW][MIRROR_COL];
+    assign pair[index] = PAIR_WIDTH'(tap) + PAIR_WIDTH'(mirror);
+  end
+
+  assign pair[CENTER] = PAIR_WIDTH'($signed(
+      i_second ? i_window[KERNEL_RADIUS+1][KERNEL_RADIUS] : i_window[KERNEL_RADIUS][KERNEL_RADIUS]
+  ));
+
+  always_ff @(posedge stage_clk[0]) begin
+    pair_r <= pair;
+  end
+
+  // Multiply with the active coefficients and add one level
+  for (genvar index = 0; index < COEF_COUNT; index++) begin : g_product
+    assign product[index] = PRODUCT_WIDTH'($signed(
+        pair_r[index]
+    )) * PRODUCT_WIDTH'($signed(
+        i_coefficients[index]
+    ));
+  end
+
+  ngb_gabor_add_level #(
+      .COUNT(COEF_COUNT),
+      .WIDTH(PRODUCT_WIDTH)
+  ) u_level_1 (
+      .i_terms(product),
+      .o_sums (sum_1)
+  );
+
+  always_ff @(posedge stage_clk[1]) begin
+    sum_1_r <= sum_1;
+  end
+
+  // Add two levels per stage
+  ngb_gabor_add_level #(
+      .COUNT(SUMS_1),
+      .WIDTH(WIDTH_1)
+  ) u_level_2a (
+      .i_terms(sum_1_r),
+      .o_sums (sum_2a)
+  );
+
+  ngb_gabor_add_level #(
+      .COUNT(SUMS_2A),
+      .WIDTH(WIDTH_1 + 1)
+  ) u_level_2b (
+      .i_terms(sum_2a),
+      .o_sums (sum_2)
+  );
+
+  always_ff @(posedge stage_clk[2]) begin
+    sum_2_r <= sum_2;
+  end
+
+  ngb_gabor_add_level #(
+      .COUNT(SUMS_2),
+      .WIDTH(WIDTH_2)
+  ) u_level_3a (
+      .i_terms(sum_2_r),
+      .o_sums (sum_3a)
+  );
+
+  ngb_gabor_add_level #(
+      .COUNT(SUMS_3A),
+      .WIDTH(WIDTH_2 + 1)
+  ) u_level_3b (
+      .i_terms(sum_3a),
+      .o_sums (sum_3)
+  );
+
+  always_ff @(posedge stage_clk[3]) begin
+    sum_3_r <= sum_3;
+  end
+
+  ngb_gabor_add_level #(
+      .COUNT(SUMS_3),
+      .WIDTH(WIDTH_3)
+  ) u_level_4a (
+      .i_terms(sum_3_r),
+      .o_sums (sum_4a)
+  );
+
+  ngb_gabor_add_level #(
+      .COUNT(SUMS_4A),
+      .WIDTH(WIDTH_3 + 1)
+  ) u_level_4b (
+      .i_terms(sum_4a),
+      .o_sums (sum_4)
+  );
+
+  // The sum of 113 products fits the accumulator
+  always_ff @(posedge stage_clk[4]) begin
+    acc_r <= $signed(sum_4[0]);
+  end
+
+  // Round, shift, add offset and saturate
+  always_comb begin
+    logic signed [ROUND_WIDTH-1:0] rounded;
+    logic signed [ROUND_WIDTH-1:0] shifted;
+    rounded = ROUND_WIDTH'(acc_r);
+    if (i_output_shift != '0) begin
+      rounded = rounded + (ROUND_WIDTH'(1) <<< (i_output_shift - 1'b1));
+    end
+    shifted = (rounded >>> i_output_shift) + $signed(ROUND_WIDTH'(i_output_offset));
+    if (shifted < 0) begin
+      pixel_filtered = '0;
+    end else if (shifted > ROUND_WIDTH'(PIXEL_MAX)) begin
+      pixel_filtered = PIXEL_WIDTH'(PIXEL_MAX);
+    end else begin
+      pixel_filtered = PIXEL_WIDTH'(shifted);
+    end
+  end
+
+  // Take the fill value for background outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pixel_valid_r <= 1'b0;
+      pixel_last_r  <= 1'b0;
+    end else begin
+      pixel_valid_r <= stage_valid_r[TREE_STAGES-1];
+      pixel_last_r  <= stage_valid_r[TREE_STAGES-1] && stage_last_r[TREE_STAGES-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[TREE_STAGES-1]) begin
+      pixel_r <= stage_foreground_r[TREE_STAGES-1] ? pixel_filtered : i_fill_value;
+    end
+  end
+
+  assign o_pixel_valid = pixel_valid_r;
+  assign o_pixel = pixel_r;
+  assign o_pixel_last = pixel_last_r;
+  assign o_empty = !(|stage_valid_r) && !pixel_valid_r;
+
+`ifndef SYNTHESIS
+  // Check results in flight are never frozen
+  for (genvar stage = 0; stage < TREE_STAGES - 1; stage++) begin : g_flight_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                     stage_valid_r[stage] && stage_foreground_r[stage] |-> stage_enable[stage+1])
+    else $error("ngb_gabor_tree: stage %0d closed on a foreground output", stage + 1);
+  end
+
+  // Check tree inputs hold while gated with a foreground output inside
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   stage_valid_r[0] && stage_foreground_r[0] && !stage_enable[0] |=>
+                   $stable(
+      pair_r
+  ))
+  else $error("ngb_gabor_tree: pre-add stage changed while gated");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   stage_valid_r[1] && stage_foreground_r[1] && !stage_enable[1] |=>
+                   $stable(
+      sum_1_r
+  ))
+  else $error("ngb_gabor_tree: product stage changed while gated");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   stage_valid_r[2] && stage_foreground_r[2] && !stage_enable[2] |=>
+                   $stable(
+      sum_2_r
+  ))
+  else $error("ngb_gabor_tree: second adder stage changed while gated");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   stage_valid_r[3] && stage_foreground_r[3] && !stage_enable[3] |=>
+                   $stable(
+      sum_3_r
+  ))
+  else $error("ngb_gabor_tree: third adder stage changed while gated");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   stage_valid_r[4] && stage_foreground_r[4] && !stage_enable[4] |=>
+                   $stable(
+      acc_r
+  ))
+  else $error("ngb_gabor_tree: accumulator changed while gated");
+
+  // Check foreground results are known
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   stage_valid_r[TREE_STAGES-1] && stage_foreground_r[TREE_STAGES-1] |->
+                   !$isunknown(
+      acc_r
+  ))
+  else $error("ngb_gabor_tree: unknown accumulator on a foreground output");
+`endif
+
+endmodule

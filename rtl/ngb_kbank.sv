@@ -1,0 +1,415 @@
+// Kernel bank
+module ngb_kbank
+  import ngb_pkg::*;
+(
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  logic                                                 i_start,
+    // Kernel load port
+    input  logic                                                 i_load_valid,
+    input  logic        [  KSRAM_ADDR_WIDTH-1:0]                 i_load_address,
+    input  logic        [  KSRAM_DATA_WIDTH-1:0]                 i_load_data,
+    // Kernel window
+    input  logic                                                 i_window_valid,
+    input  logic                                                 i_window_write,
+    input  logic        [ WINDOW_WORD_WIDTH-1:0]                 i_window_address,
+    input  logic        [    APB_DATA_WIDTH-1:0]                 i_window_write_data,
+    input  logic        [                   3:0]                 i_window_write_strobe,
+    output logic                                                 o_window_done,
+    output logic        [    APB_DATA_WIDTH-1:0]                 o_window_read_data,
+    // Kernel selection from the filter
+    input  logic                                                 i_next_valid,
+    input  logic        [KERNEL_INDEX_WIDTH-1:0]                 i_next_kernel,
+    input  logic        [   TRANSFORM_WIDTH-1:0]                 i_next_transform,
+    output logic                                                 o_next_ready,
+    output logic                                                 o_next_loaded,
+    input  logic                                                 i_advance,
+    output logic signed [        COEF_COUNT-1:0][COEF_WIDTH-1:0] o_coefficients
+);
+
+  localparam int WINDOW_LANES = KSRAM_DATA_WIDTH / APB_DATA_WIDTH;
+  localparam int LANE_INDEX_WIDTH = $clog2(WINDOW_LANES);
+  localparam int STROBE_WIDTH = APB_DATA_WIDTH / 8;
+  localparam int WORD_INDEX_WIDTH = $clog2(KERNEL_WORDS + 1);
+  localparam int TRANSFORM_COUNT = 2 ** TRANSFORM_WIDTH;
+  localparam int FILE_COUNT = 2;
+  localparam int LAST_COEF = COEF_COUNT - 1;
+  localparam int MIRROR_SUM = 2 * LAST_COEF;
+
+  typedef enum logic [1:0] {
+    LOADER_IDLE,
+    LOADER_READ,
+    LOADER_LOADED
+  } loader_state_e;
+
+  // Map a transformed raster index to its canonical coefficient
+  function automatic int source_index(input int transform, input int index);
+    int dr;
+    int dc;
+    int sr;
+    int sc;
+    int source;
+    dr = index / KERNEL_TAPS - KERNEL_TAPS / 2;
+    dc = index % KERNEL_TAPS - KERNEL_TAPS / 2;
+    case (transform)
+      0: begin
+        sr = dr;
+        sc = dc;
+      end
+      1: begin
+        sr = dc;
+        sc = dr;
+      end
+      2: begin
+        sr = dc;
+        sc = -dr;
+      end
+      3: begin
+        sr = -dr;
+        sc = dc;
+      end
+      4: begin
+        sr = -dr;
+        sc = -dc;
+      end
+      5: begin
+        sr = -dc;
+        sc = -dr;
+      end
+      6: begin
+        sr = -dc;
+        sc = dr;
+      end
+      default: begin
+        sr = dr;
+        sc = -dc;
+      end
+    endcase
+    source = KERNEL_TAPS * (sr + KERNEL_TAPS / 2) + (sc + KERNEL_TAPS / 2);
+    if (source > LAST_COEF) begin
+      source = MIRROR_SUM - source;
+    end
+    return source;
+  endfunction
+
+  // Kernel SRAM port
+  logic                                                   ram_enable;
+  logic                                                   ram_write;
+  logic          [  KSRAM_ADDR_WIDTH-1:0]                 ram_address;
+  logic          [  KSRAM_DATA_WIDTH-1:0]                 ram_write_data;
+  logic          [  KSRAM_DATA_WIDTH-1:0]                 ram_write_mask;
+  logic          [  KSRAM_DATA_WIDTH-1:0]                 ram_read_data;
+
+  // Window request
+  logic                                                   window_pending_r;
+  logic                                                   window_write_r;
+  logic          [ WINDOW_WORD_WIDTH-1:0]                 window_address_r;
+  logic          [    APB_DATA_WIDTH-1:0]                 window_data_r;
+  logic          [      STROBE_WIDTH-1:0]                 window_strobe_r;
+  logic                                                   window_request;
+  logic                                                   window_request_write;
+  logic          [ WINDOW_WORD_WIDTH-1:0]                 window_request_address;
+  logic          [    APB_DATA_WIDTH-1:0]                 window_request_data;
+  logic          [      STROBE_WIDTH-1:0]                 window_request_strobe;
+  logic                                                   window_issue;
+  logic                                                   window_done_r;
+  logic                                                   window_read_r;
+  logic          [  LANE_INDEX_WIDTH-1:0]                 window_lane_r;
+  logic          [  LANE_INDEX_WIDTH-1:0]                 window_request_lane;
+  logic          [  KSRAM_DATA_WIDTH-1:0]                 window_mask;
+
+  // Loader
+  loader_state_e                                          loader_state_r;
+  logic          [KERNEL_INDEX_WIDTH-1:0]                 load_kernel_r;
+  logic          [   TRANSFORM_WIDTH-1:0]                 load_transform_r;
+  logic                                                   load_skip_r;
+  logic                                                   load_target_r;
+  logic          [  WORD_INDEX_WIDTH-1:0]                 read_word_r;
+  logic                                                   read_issue;
+  logic          [  KSRAM_ADDR_WIDTH-1:0]                 kernel_base;
+  logic                                                   word_valid_r;
+  logic          [  WORD_INDEX_WIDTH-1:0]                 word_index_r;
+  logic                                                   accept;
+  logic                                                   tag_match;
+
+  // Active file and tag
+  logic                                                   active_r;
+  logic          [KERNEL_INDEX_WIDTH-1:0]                 tag_kernel_r;
+  logic          [   TRANSFORM_WIDTH-1:0]                 tag_transform_r;
+  logic                                                   tag_valid_r;
+  logic                                                   ram_written;
+  logic                                                   swap;
+
+  // Coefficient files
+  logic          [        FILE_COUNT-1:0]                 file_write;
+  logic          [        COEF_COUNT-1:0]                 coefficient_match;
+  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficient_value;
+  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] file_r                 [FILE_COUNT];
+
+  // Select window request, new or held
+  always_comb begin
+    if (window_pending_r) begin
+      window_request         = 1'b1;
+      window_request_write   = window_write_r;
+      window_request_address = window_address_r;
+      window_request_data    = window_data_r;
+      window_request_strobe  = window_strobe_r;
+    end else begin
+      window_request         = i_window_valid;
+      window_request_write   = i_window_write;
+      window_request_address = i_window_address;
+      window_request_data    = i_window_write_data;
+      window_request_strobe  = i_window_write_strobe;
+    end
+  end
+
+  assign window_request_lane = window_request_address[LANE_INDEX_WIDTH-1:0];
+
+  // Expand strobes to the lane
+  always_comb begin
+    window_mask = '0;
+    for (int lane = 0; lane < WINDOW_LANES; lane++) begin
+      for (int byte_index = 0; byte_index < STROBE_WIDTH; byte_index++) begin
+        if (window_request_lane == LANE_INDEX_WIDTH'(lane)) begin
+          window_mask[lane*APB_DATA_WIDTH+8*byte_index+:8] = {8{window_request_strobe[byte_index]}};
+        end
+      end
+    end
+  end
+
+  // Give the port to load, then window, then loader
+  assign window_issue = window_request && !i_load_valid;
+  assign kernel_base = KSRAM_ADDR_WIDTH'(load_kernel_r) * KSRAM_ADDR_WIDTH'(KERNEL_WORDS);
+  assign read_issue = (loader_state_r == LOADER_READ) &&
+      (read_word_r < WORD_INDEX_WIDTH'(KERNEL_WORDS)) && !i_load_valid && !window_request;
+
+  always_comb begin
+    ram_enable     = 1'b0;
+    ram_write      = 1'b0;
+    ram_address    = '0;
+    ram_write_data = i_load_data;
+    ram_write_mask = '1;
+    if (i_load_valid) begin
+      ram_enable  = 1'b1;
+      ram_write   = 1'b1;
+      ram_address = i_load_address;
+    end else if (window_request) begin
+      ram_enable     = 1'b1;
+      ram_write      = window_request_write;
+      ram_address    = KSRAM_ADDR_WIDTH'(window_request_address >> LANE_INDEX_WIDTH);
+      ram_write_data = {WINDOW_LANES{window_request_data}};
+      ram_write_mask = window_mask;
+    end else if (read_issue) begin
+      ram_enable  = 1'b1;
+      ram_address = kernel_base + KSRAM_ADDR_WIDTH'(read_word_r);
+    end
+  end
+
+  ngb_sram_sp #(
+      .DEPTH(KSRAM_DEPTH),
+      .WIDTH(KSRAM_DATA_WIDTH)
+  ) u_kernels (
+      .i_clk   (i_clk),
+      .i_enable(ram_enable),
+      .i_write (ram_write),
+      .i_addr  (ram_address),
+      .i_wdata (ram_write_data),
+      .i_wmask (ram_write_mask),
+      .o_rdata (ram_read_data)
+  );
+
+  // Hold window request until the port is free
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_pending_r <= 1'b0;
+      window_done_r    <= 1'b0;
+      window_read_r    <= 1'b0;
+      window_lane_r    <= '0;
+    end else begin
+      window_pending_r <= window_request && !window_issue;
+      window_done_r    <= window_issue;
+      if (window_issue) begin
+        window_read_r <= !window_request_write;
+        window_lane_r <= window_request_lane;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_window_valid && !window_pending_r) begin
+      window_write_r   <= i_window_write;
+      window_address_r <= i_window_address;
+      window_data_r    <= i_window_write_data;
+      window_strobe_r  <= i_window_write_strobe;
+    end
+  end
+
+  assign o_window_done = window_done_r;
+  assign o_window_read_data = window_read_r ?
+      ram_read_data[APB_DATA_WIDTH*window_lane_r+:APB_DATA_WIDTH] : '0;
+
+  // Accept the next kernel, skip it when already active
+  assign o_next_ready = (loader_state_r == LOADER_IDLE);
+  assign o_next_loaded = (loader_state_r == LOADER_LOADED);
+  assign accept = i_next_valid && o_next_ready && !i_start;
+  assign tag_match = tag_valid_r && (i_next_kernel == tag_kernel_r) &&
+      (i_next_transform == tag_transform_r);
+  assign swap = i_advance && (loader_state_r == LOADER_LOADED) && !load_skip_r;
+  assign ram_written = ram_enable && ram_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loader_state_r <= LOADER_IDLE;
+      load_skip_r    <= 1'b0;
+      load_target_r  <= 1'b1;
+      read_word_r    <= '0;
+      word_valid_r   <= 1'b0;
+      word_index_r   <= '0;
+    end else if (i_start) begin
+      loader_state_r <= LOADER_IDLE;
+      load_skip_r    <= 1'b0;
+      read_word_r    <= '0;
+      word_valid_r   <= 1'b0;
+    end else begin
+      word_valid_r <= read_issue;
+      if (read_issue) begin
+        word_index_r <= read_word_r;
+        read_word_r  <= read_word_r + 1'b1;
+      end
+      case (loader_state_r)
+        LOADER_IDLE: begin
+          if (accept) begin
+            load_skip_r <= tag_match;
+            load_target_r <= !active_r;
+            read_word_r <= '0;
+            loader_state_r <= tag_match ? LOADER_LOADED : LOADER_READ;
+          end
+        end
+        LOADER_READ: begin
+          if (word_valid_r && (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1))) begin
+            loader_state_r <= LOADER_LOADED;
+          end
+        end
+        LOADER_LOADED: begin
+          if (i_advance) begin
+            loader_state_r <= LOADER_IDLE;
+          end
+        end
+        default: loader_state_r <= LOADER_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      load_kernel_r    <= i_next_kernel;
+      load_transform_r <= i_next_transform;
+    end
+  end
+
+  // Swap files at the block edge
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r        <= 1'b0;
+      tag_kernel_r    <= '0;
+      tag_transform_r <= '0;
+      tag_valid_r     <= 1'b0;
+    end else begin
+      if (swap) begin
+        active_r        <= load_target_r;
+        tag_kernel_r    <= load_kernel_r;
+        tag_transform_r <= load_transform_r;
+        tag_valid_r     <= 1'b1;
+      end
+      if (i_start || ram_written) begin
+        tag_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Route each canonical coefficient through the transform
+  for (genvar index = 0; index < COEF_COUNT; index++) begin : g_coefficient
+    logic [TRANSFORM_COUNT-1:0]                 transform_match;
+    logic [TRANSFORM_COUNT-1:0][COEF_WIDTH-1:0] transform_value;
+
+    for (genvar transform = 0; transform < TRANSFORM_COUNT; transform++) begin : g_transform
+      localparam int SOURCE = source_index(transform, index);
+      localparam int SOURCE_WORD = SOURCE / COEFS_PER_WORD;
+      localparam int SOURCE_LANE = SOURCE % COEFS_PER_WORD;
+      assign transform_match[transform] = (word_index_r == WORD_INDEX_WIDTH'(SOURCE_WORD));
+      assign transform_value[transform] = ram_read_data[SOURCE_LANE*COEF_WIDTH+:COEF_WIDTH];
+    end
+
+    assign coefficient_match[index] = transform_match[load_transform_r];
+    assign coefficient_value[index] = transform_value[load_transform_r];
+  end
+
+  // Write the shadow file only
+  for (genvar file = 0; file < FILE_COUNT; file++) begin : g_file
+    assign file_write[file] = word_valid_r && (load_target_r == 1'(file));
+
+    always_ff @(posedge i_clk) begin
+      for (int index = 0; index < COEF_COUNT; index++) begin
+        if (file_write[file] && coefficient_match[index]) begin
+          file_r[file][index] <= coefficient_value[index];
+        end
+      end
+    end
+  end
+
+  assign o_coefficients = active_r ? file_r[1] : file_r[0];
+
+`ifndef SYNTHESIS
+  // Check loader never writes the active file
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !file_write[active_r])
+  else $error("ngb_kbank: loader wrote the active coefficient file");
+
+  // Check swap only when loaded
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_next_loaded)
+  else $error("ngb_kbank: advance without a loaded kernel");
+
+  // Check loads only from the read state
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   word_valid_r |-> (loader_state_r == LOADER_READ))
+  else $error("ngb_kbank: coefficient word outside a load");
+
+  // Check load ends within one block
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept |-> ##[1:16] (o_next_loaded || i_start))
+  else $error("ngb_kbank: load took more than 16 cycles");
+
+  // Check request data stable while waiting, an abort may withdraw it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+                   i_next_valid && !o_next_ready ##1 i_next_valid |->
+                   $stable(
+      {i_next_kernel, i_next_transform}
+  ))
+  else $error("ngb_kbank: kernel request changed before it was accepted");
+
+  // Check window answered once per request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_valid |-> !window_pending_r)
+  else $error("ngb_kbank: window request while one is pending");
+
+  // Check write only while idle or loading kernels
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ram_written |-> (loader_state_r != LOADER_READ))
+  else $error("ngb_kbank: kernel SRAM written during a coefficient load");
+`endif
+
+`ifdef FORMAL
+  // Proof helpers, one expression each
+  logic active_file_written;
+  logic read_target_active;
+  logic word_outside_read;
+
+  assign active_file_written = i_rst_n && file_write[active_r];
+  assign read_target_active = i_rst_n && (loader_state_r == LOADER_READ) &&
+      (load_target_r == active_r);
+  assign word_outside_read = i_rst_n && word_valid_r && (loader_state_r != LOADER_READ);
+
+  assert property (@(posedge i_clk) !active_file_written);
+  assert property (@(posedge i_clk) !read_target_active);
+  assert property (@(posedge i_clk) !word_outside_read);
+`endif
+
+endmodule
