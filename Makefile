@@ -16,6 +16,9 @@ UNIT_TESTS += sram_sp_macro
 UNIT_TESTS += sync
 UNIT_TESTS += kbank
 UNIT_TESTS += gabor
+UNIT_TESTS += fill_axi
+UNIT_TESTS += fill_stream
+UNIT_TESTS += wdma
 
 # Reference checks: C model self tests, Python self tests, model against Python
 CHECK_TESTS := model py crosscheck

@@ -1,0 +1,618 @@
+// Read master unit test
+
+module tb_fill_axi;
+  import ngb_pkg::*;
+
+  localparam int SEED = 7;
+  localparam int KERNEL_BEATS = 800;
+  localparam int MAX_BURSTS = 64;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 start;
+  logic                                 kload_start;
+  logic                                 abort;
+  job_config_t                          job_config;
+  logic          [  AXI_ADDR_WIDTH-1:0] kernel_base;
+  logic                                 busy;
+  logic                                 error_valid;
+  error_report_t                        error_report;
+  logic                                 fbuf_write_valid;
+  logic          [       ROW_WIDTH-1:0] fbuf_write_row;
+  logic          [  COL_WORD_WIDTH-1:0] fbuf_write_col_word;
+  logic          [ FBUF_DATA_WIDTH-1:0] fbuf_write_data;
+  logic                                 kernel_write_valid;
+  logic          [KSRAM_ADDR_WIDTH-1:0] kernel_write_address;
+  logic          [KSRAM_DATA_WIDTH-1:0] kernel_write_data;
+  logic          [    AXI_ID_WIDTH-1:0] arid;
+  logic          [  AXI_ADDR_WIDTH-1:0] araddr;
+  logic          [   AXI_LEN_WIDTH-1:0] arlen;
+  logic          [                 2:0] arsize;
+  logic          [                 1:0] arburst;
+  logic          [                 3:0] arcache;
+  logic          [                 2:0] arprot;
+  logic                                 arvalid;
+  logic                                 arready;
+  logic          [  AXI_DATA_WIDTH-1:0] rdata;
+  logic          [                 1:0] rresp;
+  logic                                 rlast;
+  logic                                 rvalid;
+  logic                                 rready;
+
+  // Shared random source, repeatable for one seed
+  int unsigned                          random_state;
+
+  function automatic int unsigned random_range(input int unsigned high, input int unsigned low);
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return low + random_state % (high - low + 1);
+  endfunction
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ngb_fill_axi u_dut (
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_start               (start),
+      .i_kload_start         (kload_start),
+      .i_abort               (abort),
+      .i_config              (job_config),
+      .i_kernel_base         (kernel_base),
+      .o_busy                (busy),
+      .o_error_valid         (error_valid),
+      .o_error               (error_report),
+      .o_fbuf_write_valid    (fbuf_write_valid),
+      .o_fbuf_write_row      (fbuf_write_row),
+      .o_fbuf_write_col_word (fbuf_write_col_word),
+      .o_fbuf_write_data     (fbuf_write_data),
+      .o_kernel_write_valid  (kernel_write_valid),
+      .o_kernel_write_address(kernel_write_address),
+      .o_kernel_write_data   (kernel_write_data),
+      .o_arid                (arid),
+      .o_araddr              (araddr),
+      .o_arlen               (arlen),
+      .o_arsize              (arsize),
+      .o_arburst             (arburst),
+      .o_arcache             (arcache),
+      .o_arprot              (arprot),
+      .o_arvalid             (arvalid),
+      .i_arready             (arready),
+      .i_rid                 ('0),
+      .i_rdata               (rdata),
+      .i_rresp               (rresp),
+      .i_rlast               (rlast),
+      .i_rvalid              (rvalid),
+      .o_rready              (rready)
+  );
+
+  // Memory contents as a function of the address
+  function automatic logic [7:0] memory_byte(input logic [AXI_ADDR_WIDTH-1:0] address);
+    logic [31:0] mixed;
+    mixed = address * 32'h9E37_79B1;
+    return mixed[23:16] ^ address[7:0];
+  endfunction
+
+  function automatic logic [63:0] memory_beat(input logic [AXI_ADDR_WIDTH-1:0] address);
+    logic [63:0] value;
+    for (int lane = 0; lane < 8; lane++) begin
+      value[8*lane+:8] = memory_byte(address + 32'(lane));
+    end
+    return value;
+  endfunction
+
+  // Slave settings for the running test
+  int unsigned arready_percent;
+  int unsigned rvalid_percent;
+  int unsigned min_latency;
+  int unsigned max_latency;
+  logic [AXI_ADDR_WIDTH-1:0] error_address[$];
+  logic [1:0] error_response[$];
+
+  // Accepted bursts waiting for data
+  typedef struct {
+    logic [AXI_ADDR_WIDTH-1:0] address;
+    int unsigned beats;
+    longint unsigned ready_cycle;
+    int error_beat;
+    logic [1:0] response;
+  } burst_t;
+
+  burst_t bursts[$];
+  longint unsigned cycle;
+  int unsigned beat_index;
+  int unsigned outstanding;
+  int unsigned max_outstanding_seen;
+  logic [AXI_ADDR_WIDTH-1:0] expected_address;
+  int unsigned protocol_errors;
+  int unsigned ar_count;
+  int unsigned ar_after_stop;
+  int unsigned beats_received;
+  logic stop_seen;
+  logic arvalid_q;
+  logic [AXI_ADDR_WIDTH-1:0] araddr_q;
+  logic [AXI_LEN_WIDTH-1:0] arlen_q;
+
+  task automatic protocol_error(input string message);
+    protocol_errors++;
+    if (protocol_errors <= 10) begin
+      $display("  protocol error at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // Read slave with random backpressure, latency and error injection
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      rlast   <= 1'b0;
+      bursts.delete();
+      beat_index  = 0;
+      outstanding = 0;
+      arvalid_q <= 1'b0;
+    end else begin
+      // Check address stability
+      if (arvalid_q && !arvalid) begin
+        protocol_error("ARVALID dropped before ARREADY");
+      end
+      if (arvalid_q && arvalid && (araddr != araddr_q || arlen != arlen_q)) begin
+        protocol_error("AR payload changed before ARREADY");
+      end
+      arvalid_q <= arvalid && !arready;
+      araddr_q  <= araddr;
+      arlen_q   <= arlen;
+      // Take the data beat
+      if (rvalid && rready) begin
+        beats_received++;
+        beat_index++;
+        if (beat_index == bursts[0].beats) begin
+          void'(bursts.pop_front());
+          beat_index = 0;
+          outstanding--;
+        end
+      end
+      // Accept an address
+      if (arvalid && arready) begin
+        burst_t burst;
+        int offset;
+        ar_count++;
+        if (stop_seen) begin
+          ar_after_stop++;
+        end
+        if (arlen > 15) protocol_error("ARLEN above 15");
+        if (arsize != 3'd3 || arburst != 2'b01 || arcache != 4'b0011 || arprot != 3'd0 ||
+            arid != '0) begin
+          protocol_error("AR attributes");
+        end
+        if (araddr[2:0] != 0) protocol_error("ARADDR not aligned");
+        if ((32'(araddr[11:0]) + (32'(arlen) + 1) * 8) > 4096) protocol_error("burst crosses 4 KB");
+        if (araddr != expected_address) begin
+          protocol_error($sformatf("ARADDR %h expected %h", araddr, expected_address));
+        end
+        expected_address = araddr + (32'(arlen) + 1) * 8;
+        burst.address = araddr;
+        burst.beats = 32'(arlen) + 1;
+        burst.ready_cycle = cycle + 64'(random_range(max_latency, min_latency));
+        burst.error_beat = -1;
+        burst.response = 2'b00;
+        for (int entry = 0; entry < error_address.size(); entry++) begin
+          offset = int'(error_address[entry] - araddr);
+          if (offset >= 0 && offset < int'(burst.beats) * 8) begin
+            burst.error_beat = int'((error_address[entry] - araddr) / 8);
+            burst.response   = error_response[entry];
+          end
+        end
+        bursts.push_back(burst);
+        outstanding++;
+        if (outstanding > max_outstanding_seen) begin
+          max_outstanding_seen = outstanding;
+        end
+        if (outstanding > 4) protocol_error("more than 4 bursts outstanding");
+      end
+      arready <= (random_range(99, 0) < arready_percent);
+      // Present the next beat, holding it until taken
+      if (!(rvalid && !rready)) begin
+        if (bursts.size() != 0 && cycle >= bursts[0].ready_cycle && random_range(
+                99, 0
+            ) < rvalid_percent) begin
+          logic [AXI_ADDR_WIDTH-1:0] beat_address;
+          beat_address = bursts[0].address + 32'(beat_index) * 8;
+          rvalid <= 1'b1;
+          rdata  <= memory_beat(beat_address);
+          rlast  <= (beat_index + 1 == bursts[0].beats);
+          rresp  <= (int'(beat_index) == bursts[0].error_beat) ? bursts[0].response : 2'b00;
+        end else begin
+          rvalid <= 1'b0;
+          rdata  <= 'x;
+          rlast  <= 1'bx;
+        end
+      end
+    end
+  end
+
+  // Frame-buffer and kernel scoreboards
+  logic [63:0] fbuf_words[MAX_FRAME_HEIGHT][32];
+  logic fbuf_written[MAX_FRAME_HEIGHT][32];
+  logic kernel_written[KSRAM_DEPTH];
+  int unsigned write_errors;
+  int unsigned fbuf_writes;
+  int unsigned kernel_writes;
+  int unsigned error_reports;
+  error_report_t reports[$];
+  logic [AXI_ADDR_WIDTH-1:0] frame_base;
+
+  task automatic write_error(input string message);
+    write_errors++;
+    if (write_errors <= 10) begin
+      $display("  write error at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fbuf_write_valid) begin
+        fbuf_writes++;
+        if (32'(fbuf_write_row) >= 32'(job_config.height) ||
+            32'(fbuf_write_col_word) * 8 >= 32'(job_config.width)) begin
+          write_error($sformatf(
+                      "frame write outside at row %0d word %0d", fbuf_write_row, fbuf_write_col_word
+                      ));
+        end else begin
+          logic [63:0] expected;
+          expected = memory_beat(frame_base + 32'(fbuf_write_row) * 32'(job_config.width) +
+                                 32'(fbuf_write_col_word) * 8);
+          if (fbuf_written[fbuf_write_row][fbuf_write_col_word]) begin
+            write_error(
+                $sformatf(
+                "frame word row %0d word %0d written twice", fbuf_write_row, fbuf_write_col_word));
+          end
+          if (fbuf_write_data != expected) begin
+            write_error($sformatf(
+                        "frame word row %0d word %0d data %h expected %h",
+                        fbuf_write_row,
+                        fbuf_write_col_word,
+                        fbuf_write_data,
+                        expected
+                        ));
+          end
+          fbuf_written[fbuf_write_row][fbuf_write_col_word] = 1'b1;
+        end
+      end
+      if (kernel_write_valid) begin
+        logic [127:0] expected;
+        kernel_writes++;
+        expected = {
+          memory_beat(kernel_base + 32'(kernel_write_address) * 16 + 8),
+          memory_beat(kernel_base + 32'(kernel_write_address) * 16)
+        };
+        if (32'(kernel_write_address) >= KSRAM_DEPTH) begin
+          write_error("kernel write outside");
+        end else begin
+          if (kernel_written[kernel_write_address]) write_error("kernel word written twice");
+          if (kernel_write_data != expected) begin
+            write_error($sformatf(
+                        "kernel word %0d data %h expected %h",
+                        kernel_write_address,
+                        kernel_write_data,
+                        expected
+                        ));
+          end
+          kernel_written[kernel_write_address] = 1'b1;
+        end
+      end
+      if (error_valid) begin
+        error_reports++;
+        reports.push_back(error_report);
+        stop_seen <= 1'b1;
+      end
+    end
+  end
+
+  int passed;
+  int failed;
+
+  task automatic clear_scoreboards();
+    for (int row = 0; row < MAX_FRAME_HEIGHT; row++) begin
+      for (int word = 0; word < 32; word++) begin
+        fbuf_written[row][word] = 1'b0;
+      end
+    end
+    for (int word = 0; word < KSRAM_DEPTH; word++) begin
+      kernel_written[word] = 1'b0;
+    end
+    write_errors = 0;
+    protocol_errors = 0;
+    fbuf_writes = 0;
+    kernel_writes = 0;
+    error_reports = 0;
+    reports.delete();
+    ar_count = 0;
+    ar_after_stop = 0;
+    beats_received = 0;
+    max_outstanding_seen = 0;
+    stop_seen = 1'b0;
+    error_address.delete();
+    error_response.delete();
+  endtask
+
+  task automatic set_slave(input int unsigned ready, input int unsigned valid,
+                           input int unsigned latency_low, input int unsigned latency_high);
+    arready_percent = ready;
+    rvalid_percent = valid;
+    min_latency = latency_low;
+    max_latency = latency_high;
+  endtask
+
+  // Start a frame or kernel load and wait for busy to fall
+  task automatic run_job(input logic kernel, input int width, input int height,
+                         input logic [AXI_ADDR_WIDTH-1:0] base, input int abort_cycle,
+                         output longint unsigned cycles, output logic timed_out);
+    longint unsigned start_cycle;
+    job_config = '0;
+    job_config.width = SIZE_WIDTH'(width);
+    job_config.height = SIZE_WIDTH'(height);
+    job_config.frame_base = base;
+    frame_base = base;
+    kernel_base = base;
+    expected_address = base;
+    @(negedge clk);
+    start = !kernel;
+    kload_start = kernel;
+    start_cycle = cycle;
+    @(negedge clk);
+    start = 1'b0;
+    kload_start = 1'b0;
+    timed_out = 1'b0;
+    for (int step = 0;; step++) begin
+      if (step == abort_cycle) begin
+        abort = 1'b1;
+        stop_seen = 1'b1;
+      end
+      @(negedge clk);
+      abort = 1'b0;
+      if (!busy) begin
+        break;
+      end
+      if (step > WATCHDOG_CYCLES) begin
+        timed_out = 1'b1;
+        break;
+      end
+    end
+    cycles = cycle - start_cycle;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Count unwritten words of the frame or kernel area
+  function automatic int missing_words(input logic kernel, input int width, input int height);
+    int missing = 0;
+    if (kernel) begin
+      for (int word = 0; word < KSRAM_DEPTH; word++) begin
+        missing += int'(!kernel_written[word]);
+      end
+    end else begin
+      for (int row = 0; row < height; row++) begin
+        for (int word = 0; word < width / 8; word++) begin
+          missing += int'(!fbuf_written[row][word]);
+        end
+      end
+    end
+    return missing;
+  endfunction
+
+  task automatic judge(input string name, input logic ok, input string detail);
+    if (ok && write_errors == 0 && protocol_errors == 0) begin
+      passed++;
+      $display("PASS %s: %s", name, detail);
+    end else begin
+      failed++;
+      $display("FAIL %s: %s (write errors %0d, protocol errors %0d)", name, detail, write_errors,
+               protocol_errors);
+    end
+  endtask
+
+  // Read a whole frame and check every word
+  task automatic test_frame(input string name, input int width, input int height,
+                            input logic [AXI_ADDR_WIDTH-1:0] base);
+    longint unsigned cycles;
+    logic timed_out;
+    int missing;
+    clear_scoreboards();
+    run_job(1'b0, width, height, base, -1, cycles, timed_out);
+    missing = missing_words(1'b0, width, height);
+    judge(name,
+          !timed_out && missing == 0 && error_reports == 0 && outstanding == 0 &&
+          fbuf_writes == width * height / 8,
+          $sformatf(
+          "%0dx%0d at %h, %0d cycles, %0d bursts, %0d missing, max outstanding %0d",
+          width,
+          height,
+          base,
+          cycles,
+          ar_count,
+          missing,
+          max_outstanding_seen
+          ));
+  endtask
+
+  // Load kernels and check every word
+  task automatic test_kernel(input string name, input logic [AXI_ADDR_WIDTH-1:0] base);
+    longint unsigned cycles;
+    logic timed_out;
+    int missing;
+    clear_scoreboards();
+    run_job(1'b1, 64, 64, base, -1, cycles, timed_out);
+    missing = missing_words(1'b1, 0, 0);
+    judge(name,
+          !timed_out && missing == 0 && error_reports == 0 && fbuf_writes == 0 &&
+          kernel_writes == KSRAM_DEPTH,
+          $sformatf("base %h, %0d cycles, %0d bursts, %0d missing", base, cycles, ar_count, missing
+          ));
+  endtask
+
+  // Fail one or more bursts while others are in flight
+  task automatic test_error(input string name, input logic kernel, input int width,
+                            input int height, input logic [AXI_ADDR_WIDTH-1:0] base,
+                            input int unsigned error_offsets[$], input logic [1:0] response);
+    longint unsigned cycles;
+    logic timed_out;
+    logic ok;
+    logic [AXI_ADDR_WIDTH-1:0] expected_burst;
+    clear_scoreboards();
+    foreach (error_offsets[entry]) begin
+      error_address.push_back(base + error_offsets[entry]);
+      error_response.push_back(response);
+    end
+    run_job(kernel, width, height, base, -1, cycles, timed_out);
+    ok = !timed_out && outstanding == 0 && reports.size() >= 1 && ar_after_stop <= 1;
+    // The first report names the burst of the first failing beat
+    if (reports.size() >= 1) begin
+      expected_burst = base + (error_offsets[0] / 8) * 8;
+      ok &= reports[0].cause == (kernel ? CAUSE_KERNEL_READ : CAUSE_READ);
+      ok &= reports[0].address <= expected_burst && expected_burst < reports[0].address + 128;
+      ok &= reports.size() <= error_offsets.size();
+    end
+    // Nothing past the failing beat is written
+    if (kernel) begin
+      ok &= kernel_writes <= error_offsets[0] / 16;
+    end else begin
+      ok &= fbuf_writes <= error_offsets[0] / 8;
+    end
+    judge(name, ok, $sformatf(
+          {
+            "%0d reports, first cause %0d address %h, %0d bursts, ",
+            "%0d issued after stop, %0d writes, %0d beats"
+          },
+          reports.size(),
+          (reports.size() != 0) ? reports[0].cause : CAUSE_NONE,
+          (reports.size() != 0) ? reports[0].address : '0,
+          ar_count,
+          ar_after_stop,
+          kernel ? kernel_writes : fbuf_writes,
+          beats_received
+          ));
+  endtask
+
+  // Abort while bursts are in flight
+  task automatic test_abort(input string name, input int abort_cycle);
+    longint unsigned cycles;
+    logic timed_out;
+    clear_scoreboards();
+    run_job(1'b0, 256, 400, 32'h0004_0000, abort_cycle, cycles, timed_out);
+    judge(name,
+          !timed_out && outstanding == 0 && error_reports == 0 && ar_after_stop <= 1 &&
+          fbuf_writes < 256 * 400 / 8,
+          $sformatf(
+          {
+            "abort at %0d, busy fell after %0d cycles, %0d bursts, ",
+            "%0d issued after abort, %0d writes"
+          },
+          abort_cycle,
+          cycles,
+          ar_count,
+          ar_after_stop,
+          fbuf_writes
+          ));
+  endtask
+
+  // Measure beats per cycle with an always-ready slave
+  // Four bursts of B beats cover a round trip of latency plus B plus 3 cycles
+  task automatic test_throughput(input string name, input int width, input int latency);
+    longint unsigned cycles;
+    logic timed_out;
+    int beats;
+    int burst_beats;
+    int round_trip;
+    int bound;
+    clear_scoreboards();
+    set_slave(100, 100, latency, latency);
+    run_job(1'b0, width, 400, 32'h0008_0000, -1, cycles, timed_out);
+    beats = width * 400 / 8;
+    burst_beats = (width / 8 < 16) ? width / 8 : 16;
+    round_trip = latency + burst_beats + 3;
+    bound = (round_trip <= 4 * burst_beats) ? beats : beats * round_trip / (4 * burst_beats);
+    bound += latency + 8;
+    judge(name, !timed_out && error_reports == 0 && int'(cycles) <= bound, $sformatf(
+          "%0d beats in %0d cycles (bound %0d) at latency %0d, %0d percent",
+          beats,
+          cycles,
+          bound,
+          latency,
+          beats * 100 / int'(cycles)
+          ));
+  endtask
+
+  initial begin
+    // Take the seed from the simulator seed option when given
+    if (!$value$plusargs("verilator+seed+%d", random_state) || random_state == 0) begin
+      random_state = SEED;
+    end
+    $display("Seed %0d", random_state);
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    start = 1'b0;
+    kload_start = 1'b0;
+    abort = 1'b0;
+    job_config = '0;
+    kernel_base = '0;
+    set_slave(60, 70, 1, 12);
+    clear_scoreboards();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    $display("Frame reads");
+    test_frame("frame_64x64_page", 64, 64, 32'h0000_0FC0);
+    test_frame("frame_80x80", 80, 80, 32'h1234_5678 & ~32'h7);
+    test_frame("frame_256x400", 256, 400, 32'h1000_0F08);
+    set_slave(100, 100, 0, 0);
+    test_frame("frame_64x64_ready", 64, 64, 32'h0000_0FF8);
+    set_slave(20, 30, 5, 40);
+    test_frame("frame_96x64_slow", 96, 64, 32'h0001_0AA8);
+
+    $display("Kernel loads");
+    set_slave(60, 70, 1, 12);
+    test_kernel("kernel_page", 32'h2000_0FF0);
+    set_slave(100, 100, 0, 0);
+    test_kernel("kernel_ready", 32'h0000_0000);
+
+    $display("Read errors");
+    set_slave(70, 80, 1, 20);
+    test_error("frame_slverr", 1'b0, 128, 128, 32'h0002_0000, '{5000}, 2'b10);
+    test_error("frame_decerr_first_beat", 1'b0, 64, 64, 32'h0003_0000, '{0}, 2'b11);
+    test_error("frame_two_failing_bursts", 1'b0, 256, 64, 32'h0005_0000, '{4000, 4136}, 2'b10);
+    test_error("kernel_decerr", 1'b1, 64, 64, 32'h0006_0100, '{3208}, 2'b11);
+    set_slave(100, 100, 8, 8);
+    test_error("frame_slverr_ready", 1'b0, 256, 400, 32'h0007_0000, '{40000}, 2'b10);
+    test_frame("frame_after_error", 64, 64, 32'h0000_0000);
+
+    $display("Abort");
+    set_slave(60, 70, 1, 12);
+    test_abort("abort_early", 3);
+    test_abort("abort_in_flight", 500);
+    set_slave(100, 100, 20, 20);
+    test_abort("abort_long_latency", 100);
+    set_slave(60, 70, 1, 12);
+    test_frame("frame_after_abort", 80, 64, 32'h0000_0100);
+
+    $display("Throughput");
+    test_throughput("throughput_256", 256, 4);
+    test_throughput("throughput_64", 64, 4);
+    test_throughput("throughput_64_latency_20", 64, 20);
+    test_throughput("throughput_64_latency_40", 64, 40);
+    test_throughput("throughput_256_latency_40", 256, 40);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "fill_axi unit test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/ngb_pkg.sv
+rtl/ngb_fill_stream.sv

@@ -1,0 +1,768 @@
+// Write master unit test
+
+module tb_wdma;
+  import ngb_pkg::*;
+
+  localparam int SEED = 5;
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int STRIP_OVERHEAD = 28;
+
+  logic                               clk;
+  logic                               rst_n;
+  logic                               start;
+  logic                               map_start;
+  logic                               abort;
+  job_config_t                        job_config;
+  logic                               busy;
+  logic                               error_valid;
+  error_report_t                      error_report;
+  logic                               pixel_valid;
+  logic          [   PIXEL_WIDTH-1:0] pixel;
+  logic                               credit_return;
+  logic                               bmap_valid;
+  bmap_request_t                      bmap_request;
+  logic                               bmap_grant;
+  logic                               bmap_read_valid;
+  logic          [  RECORD_WIDTH-1:0] bmap_read_data;
+  logic          [  AXI_ID_WIDTH-1:0] awid;
+  logic          [AXI_ADDR_WIDTH-1:0] awaddr;
+  logic          [ AXI_LEN_WIDTH-1:0] awlen;
+  logic          [               2:0] awsize;
+  logic          [               1:0] awburst;
+  logic          [               3:0] awcache;
+  logic          [               2:0] awprot;
+  logic                               awvalid;
+  logic                               awready;
+  logic          [AXI_DATA_WIDTH-1:0] wdata;
+  logic          [AXI_STRB_WIDTH-1:0] wstrb;
+  logic                               wlast;
+  logic                               wvalid;
+  logic                               wready;
+  logic          [               1:0] bresp;
+  logic                               bvalid;
+  logic                               bready;
+
+  // Shared random source, repeatable for one seed
+  int unsigned                        random_state;
+
+  function automatic int unsigned random_range(input int unsigned high, input int unsigned low);
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return low + random_state % (high - low + 1);
+  endfunction
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ngb_wdma u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_start          (start),
+      .i_map_start      (map_start),
+      .i_abort          (abort),
+      .i_config         (job_config),
+      .o_busy           (busy),
+      .o_error_valid    (error_valid),
+      .o_error          (error_report),
+      .i_pixel_valid    (pixel_valid),
+      .i_pixel          (pixel),
+      .o_credit_return  (credit_return),
+      .o_bmap_valid     (bmap_valid),
+      .o_bmap_request   (bmap_request),
+      .i_bmap_grant     (bmap_grant),
+      .i_bmap_read_valid(bmap_read_valid),
+      .i_bmap_read_data (bmap_read_data),
+      .o_awid           (awid),
+      .o_awaddr         (awaddr),
+      .o_awlen          (awlen),
+      .o_awsize         (awsize),
+      .o_awburst        (awburst),
+      .o_awcache        (awcache),
+      .o_awprot         (awprot),
+      .o_awvalid        (awvalid),
+      .i_awready        (awready),
+      .o_wdata          (wdata),
+      .o_wstrb          (wstrb),
+      .o_wlast          (wlast),
+      .o_wvalid         (wvalid),
+      .i_wready         (wready),
+      .i_bid            ('0),
+      .i_bresp          (bresp),
+      .i_bvalid         (bvalid),
+      .o_bready         (bready)
+  );
+
+  // Job geometry of the running test
+  int width;
+  int height;
+  int records;
+  logic [AXI_ADDR_WIDTH-1:0] image_base;
+  logic [AXI_ADDR_WIDTH-1:0] map_base;
+  int job_number;
+  longint unsigned cycle;
+  int unsigned checker_errors;
+
+  task automatic checker_error(input string message);
+    checker_errors++;
+    if (checker_errors <= 12) begin
+      $display("  error at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // Expected image byte and map record
+  function automatic logic [7:0] image_byte(input int row, input int col);
+    logic [31:0] mixed;
+    mixed = (32'(job_number) * 32'h0001_0003 + 32'(row) * 32'h0000_9E37 + 32'(col)) * 32'h9E37_79B1;
+    return mixed[23:16];
+  endfunction
+
+  function automatic logic [31:0] map_record(input int index);
+    return (32'(index) * 32'h2545_F491) ^ (32'(job_number) << 24);
+  endfunction
+
+  // Filter model: credits, column pacing and pipeline latency
+  int unsigned pacing_random_percent;
+  int unsigned pipeline_latency;
+  int credit;
+  int columns_issued;
+  int strip_phase;
+  int bytes_emitted;
+  int credit_stall_cycles;
+  int credit_pulses;
+  int lowest_credit;
+  logic filter_running;
+  typedef struct {
+    longint unsigned emit_cycle;
+    int row;
+    int col;
+  } byte_t;
+  byte_t emit_queue[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n || start) begin
+      pixel_valid <= 1'b0;
+      credit = IMAGE_BUFFER_BYTES;
+      columns_issued = 0;
+      strip_phase = 0;
+      bytes_emitted = 0;
+      credit_pulses = 0;
+      credit_stall_cycles = 0;
+      lowest_credit = IMAGE_BUFFER_BYTES;
+      emit_queue.delete();
+    end else begin
+      if (credit_return) begin
+        credit += CREDIT_RETURN_BYTES;
+        credit_pulses++;
+        if (credit > IMAGE_BUFFER_BYTES) checker_error("credit above the buffer size");
+      end
+      // Issue a column every other cycle of the strip, if credit allows
+      if (filter_running && columns_issued < width * height / 2) begin
+        logic issue_slot;
+        issue_slot = (strip_phase < 2 * width) && (strip_phase % 2 == 0);
+        if (pacing_random_percent != 0) begin
+          issue_slot &= (random_range(99, 0) < pacing_random_percent);
+        end
+        if (issue_slot || (strip_phase < 2 * width && strip_phase % 2 == 1)) begin
+          if (strip_phase % 2 == 1) begin
+            strip_phase++;
+          end else if (credit >= 2) begin
+            byte_t column;
+            credit -= 2;
+            if (credit < lowest_credit) lowest_credit = credit;
+            column.row = 2 * (columns_issued / width);
+            column.col = columns_issued % width;
+            column.emit_cycle = cycle + 64'(pipeline_latency);
+            emit_queue.push_back(column);
+            columns_issued++;
+            strip_phase++;
+          end else begin
+            credit_stall_cycles++;
+          end
+        end else if (strip_phase >= 2 * width) begin
+          strip_phase++;
+        end
+        if (strip_phase == 2 * width + STRIP_OVERHEAD) begin
+          strip_phase = 0;
+        end
+      end
+      // Hand bytes over, even row then odd row
+      pixel_valid <= 1'b0;
+      if (emit_queue.size() != 0 && cycle >= emit_queue[0].emit_cycle) begin
+        pixel_valid <= 1'b1;
+        pixel <= image_byte(emit_queue[0].row, emit_queue[0].col);
+        bytes_emitted++;
+        if (emit_queue[0].row % 2 == 0) begin
+          emit_queue[0].row++;
+        end else begin
+          void'(emit_queue.pop_front());
+        end
+      end
+    end
+  end
+
+  // Block map model, grant combinational from valid
+  int unsigned grant_percent;
+  logic grant_enable;
+  int map_requests;
+  assign bmap_grant = bmap_valid && grant_enable;
+
+  always @(posedge clk) begin
+    grant_enable <= (random_range(99, 0) < grant_percent);
+    bmap_read_valid <= 1'b0;
+    if (rst_n && bmap_valid && bmap_grant) begin
+      if (bmap_request.write) checker_error("map request is a write");
+      if (int'(bmap_request.address) != map_requests) begin
+        checker_error($sformatf("map request %0d expected %0d", bmap_request.address, map_requests
+                      ));
+      end
+      map_requests++;
+      bmap_read_valid <= 1'b1;
+      bmap_read_data  <= map_record(int'(bmap_request.address));
+    end
+  end
+
+  // Write slave settings
+  int unsigned awready_percent;
+  int unsigned wready_percent;
+  int unsigned stall_percent_per_mille;
+  int unsigned min_response_latency;
+  int unsigned max_response_latency;
+  logic [AXI_ADDR_WIDTH-1:0] error_address[$];
+  logic [1:0] error_response[$];
+
+  typedef struct {
+    logic [AXI_ADDR_WIDTH-1:0] address;
+    int beats;
+    int beat;
+    logic [1:0] response;
+    longint unsigned ready_cycle;
+  } burst_t;
+
+  typedef struct {
+    logic [AXI_DATA_WIDTH-1:0] data;
+    logic [AXI_STRB_WIDTH-1:0] strobe;
+    logic last;
+  } beat_t;
+
+  burst_t address_queue[$];
+  burst_t response_queue[$];
+  beat_t data_queue[$];
+  int outstanding;
+  int max_outstanding_seen;
+  int aw_count;
+  int aw_after_stop;
+  int stall_cycles_left;
+  int stall_count;
+  logic stop_seen;
+  logic awvalid_q;
+  logic [AXI_ADDR_WIDTH-1:0] awaddr_q;
+  logic [AXI_LEN_WIDTH-1:0] awlen_q;
+  logic wvalid_q;
+  beat_t wbeat_q;
+  logic awvalid_seen;
+  logic [AXI_ADDR_WIDTH-1:0] failed_bursts[$];
+  byte unsigned image_written[];
+  byte unsigned map_written[];
+
+  // Position of a byte in the filter's output order
+  function automatic int output_index(input int row, input int col);
+    return (row / 2) * 2 * width + 2 * col + (row % 2);
+  endfunction
+
+  // Check that all data of a burst has arrived before its address
+  task automatic check_burst_buffered(input logic [AXI_ADDR_WIDTH-1:0] address, input int beats);
+    int offset;
+    int last_byte;
+    offset = int'(address - image_base);
+    last_byte = offset + beats * 8 - 1;
+    if (offset >= 0 && last_byte < width * height) begin
+      if (offset / width != last_byte / width) checker_error("image burst crosses a row end");
+      if (output_index(last_byte / width, last_byte % width) >= bytes_emitted) begin
+        checker_error($sformatf("address %h issued before its data", address));
+      end
+    end else begin
+      offset = int'(address - map_base);
+      last_byte = offset + beats * 8 - 1;
+      if (offset < 0 || offset >= records * 4) begin
+        checker_error($sformatf("burst at %h outside image and map", address));
+      end else if (last_byte / 4 >= map_requests + 1 && last_byte / 4 < records) begin
+        checker_error($sformatf("map address %h issued before its records", address));
+      end
+    end
+  endtask
+
+  // Record the bytes of one beat
+  task automatic write_beat(input logic [AXI_ADDR_WIDTH-1:0] address, input beat_t beat);
+    for (int lane = 0; lane < 8; lane++) begin
+      if (beat.strobe[lane]) begin
+        int offset;
+        offset = int'(address + 32'(lane) - image_base);
+        if (offset >= 0 && offset < width * height) begin
+          logic [7:0] expected;
+          expected = image_byte(offset / width, offset % width);
+          if (image_written[offset] != 0) begin
+            checker_error($sformatf("image byte %0d written twice", offset));
+          end
+          image_written[offset]++;
+          if (beat.data[8*lane+:8] != expected) begin
+            checker_error($sformatf(
+                          "image byte %0d is %h expected %h", offset, beat.data[8*lane+:8], expected
+                          ));
+          end
+        end else begin
+          offset = int'(address + 32'(lane) - map_base);
+          if (offset >= 0 && offset < records * 4) begin
+            logic [31:0] expected_record;
+            expected_record = map_record(offset / 4);
+            if (map_written[offset] != 0) begin
+              checker_error($sformatf("map byte %0d written twice", offset));
+            end
+            map_written[offset]++;
+            if (beat.data[8*lane+:8] != expected_record[8*(offset%4)+:8]) begin
+              checker_error($sformatf(
+                            "map byte %0d is %h expected %h",
+                            offset,
+                            beat.data[8*lane+:8],
+                            expected_record[8*(offset%4)+:8]
+                            ));
+            end
+          end else begin
+            checker_error($sformatf("byte written outside image and map at %h", address + 32'(lane)
+                          ));
+          end
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+      awvalid_q <= 1'b0;
+      wvalid_q <= 1'b0;
+      awvalid_seen <= 1'b0;
+      stall_cycles_left = 0;
+    end else begin
+      // Check channel stability
+      if (awvalid_q && (!awvalid || awaddr != awaddr_q || awlen != awlen_q)) begin
+        checker_error("AW changed before AWREADY");
+      end
+      if (wvalid_q && (!wvalid || wdata != wbeat_q.data || wstrb != wbeat_q.strobe ||
+                       wlast != wbeat_q.last)) begin
+        checker_error("W changed before WREADY");
+      end
+      awvalid_q <= awvalid && !awready;
+      awaddr_q <= awaddr;
+      awlen_q <= awlen;
+      wvalid_q <= wvalid && !wready;
+      wbeat_q.data <= wdata;
+      wbeat_q.strobe <= wstrb;
+      wbeat_q.last <= wlast;
+      // Check data is buffered when an address first appears
+      if (awvalid && !awvalid_seen) begin
+        check_burst_buffered(awaddr, 32'(awlen) + 1);
+      end
+      awvalid_seen <= awvalid && !awready;
+      // Take a response
+      if (bvalid && bready) begin
+        void'(response_queue.pop_front());
+        outstanding--;
+      end
+      // Take an address
+      if (awvalid && awready) begin
+        burst_t burst;
+        aw_count++;
+        if (stop_seen) aw_after_stop++;
+        if (awlen > 15) checker_error("AWLEN above 15");
+        if (awsize != 3'd3 || awburst != 2'b01 || awcache != 4'b0011 || awprot != 3'd0 ||
+            awid != '0) begin
+          checker_error("AW attributes");
+        end
+        if (awaddr[2:0] != 0) checker_error("AWADDR not aligned");
+        if ((32'(awaddr[11:0]) + (32'(awlen) + 1) * 8) > 4096) checker_error("burst crosses 4 KB");
+        burst.address = awaddr;
+        burst.beats = int'(awlen) + 1;
+        burst.beat = 0;
+        burst.response = 2'b00;
+        foreach (error_address[entry]) begin
+          int offset;
+          offset = int'(error_address[entry] - awaddr);
+          if (offset >= 0 && offset < burst.beats * 8) begin
+            burst.response = error_response[entry];
+          end
+        end
+        address_queue.push_back(burst);
+        outstanding++;
+        if (outstanding > max_outstanding_seen) max_outstanding_seen = outstanding;
+        if (outstanding > 4) checker_error("more than 4 bursts outstanding");
+      end
+      // Take a data beat
+      if (wvalid && wready) begin
+        beat_t beat;
+        beat.data   = wdata;
+        beat.strobe = wstrb;
+        beat.last   = wlast;
+        data_queue.push_back(beat);
+      end
+      // Match data to addresses in order
+      while (address_queue.size() != 0 && data_queue.size() != 0) begin
+        beat_t beat;
+        logic [AXI_ADDR_WIDTH-1:0] beat_address;
+        logic is_last;
+        beat = data_queue.pop_front();
+        beat_address = address_queue[0].address + 32'(address_queue[0].beat) * 8;
+        is_last = (address_queue[0].beat == address_queue[0].beats - 1);
+        if (beat.last != is_last)
+          checker_error($sformatf("WLAST wrong in burst at %h", address_queue[0].address));
+        if (beat.strobe != 8'hFF && !(beat.strobe == 8'h0F && records % 2 == 1 &&
+                                      beat_address == map_base + 32'(records / 2) * 8)) begin
+          checker_error($sformatf("strobe %h at %h", beat.strobe, beat_address));
+        end
+        if (beat_address == map_base + 32'(records / 2) * 8 && records % 2 == 1 &&
+            beat.strobe != 8'h0F) begin
+          checker_error("last map beat of an odd count not strobed 0x0F");
+        end
+        write_beat(beat_address, beat);
+        address_queue[0].beat++;
+        if (is_last) begin
+          burst_t done;
+          done = address_queue.pop_front();
+          done.ready_cycle = cycle + 64'(random_range(max_response_latency, min_response_latency));
+          response_queue.push_back(done);
+        end
+      end
+      // Long stalls of address and data channels
+      if (stall_cycles_left == 0 && random_range(999, 0) < stall_percent_per_mille) begin
+        stall_cycles_left = random_range(800, 100);
+        stall_count++;
+      end
+      if (stall_cycles_left != 0) begin
+        stall_cycles_left--;
+        awready <= 1'b0;
+        wready  <= 1'b0;
+      end else begin
+        awready <= (random_range(99, 0) < awready_percent);
+        wready  <= (random_range(99, 0) < wready_percent);
+      end
+      // Respond in order, the taken response is already removed
+      if (!(bvalid && !bready)) begin
+        if (response_queue.size() != 0 && cycle >= response_queue[0].ready_cycle) begin
+          bvalid <= 1'b1;
+          bresp  <= response_queue[0].response;
+          if (response_queue[0].response != 2'b00) begin
+            failed_bursts.push_back(response_queue[0].address);
+          end
+        end else begin
+          bvalid <= 1'b0;
+          bresp  <= 2'bxx;
+        end
+      end
+    end
+  end
+
+  // Error reports
+  error_report_t reports[$];
+  always @(posedge clk) begin
+    if (rst_n && error_valid) begin
+      reports.push_back(error_report);
+      stop_seen <= 1'b1;
+    end
+  end
+
+  int passed;
+  int failed;
+
+  task automatic set_slave(input int unsigned aw_percent, input int unsigned w_percent,
+                           input int unsigned stall_per_mille, input int unsigned latency_low,
+                           input int unsigned latency_high);
+    awready_percent = aw_percent;
+    wready_percent = w_percent;
+    stall_percent_per_mille = stall_per_mille;
+    min_response_latency = latency_low;
+    max_response_latency = latency_high;
+  endtask
+
+  task automatic clear_state();
+    job_number++;
+    checker_errors = 0;
+    reports.delete();
+    failed_bursts.delete();
+    error_address.delete();
+    error_response.delete();
+    aw_count = 0;
+    aw_after_stop = 0;
+    max_outstanding_seen = 0;
+    map_requests = 0;
+    stall_count = 0;
+    stop_seen = 1'b0;
+  endtask
+
+  // Run one job; abort_cycle < 0 means none, abort_on_error pulses abort after a report
+  task automatic run_job(input int job_width, input int job_height,
+                         input logic [AXI_ADDR_WIDTH-1:0] job_image_base,
+                         input logic [AXI_ADDR_WIDTH-1:0] job_map_base, input int abort_cycle,
+                         input logic abort_on_error, output int cycles, output logic timed_out);
+    int   error_cycle;
+    logic map_started;
+    width = job_width;
+    height = job_height;
+    records = (width / 16) * (height / 16);
+    image_base = job_image_base;
+    map_base = job_map_base;
+    image_written = new[width * height];
+    map_written = new[records * 4];
+    job_config = '0;
+    job_config.width = SIZE_WIDTH'(width);
+    job_config.height = SIZE_WIDTH'(height);
+    job_config.image_base = image_base;
+    job_config.map_base = map_base;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    filter_running = 1'b1;
+    map_started = 1'b0;
+    error_cycle = -1;
+    timed_out = 1'b0;
+    cycles = 1;
+    for (int step = 0;; step++) begin
+      if (step == abort_cycle) begin
+        abort = 1'b1;
+        stop_seen = 1'b1;
+        filter_running = 1'b0;
+      end
+      if (abort_on_error && error_cycle >= 0 && step == error_cycle + 2) begin
+        abort = 1'b1;
+      end
+      // Start the map once the filter has handed over every byte
+      if (!map_started && !stop_seen && bytes_emitted == width * height) begin
+        repeat (2) @(negedge clk);
+        cycles += 2;
+        map_start   = 1'b1;
+        map_started = 1'b1;
+      end
+      @(negedge clk);
+      cycles++;
+      abort = 1'b0;
+      map_start = 1'b0;
+      if (stop_seen && error_cycle < 0) begin
+        error_cycle = step;
+        filter_running = 1'b0;
+      end
+      if (!busy) begin
+        break;
+      end
+      if (step > WATCHDOG_CYCLES) begin
+        timed_out = 1'b1;
+        break;
+      end
+    end
+    filter_running = 1'b0;
+    repeat (5) @(negedge clk);
+  endtask
+
+  // Count bytes written once, and bytes left unwritten
+  function automatic int unwritten_bytes();
+    int missing = 0;
+    foreach (image_written[offset]) missing += int'(image_written[offset] == 0);
+    foreach (map_written[offset]) missing += int'(map_written[offset] == 0);
+    return missing;
+  endfunction
+
+  task automatic judge(input string name, input logic ok, input string detail);
+    if (ok && checker_errors == 0) begin
+      passed++;
+      $display("PASS %s: %s", name, detail);
+    end else begin
+      failed++;
+      $display("FAIL %s: %s (%0d checker errors)", name, detail, checker_errors);
+    end
+  endtask
+
+  // Write a whole image and map and check every byte
+  task automatic test_job(input string name, input int job_width, input int job_height,
+                          input logic [AXI_ADDR_WIDTH-1:0] job_image_base,
+                          input logic [AXI_ADDR_WIDTH-1:0] job_map_base, input int budget_cycles);
+    int cycles;
+    logic timed_out;
+    int missing;
+    string detail;
+    clear_state();
+    run_job(job_width, job_height, job_image_base, job_map_base, -1, 1'b0, cycles, timed_out);
+    missing = unwritten_bytes();
+    detail  = $sformatf("%0dx%0d, %0d records, %0d cycles", width, height, records, cycles);
+    if (budget_cycles != 0) begin
+      detail = {detail, $sformatf(" (budget %0d)", budget_cycles)};
+    end
+    detail = {
+      detail,
+      $sformatf(
+          ", %0d bursts, %0d unwritten, max outstanding %0d",
+          aw_count,
+          missing,
+          max_outstanding_seen
+      )
+    };
+    detail = {
+      detail,
+      $sformatf(
+          ", %0d credit pulses, lowest credit %0d bytes, %0d credit stall cycles",
+          credit_pulses,
+          lowest_credit,
+          credit_stall_cycles
+      )
+    };
+    detail = {detail, $sformatf(", %0d long stalls", stall_count)};
+    judge(name,
+          !timed_out && missing == 0 && reports.size() == 0 && outstanding == 0 &&
+          address_queue.size() == 0 && data_queue.size() == 0 &&
+          credit == IMAGE_BUFFER_BYTES && credit_pulses == width * height / 8 &&
+          (budget_cycles == 0 || cycles <= budget_cycles),
+          detail);
+  endtask
+
+  // Fail bursts while others are in flight
+  task automatic test_error(input string name, input int job_width, input int job_height,
+                            input int unsigned error_offsets[$], input logic in_map,
+                            input logic [1:0] response, input logic abort_on_error,
+                            input int min_reports);
+    int   cycles;
+    logic timed_out;
+    logic ok;
+    clear_state();
+    foreach (error_offsets[entry]) begin
+      error_address.push_back((in_map ? 32'h0200_0F80 : 32'h0100_0F00) + error_offsets[entry]);
+      error_response.push_back(response);
+    end
+    run_job(job_width, job_height, 32'h0100_0F00, 32'h0200_0F80, -1, abort_on_error, cycles,
+            timed_out);
+    ok = !timed_out && outstanding == 0 && address_queue.size() == 0 &&
+        data_queue.size() == 0 && reports.size() >= min_reports && aw_after_stop <= 1 &&
+        reports.size() == failed_bursts.size();
+    foreach (reports[entry]) begin
+      if (entry < failed_bursts.size()) begin
+        ok &= reports[entry].cause == CAUSE_WRITE && reports[entry].address == failed_bursts[entry];
+      end
+    end
+    judge(name, ok, $sformatf(
+          {
+            "%0d reports, first address %h, %0d failed bursts, %0d bursts, ",
+            "%0d issued after the report, %0d cycles"
+          },
+          reports.size(),
+          (reports.size() != 0) ? reports[0].address : '0,
+          failed_bursts.size(),
+          aw_count,
+          aw_after_stop,
+          cycles
+          ));
+  endtask
+
+  // Abort while bursts are in flight
+  task automatic test_abort(input string name, input int job_width, input int job_height,
+                            input int abort_cycle);
+    int   cycles;
+    logic timed_out;
+    clear_state();
+    run_job(job_width, job_height, 32'h0300_0000, 32'h0300_8000, abort_cycle, 1'b0, cycles,
+            timed_out);
+    judge(name,
+          !timed_out && outstanding == 0 && address_queue.size() == 0 &&
+          data_queue.size() == 0 && reports.size() == 0 && aw_after_stop <= 1,
+          $sformatf(
+          "abort at %0d, busy fell after %0d cycles, %0d bursts, %0d issued after abort",
+          abort_cycle,
+          cycles,
+          aw_count,
+          aw_after_stop
+          ));
+  endtask
+
+  int unsigned failing_strip[$];
+
+  initial begin
+    // Take the seed from the simulator seed option when given
+    if (!$value$plusargs("verilator+seed+%d", random_state) || random_state == 0) begin
+      random_state = SEED;
+    end
+    $display("Seed %0d", random_state);
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    job_number = 0;
+    start = 1'b0;
+    map_start = 1'b0;
+    abort = 1'b0;
+    filter_running = 1'b0;
+    job_config = '0;
+    pipeline_latency = 12;
+    pacing_random_percent = 0;
+    grant_percent = 100;
+    set_slave(100, 100, 0, 2, 2);
+    clear_state();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    $display("Throughput with an always-ready slave");
+    // Budget: H/2 strips of 2W+28 cycles, plus pipeline, map and response latency
+    test_job("ready_256x400", 256, 400, 32'h0001_0000, 32'h0003_0000,
+             200 * (2 * 256 + 28) + 12 + 400 + 100);
+    test_job("ready_64x64_page", 64, 64, 32'h0000_0FC8, 32'h0000_2FF8,
+             32 * (2 * 64 + 28) + 12 + 16 + 100);
+    test_job("ready_256x400_page", 256, 400, 32'h0004_0F08, 32'h0006_0FF0,
+             200 * (2 * 256 + 28) + 12 + 400 + 100);
+    pipeline_latency = 80;
+    test_job("ready_256x400_filter_latency_80", 256, 400, 32'h0008_0F08, 32'h000A_0FF0,
+             200 * (2 * 256 + 28) + 80 + 400 + 100);
+    pipeline_latency = 12;
+
+    $display("Random backpressure and long stalls");
+    set_slave(60, 70, 3, 1, 30);
+    grant_percent = 60;
+    test_job("random_64x64", 64, 64, 32'h1000_0FE0, 32'h1000_3FF0, 0);
+    test_job("random_80x80_odd_map", 80, 80, 32'h1100_0F10, 32'h1100_4FE8, 0);
+    test_job("random_256x64", 256, 64, 32'h1200_0E08, 32'h1200_8F00, 0);
+    test_job("random_112x80_odd_map", 112, 80, 32'h1300_0008, 32'h1300_6FF8, 0);
+    pacing_random_percent = 70;
+    pipeline_latency = 40;
+    test_job("random_pacing_256x400", 256, 400, 32'h1400_0FF8, 32'h1404_0000, 0);
+    pacing_random_percent = 0;
+    pipeline_latency = 12;
+
+    $display("Write errors");
+    set_slave(80, 80, 0, 5, 40);
+    test_error("slverr_image", 128, 128, '{6000}, 1'b0, 2'b10, 1'b1, 1);
+    test_error("decerr_image_no_abort", 256, 64, '{3000}, 1'b0, 2'b11, 1'b0, 1);
+    // Fail a whole strip so that several failing bursts are in flight
+    failing_strip.delete();
+    for (int offset = 8192; offset < 8192 + 512; offset += 32) failing_strip.push_back(offset);
+    test_error("failing_bursts_in_flight", 256, 128, failing_strip, 1'b0, 2'b10, 1'b1, 2);
+    test_error("decerr_map", 80, 80, '{40}, 1'b1, 2'b11, 1'b1, 1);
+    test_error("slverr_first_burst", 64, 64, '{0}, 1'b0, 2'b10, 1'b1, 1);
+    set_slave(60, 70, 0, 1, 30);
+    test_job("job_after_errors", 80, 64, 32'h0500_0000, 32'h0500_4000, 0);
+
+    $display("Abort");
+    set_slave(70, 70, 2, 1, 30);
+    test_abort("abort_image", 256, 128, 3000);
+    test_abort("abort_early", 64, 64, 5);
+    test_abort("abort_map", 64, 64, 32 * (2 * 64 + 28) + 30);
+    set_slave(100, 100, 0, 2, 2);
+    test_job("job_after_abort", 64, 80, 32'h0600_0FF0, 32'h0600_4000, 0);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "wdma unit test failed");
+    end
+    $finish;
+  end
+
+endmodule
