@@ -19,6 +19,9 @@ UNIT_TESTS += gabor
 UNIT_TESTS += fill_axi
 UNIT_TESTS += fill_stream
 UNIT_TESTS += wdma
+UNIT_TESTS += fbuf
+UNIT_TESTS += bmap
+UNIT_TESTS += freq
 
 # Reference checks: C model self tests, Python self tests, model against Python
 CHECK_TESTS := model py crosscheck

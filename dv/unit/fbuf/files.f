@@ -1,0 +1,3 @@
+rtl/ngb_pkg.sv
+rtl/ngb_sram_sp.sv
+rtl/ngb_fbuf.sv
