@@ -22,6 +22,9 @@ UNIT_TESTS += wdma
 UNIT_TESTS += fbuf
 UNIT_TESTS += bmap
 UNIT_TESTS += freq
+UNIT_TESTS += grad
+UNIT_TESTS += orient
+UNIT_TESTS += segm
 
 # Reference checks: C model self tests, Python self tests, model against Python
 CHECK_TESTS := model py crosscheck

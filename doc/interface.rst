@@ -835,7 +835,9 @@ If ``sx = sy = 0`` the orientation bin is 0. Otherwise the CORDIC is applied to
 ``(sx, sy)`` and the bin is ``((z + 34816) mod 65536) >> 12``. The doubled
 angle ``z`` maps to the ridge direction ``z / 2 + 90`` degrees, so the bins are
 centred on multiples of 11.25 degrees, an angle exactly on a bin edge belongs
-to the upper bin, and bin 15 wraps to bin 0.
+to the upper bin, and bin 15 wraps to bin 0. Note that the CORDIC angle is
+always odd while the bin edges are even, so no vector lands exactly on an edge.
+The nearest angles are one unit either side of it.
 
 Segmentation
 ~~~~~~~~~~~~

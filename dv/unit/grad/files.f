@@ -1,0 +1,5 @@
+rtl/ngb_pkg.sv
+rtl/ngb_grad.sv
+dv/model/ngb_model_dpi_pkg.sv
+dv/model/ngb_model.c
+dv/model/ngb_model_dpi.c
