@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Mutant table: draw one-line RTL faults and run each against its unit test."""
+"""Mutant table: draw one-line RTL faults and run each against its unit test.
+
+The faults are deliberate test bugs. Each one is applied to a copy of the tree
+under build/mutants/, never to the product.
+"""
 
 import argparse
 import concurrent.futures
@@ -11,14 +15,17 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WORK = os.path.join(ROOT, "build", "mutants")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+MAX_WAIVERS = 2
 
 # Units, their RTL files and the unit test that must catch a fault in them
 UNITS = {
-    "csr": (["rtl/ngb_csr.sv"], "ctl"),
+    "csr": (["rtl/ngb_csr.sv"], "csr"),
     "ctl": (["rtl/ngb_ctl.sv"], "ctl"),
     "fill_axi": (["rtl/ngb_fill_axi.sv"], "fill_axi"),
     "fill_stream": (["rtl/ngb_fill_stream.sv"], "fill_stream"),
@@ -28,13 +35,14 @@ UNITS = {
               "rtl/ngb_freq_fill.sv"], "freq"),
     "grad": (["rtl/ngb_grad.sv"], "grad"),
     "orient": (["rtl/ngb_orient.sv", "rtl/ngb_cordic.sv"], "orient"),
-    "segm": (["rtl/ngb_segm.sv"], "segm"),
+    "segm": (["rtl/ngb_segm.sv", "rtl/ngb_morph.sv"], "segm"),
     "kbank": (["rtl/ngb_kbank.sv"], "kbank"),
     "gabor": (["rtl/ngb_gabor.sv", "rtl/ngb_gabor_issue.sv", "rtl/ngb_gabor_norm.sv",
-               "rtl/ngb_gabor_window.sv", "rtl/ngb_gabor_records.sv"], "gabor"),
+               "rtl/ngb_gabor_window.sv", "rtl/ngb_gabor_records.sv",
+               "rtl/ngb_gabor_tree.sv", "rtl/ngb_gabor_add_level.sv"], "gabor"),
 }
 
-# Fault operators, tried in this fixed order
+# Fault operators, in a fixed order
 OPERATORS = [
     ("==", "!="),
     ("!=", "=="),
@@ -57,24 +65,34 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"state|valid|ready|busy|start|done|abort|grant|credit|count|phase|last|pending|"
-    r"error|enable|outstanding|full|empty|advance|loaded|swap|stop|accept|deny")
+    r"error|fail|enable|outstanding|full|empty|advance|loaded|swap|stop|accept|deny|request|"
+    r"issue|sent|flush|stall|skip|hold|take|malformed|match|active|target|"
+    r"(^|_)(write|end|beat)$")
 SKIP_LINE = re.compile(
     r"^\s*(//|input|output|logic|localparam|parameter|typedef|import|module|endmodule|"
-    r"function|endfunction|task|endtask|genvar|assert|assume|cover|else \$error|`)")
+    r"function|endfunction|task|endtask|genvar|assert|assume|cover|else \$error|`|"
+    r"\w+\s*:\s*(assert|assume|cover)\b|\$(display|error|fatal|info|warning))")
+BRANCH = re.compile(r"^\s*(end\s+)?(else\s+)?(if|(unique\s+|priority\s+)?case)\b")
+ASSIGNMENT = re.compile(r"^\s*(?:assign\s+)?([\w.\[\]:+\-* ]+?)\s*<?=(?!=)")
+CHECK_BLOCK = re.compile(r"^`(ifndef\s+SYNTHESIS|ifdef\s+FORMAL)\b")
 
 
 def eligible_lines(path):
-    """Return (number, text) of lines that carry an operator outside assertions."""
+    """Return (number, text) of code lines with an operator, outside check blocks."""
     lines = []
-    in_checks = False
+    depth = 0
     with open(os.path.join(ROOT, path)) as handle:
         for number, text in enumerate(handle, start=1):
             stripped = text.strip()
-            if stripped.startswith("`ifndef SYNTHESIS") or stripped.startswith("`ifdef FORMAL"):
-                in_checks = True
-            if in_checks:
-                if stripped.startswith("`endif"):
-                    in_checks = False
+            # Skip checks, counting nested conditionals
+            if depth:
+                if re.match(r"^`if(n?def)\b", stripped):
+                    depth += 1
+                elif stripped.startswith("`endif"):
+                    depth -= 1
+                continue
+            if CHECK_BLOCK.match(stripped):
+                depth = 1
                 continue
             if not stripped or SKIP_LINE.match(stripped):
                 continue
@@ -82,6 +100,15 @@ def eligible_lines(path):
             if any(_find(code, old) >= 0 for old, _ in OPERATORS):
                 lines.append((number, text.rstrip("\n")))
     return lines
+
+
+def line_kind(code):
+    """Control for a branch condition or a line that sets a control signal."""
+    if BRANCH.match(code):
+        return "control"
+    target = ASSIGNMENT.match(code)
+    name = target.group(1).split(".")[-1] if target else code
+    return "control" if CONTROL_WORDS.search(name) else "data"
 
 
 def _find(code, old):
@@ -95,7 +122,7 @@ def _find(code, old):
 
 
 def mutate(text, seed_text):
-    """Apply one operator to the first place it fits, chosen by a hash of the seed."""
+    """Apply one operator, chosen by a hash of the seed, where it first fits."""
     code = text.split("//")[0]
     choices = [(old, new) for old, new in OPERATORS if _find(code, old) >= 0]
     digest = int(hashlib.sha256(seed_text.encode()).hexdigest(), 16)
@@ -106,7 +133,8 @@ def mutate(text, seed_text):
 
 def shuffled(items, seed):
     """Shuffle with GNU shuf and a random source derived from the seed."""
-    source = hashlib.sha256(str(seed).encode()).digest() * 4096
+    source = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest()
+                      for block in range(4096))
     with tempfile.NamedTemporaryFile(delete=False) as random_file:
         random_file.write(source)
     try:
@@ -122,128 +150,218 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE, newline="") as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE,
+                                   quotechar=None, escapechar="\\"))
 
 
 def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t",
-                                lineterminator="\n")
+                                lineterminator="\n", quoting=csv.QUOTE_NONE,
+                                quotechar=None, escapechar="\\")
         writer.writeheader()
         writer.writerows(rows)
 
 
-def draw(arguments):
-    rows = read_table()
-    drawn_units = {row["unit"] for row in rows}
-    next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for unit in arguments.units:
-        if unit in drawn_units:
-            print(f"draw: {unit} already has rows, skipped")
-            continue
-        files, test = UNITS[unit]
-        candidates = {"control": [], "data": []}
-        for path in files:
-            if not os.path.exists(os.path.join(ROOT, path)):
-                continue
-            for number, text in eligible_lines(path):
-                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
-                candidates[kind].append(f"{path}:{number}")
-        share = arguments.share
-        wanted = {"control": (share + 1) // 2, "data": share // 2}
-        for kind in ("control", "data"):
-            picks = shuffled(candidates[kind], f"{arguments.seed}:{unit}:{kind}")[:wanted[kind]]
-            for pick in picks:
-                path, number = pick.rsplit(":", 1)
-                with open(os.path.join(ROOT, path)) as handle:
-                    text = handle.read().splitlines()[int(number) - 1]
-                new_text = mutate(text, f"{arguments.seed}:{pick}")
-                rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": path,
-                             "line": number, "old": text.strip(), "new": new_text.strip(),
-                             "test": test, "waiver": ""})
-                print(f"draw: {next_id} {unit} {kind} {path}:{number}")
-                next_id += 1
-    write_table(rows)
-
-
-def run_one(row, work_dir):
-    """Apply one fault to a copy of the tree and run its unit test."""
-    copy = os.path.join(work_dir, row["id"])
+def make_copy(name):
+    """Copy the tracked and unignored files of the tree to build/mutants/NAME."""
+    copy = os.path.join(WORK, name)
     shutil.rmtree(copy, ignore_errors=True)
-    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
-                           capture_output=True, text=True, check=True).stdout.split()
-    for name in files:
-        if os.path.isfile(os.path.join(ROOT, name)):
-            os.makedirs(os.path.dirname(os.path.join(copy, name)), exist_ok=True)
-            shutil.copy2(os.path.join(ROOT, name), os.path.join(copy, name))
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard", "-z"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split("\0")
+    for file_name in files:
+        source = os.path.join(ROOT, file_name)
+        if file_name and os.path.isfile(source):
+            os.makedirs(os.path.dirname(os.path.join(copy, file_name)), exist_ok=True)
+            shutil.copy2(source, os.path.join(copy, file_name))
+    return copy
+
+
+def apply(copy, row):
+    """Replace the row's line in the copy; return the line number or None if gone."""
     path = os.path.join(copy, row["file"])
+    if not os.path.exists(path):
+        return None
     with open(path) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # Follow a line that moved, if its text is still unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    result = subprocess.run(["bash", "dv/run_unit.sh", row["test"]], cwd=copy,
+    return index + 1
+
+
+def builds(copy, test):
+    """Lint the unit test build the way run_unit.sh compiles it."""
+    result = subprocess.run(
+        ["verilator", "--lint-only", "--timing", "--assert", "--top-module", "tb_" + test,
+         "-f", f"dv/unit/{test}/files.f", f"dv/unit/{test}/tb_{test}.sv"],
+        cwd=copy, capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def draw(arguments):
+    rows = read_table()
+    os.makedirs(WORK, exist_ok=True)
+    for unit in arguments.units:
+        files, test = UNITS[unit]
+        missing = [path for path in files if not os.path.exists(os.path.join(ROOT, path))]
+        if missing:
+            print(f"draw: FAIL, {unit} is missing {' '.join(missing)}")
+            return 1
+        taken = {f"{row['file']}:{row['line']}" for row in rows}
+        needed = arguments.share - sum(1 for row in rows if row["unit"] == unit)
+        if needed <= 0:
+            print(f"draw: {unit} already has its share, nothing added")
+            continue
+        # Keep the whole table half control, half data
+        total = len(rows) + needed
+        control = sum(1 for row in rows if row["kind"] == "control")
+        wanted = {"control": min(needed, max(0, (total + 1) // 2 - control))}
+        wanted["data"] = needed - wanted["control"]
+        candidates = {"control": [], "data": []}
+        for path in files:
+            for number, text in eligible_lines(path):
+                kind = line_kind(text.split("//")[0])
+                candidates[kind].append(f"{path}:{number}")
+        for kind in ("control", "data"):
+            added = 0
+            for pick in shuffled(candidates[kind], f"{arguments.seed}:{unit}:{kind}"):
+                if added == wanted[kind]:
+                    break
+                if pick in taken:
+                    continue
+                path, number = pick.rsplit(":", 1)
+                with open(os.path.join(ROOT, path)) as handle:
+                    text = handle.read().splitlines()[int(number) - 1]
+                row = {"id": str(max([int(r["id"]) for r in rows], default=0) + 1),
+                       "unit": unit, "kind": kind, "file": path, "line": number,
+                       "old": text.strip(),
+                       "new": mutate(text, f"{arguments.seed}:{pick}").strip(),
+                       "test": test, "waiver": ""}
+                # Skip a fault that does not compile, so no row has to leave later
+                copy = make_copy("draw")
+                apply(copy, row)
+                if not builds(copy, test):
+                    print(f"draw: {pick} skipped, the fault does not build: {row['new']}")
+                    continue
+                rows.append(row)
+                added += 1
+                print(f"draw: {row['id']} {unit} {kind} {pick}: {row['old']} -> {row['new']}")
+            if added < wanted[kind]:
+                print(f"draw: FAIL, {unit} has only {added} {kind} lines that build")
+                return 1
+        write_table(rows)
+    shutil.rmtree(os.path.join(WORK, "draw"), ignore_errors=True)
+    return 0
+
+
+def run_test(copy, test, timeout, log_name):
+    """Run one unit test in a copy; return its outcome and seconds."""
+    start = time.monotonic()
+    result = subprocess.run(["bash", "dv/run_unit.sh", test], cwd=copy,
                             capture_output=True, text=True,
-                            env=dict(os.environ, UNIT_TIMEOUT="600"))
-    with open(os.path.join(work_dir, row["id"] + ".log"), "w") as log:
+                            env=dict(os.environ, UNIT_TIMEOUT=str(timeout)))
+    seconds = time.monotonic() - start
+    with open(os.path.join(WORK, log_name), "w") as log:
         log.write(result.stdout + result.stderr)
-    shutil.rmtree(copy, ignore_errors=True)
-    return {0: "survived", 1: "killed", 3: "does not build", 4: "timed out"}.get(
+    outcome = {0: "survived", 1: "killed", 3: "does not build", 4: "timed out"}.get(
         result.returncode, f"exit {result.returncode}")
+    failures = [line for line in result.stdout.splitlines()
+                if re.search(r"FAIL|%Error|Assertion failed|watchdog", line)]
+    return outcome, seconds, failures[0].strip() if failures else ""
+
+
+def run_one(row, timeout):
+    """Apply one fault to a copy of the tree and run its unit test."""
+    copy = make_copy(row["id"])
+    if apply(copy, row) is None:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "line gone", 0.0, ""
+    outcome = run_test(copy, row["test"], timeout, row["id"] + ".log")
+    shutil.rmtree(copy, ignore_errors=True)
+    return outcome
 
 
 def run(arguments):
-    rows = read_table()
-    if not rows:
+    table = read_table()
+    if not table:
         print("mutants: FAIL, the table is empty")
         return 1
-    if arguments.ids:
-        rows = [row for row in rows if row["id"] in arguments.ids]
-    work_dir = os.path.join(ROOT, "build", "mutants")
-    os.makedirs(work_dir, exist_ok=True)
+    rows = [row for row in table if not arguments.ids or row["id"] in arguments.ids]
+    os.makedirs(WORK, exist_ok=True)
+    started = time.monotonic()
+
+    # Check that each test passes unmodified, so a failure can only come from the fault
+    timeouts = {}
+    copy = make_copy("clean")
+    for test in sorted({row["test"] for row in rows}):
+        print(f"mutants: running {test} on the unmodified tree")
+        outcome, seconds, failure = run_test(copy, test, 900, f"clean_{test}.log")
+        if outcome != "survived":
+            print(f"mutants: FAIL, {test} does not pass unmodified ({outcome}) {failure}")
+            return 1
+        timeouts[test] = max(120, int(5 * seconds))
+        print(f"mutants: {test} passes unmodified in {seconds:.0f} s")
+    shutil.rmtree(copy, ignore_errors=True)
+
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_one, row, work_dir): row for row in rows}
+        futures = {pool.submit(run_one, row, timeouts[row["test"]]): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome = future.result()
-            outcomes[row["id"]] = outcome
+            outcomes[row["id"]] = future.result()
+            outcome, seconds, failure = outcomes[row["id"]]
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} "
-                  f"test {row['test']}: {outcome}")
-    killed = sum(1 for outcome in outcomes.values() if outcome == "killed")
-    waived = [row for row in rows if outcomes[row["id"]] == "survived" and row["waiver"]]
-    bad = [row for row in rows if outcomes[row["id"]] != "killed" and not row["waiver"]]
-    for row in waived:
-        print(f"mutants: {row['id']} survived, waived: {row['waiver']}")
+                  f"test {row['test']}: {outcome} ({seconds:.0f} s) {failure}")
+
+    # Record the outcomes next to the table
+    with open(os.path.join(WORK, "outcomes.tsv"), "w") as handle:
+        handle.write("id\tunit\tkind\toutcome\tseconds\tfirst failure\n")
+        for row in sorted(rows, key=lambda r: int(r["id"])):
+            outcome, seconds, failure = outcomes[row["id"]]
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{outcome}\t"
+                         f"{seconds:.0f}\t{failure}\n")
+
+    waivers = [row for row in table if row["waiver"]]
+    bad = [row for row in rows
+           if outcomes[row["id"]][0] != "killed"
+           and not (outcomes[row["id"]][0] == "survived" and row["waiver"])]
+    for row in rows:
+        if outcomes[row["id"]][0] == "survived" and row["waiver"]:
+            print(f"mutants: {row['id']} survived, waived: {row['waiver']}")
     for row in bad:
-        print(f"mutants: {row['id']} {outcomes[row['id']]}: {row['old']} -> {row['new']}")
-    if len(waived) > 2:
-        print("mutants: more than two waivers")
-        bad.extend(waived[2:])
-    print(f"mutants: {killed} killed of {len(rows)}, {len(waived)} waived")
-    print(f"mutants: {len(rows) - len(bad)} passed, {len(bad)} failed")
-    return 1 if bad else 0
+        print(f"mutants: {row['id']} {outcomes[row['id']][0]}: {row['old']} -> {row['new']}")
+    failed = len(bad)
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: FAIL, {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+        failed += 1
+    killed = sum(1 for outcome in outcomes.values() if outcome[0] == "killed")
+    print(f"mutants: {killed} killed of {len(rows)}, {len(waivers)} waived in the table, "
+          f"{time.monotonic() - started:.0f} s")
+    print(f"{len(rows) - len(bad)} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    draw_parser = commands.add_parser("draw", help="add rows for units that have none")
+    draw_parser = commands.add_parser("draw", help="add rows up to each unit's share")
     draw_parser.add_argument("--seed", default="ngb")
-    draw_parser.add_argument("--share", type=int, default=3)
+    draw_parser.add_argument("--share", type=int, required=True)
     draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
-    run_parser = commands.add_parser("run", help="run the table")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser = commands.add_parser("run", help="run the table, or only the given ids")
+    run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("ids", nargs="*")
     arguments = parser.parse_args()
-    if arguments.command == "draw":
-        draw(arguments)
-        return 0
-    return run(arguments)
+    return draw(arguments) if arguments.command == "draw" else run(arguments)
 
 
 if __name__ == "__main__":
