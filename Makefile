@@ -29,10 +29,10 @@ UNIT_TESTS += segm
 # Reference checks: C model self tests, Python self tests, model against Python
 CHECK_TESTS := model py crosscheck
 
-# Top-level tests, one line each, run by dv/tb/run_top.sh NAME
-TOP_TESTS :=
+# Top-level tests are listed by dv/tb/run_top.sh --list, and their known
+# issues, each with its reason, in dv/tb/known_issues.txt.
 
-# Failing tests that stay in the suite without failing it, one line each with its reason
+# Failing checks or unit tests that stay in the suite without failing it
 KNOWN_ISSUES :=
 
 PDK_ROOT ?= /opt/pdk
@@ -83,34 +83,9 @@ elab:
 	echo "elab: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Run every test, record each result, then summarize
+# Run the checks and unit tests side by side, then the top-level suite
 test:
-	@passed=0; failed=0; known=0; failed_names=""; \
-	run() { \
-	  local kind=$$1 name=$$2; \
-	  if [ "$$kind" = unit ]; then bash dv/run_unit.sh "$$name"; \
-	  elif [ "$$kind" = check ]; then $(MAKE) --no-print-directory check-$$name; \
-	  elif [ -f dv/tb/run_top.sh ]; then bash dv/tb/run_top.sh "$$name"; \
-	  else echo "top $$name: FAIL, dv/tb/run_top.sh is missing"; return 1; fi; \
-	}; \
-	for entry in $(CHECK_TESTS:%=check:%) $(UNIT_TESTS:%=unit:%) $(TOP_TESTS:%=top:%); do \
-	  kind=$${entry%%:*}; name=$${entry#*:}; \
-	  echo "test: $$kind $$name"; \
-	  if run $$kind $$name; then \
-	    passed=$$((passed + 1)); \
-	    if [[ " $(KNOWN_ISSUES) " == *" $$name "* ]]; then echo "test: $$name passes but is listed as a known issue"; fi; \
-	  elif [[ " $(KNOWN_ISSUES) " == *" $$name "* ]]; then \
-	    known=$$((known + 1)); echo "test: $$name failed, listed as a known issue"; \
-	  else \
-	    failed=$$((failed + 1)); failed_names="$$failed_names $$name"; \
-	  fi; \
-	done; \
-	[ -z "$$failed_names" ] || echo "test: failed:$$failed_names"; \
-	[ $$known -eq 0 ] || echo "test: $$known known issues failed as listed"; \
-	if [ $$((passed + failed + known)) -eq 0 ]; then echo "test: FAIL, no test is listed"; failed=1; fi; \
-	echo "test: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
-
+	@bash dv/run_tests.sh "$(CHECK_TESTS)" "$(UNIT_TESTS)" "$(KNOWN_ISSUES)"
 
 check-model:
 	@$(MAKE) --no-print-directory -f dv/model/model.mk model-check

@@ -1,0 +1,1529 @@
+// Ningbo-GFB testbench classes
+package ngb_tb_pkg;
+  import ngb_pkg::*;
+  import ngb_model_dpi_pkg::*;
+
+  // Register offsets
+  localparam bit [13:0] REG_ID = 14'h000;
+  localparam bit [13:0] REG_CTRL = 14'h004;
+  localparam bit [13:0] REG_STATUS = 14'h008;
+  localparam bit [13:0] REG_IRQ_STATUS = 14'h00C;
+  localparam bit [13:0] REG_IRQ_ENABLE = 14'h010;
+  localparam bit [13:0] REG_KVALID = 14'h014;
+  localparam bit [13:0] REG_ERR_CAUSE = 14'h018;
+  localparam bit [13:0] REG_ERR_ADDR = 14'h01C;
+  localparam bit [13:0] REG_WIDTH = 14'h020;
+  localparam bit [13:0] REG_HEIGHT = 14'h024;
+  localparam bit [13:0] REG_VAR_THRESHOLD = 14'h028;
+  localparam bit [13:0] REG_COH_THRESHOLD = 14'h02C;
+  localparam bit [13:0] REG_TARGET_DEV = 14'h030;
+  localparam bit [13:0] REG_DEFAULT_FREQ = 14'h034;
+  localparam bit [13:0] REG_OUT_SHIFT = 14'h038;
+  localparam bit [13:0] REG_OUT_OFFSET = 14'h03C;
+  localparam bit [13:0] REG_FILL_VALUE = 14'h040;
+  localparam bit [13:0] REG_FRAME_BASE = 14'h044;
+  localparam bit [13:0] REG_IMAGE_BASE = 14'h048;
+  localparam bit [13:0] REG_MAP_BASE = 14'h04C;
+  localparam bit [13:0] REG_KERNEL_BASE = 14'h050;
+  localparam bit [13:0] REG_CYCLES = 14'h080;
+  localparam bit [13:0] REG_ENABLES = 14'h0C0;
+  localparam bit [13:0] REG_TREE_ENABLES = 14'h0E8;
+  localparam bit [13:0] REG_NORM_ENABLES = 14'h0EC;
+  localparam bit [13:0] WINDOW_BASE = 14'h2000;
+  localparam bit [13:0] WINDOW_LAST = 14'h38FC;
+
+  // Command and status bits
+  localparam bit [31:0] CMD_START = 32'h1;
+  localparam bit [31:0] CMD_ABORT = 32'h2;
+  localparam bit [31:0] CMD_KLOAD = 32'h4;
+  localparam bit [31:0] IRQ_DONE = 32'h1;
+  localparam bit [31:0] IRQ_ERROR = 32'h2;
+  localparam bit [31:0] IRQ_ABORTED = 32'h4;
+  localparam bit [31:0] IRQ_KLOAD_DONE = 32'h8;
+  localparam bit [31:0] STATUS_BUSY = 32'h1;
+  localparam bit [31:0] STATUS_KLOAD_BUSY = 32'h2;
+  localparam bit [31:0] STATUS_KVALID = 32'h4;
+  localparam bit [31:0] STATUS_STOPPED = 32'h8;
+  localparam int ID_VALUE = 32'h4E47_4231;
+
+  localparam int KERNEL_BYTES = 6400;
+  localparam int MAX_PIXELS = MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT;
+
+  // Job registers
+  typedef struct {
+    int unsigned width;
+    int unsigned height;
+    int unsigned variance_threshold;
+    int unsigned coherence_threshold;
+    int unsigned target_deviation;
+    int unsigned default_frequency;
+    int unsigned output_shift;
+    int unsigned output_offset;
+    int unsigned fill_value;
+    bit [31:0]   frame_base;
+    bit [31:0]   image_base;
+    bit [31:0]   map_base;
+    bit [31:0]   kernel_base;
+  } ngb_job_t;
+
+  // Error response over an address range
+  typedef struct {
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [1:0]  resp;
+  } ngb_error_range_t;
+
+  // Shared log, cycle count and random numbers
+  class ngb_log;
+    int unsigned cycle;
+    int unsigned errors;
+    int unsigned printed;
+    string first_error;
+    bit [31:0] state;
+
+    function new(int unsigned seed);
+      state = seed * 32'h9E37_79B9 + 32'h1234_5677;
+      if (state == 0) state = 1;
+      errors = 0;
+      printed = 0;
+      cycle = 0;
+      first_error = "";
+    endfunction
+
+    function void fail(string message);
+      if (errors == 0) first_error = message;
+      errors++;
+      if (printed < 30) begin
+        printed++;
+        $display("[%0d] ERROR %s", cycle, message);
+      end
+    endfunction
+
+    function void note(string message);
+      $display("[%0d] %s", cycle, message);
+    endfunction
+
+    // Xorshift random numbers, independent of the simulator seed
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int unsigned below(int unsigned bound);
+      if (bound == 0) return 0;
+      return next() % bound;
+    endfunction
+
+    function int unsigned between(int unsigned low, int unsigned high);
+      return low + below(high - low + 1);
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // Sparse memory of 64-bit words
+  class ngb_memory;
+    bit [63:0] words[bit [28:0]];
+
+    function void clear();
+      words.delete();
+    endfunction
+
+    function bit [63:0] read_word(bit [31:0] address);
+      bit [28:0] index = address[31:3];
+      if (words.exists(index)) return words[index];
+      return 64'h0;
+    endfunction
+
+    function void write_byte(bit [31:0] address, byte unsigned value);
+      bit [28:0] index = address[31:3];
+      bit [63:0] word = read_word(address);
+      word[8*address[2:0]+:8] = value;
+      words[index] = word;
+    endfunction
+
+    function byte unsigned read_byte(bit [31:0] address);
+      bit [63:0] word = read_word(address);
+      return word[8*address[2:0]+:8];
+    endfunction
+  endclass
+
+  // APB4 master
+  class ngb_apb_master;
+    virtual ngb_tb_if vif;
+    ngb_log log;
+    int unsigned accesses;
+    int unsigned wait_limit;
+
+    function new(virtual ngb_tb_if vif, ngb_log log);
+      this.vif   = vif;
+      this.log   = log;
+      accesses   = 0;
+      wait_limit = 1000;
+    endfunction
+
+    function void idle();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    // Run one access, setup phase in the next cycle
+    task automatic access (input bit write, input bit [13:0] address, input bit [31:0] wdata,
+                           input bit [3:0] strobe, output bit [31:0] rdata, output bit error);
+      int unsigned waits = 0;
+      @(negedge vif.clk);
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = address;
+      vif.pwdata = write ? wdata : $urandom;
+      vif.pstrb = write ? strobe : 4'h0;
+      vif.pprot = 3'b010;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      #2;
+      while (vif.pready !== 1'b1) begin
+        waits++;
+        if (waits > wait_limit) begin
+          log.fail($sformatf("APB access to 0x%04h got no PREADY in %0d cycles", address, wait_limit
+                   ));
+          break;
+        end
+        @(negedge vif.clk);
+        #2;
+      end
+      rdata = vif.prdata;
+      error = vif.pslverr;
+      accesses++;
+      @(negedge vif.clk);
+      idle();
+    endtask
+
+    task automatic write(input bit [13:0] address, input bit [31:0] data, output bit error,
+                         input bit [3:0] strobe = 4'hF);
+      bit [31:0] unused;
+      access (1'b1, address, data, strobe, unused, error);
+    endtask
+
+    task automatic read(input bit [13:0] address, output bit [31:0] data, output bit error);
+      access (1'b0, address, 32'h0, 4'h0, data, error);
+    endtask
+  endclass
+
+  // AXI4 read slave over the shared memory
+  class ngb_axi_read_slave;
+    typedef struct {
+      bit [31:0] address;
+      int unsigned length;
+      int unsigned beat;
+      int unsigned ready_cycle;
+      bit [1:0] resp;
+    } burst_t;
+
+    virtual ngb_tb_if vif;
+    ngb_log log;
+    ngb_memory memory;
+
+    // Backpressure knobs
+    int unsigned ar_ready_percent;
+    int unsigned r_gap_percent;
+    int unsigned latency_min;
+    int unsigned latency_max;
+    int unsigned stall_percent;
+    int unsigned stall_min;
+    int unsigned stall_max;
+    int unsigned ar_stall_until;
+    int unsigned r_stall_until;
+    ngb_error_range_t error_ranges[$];
+
+    // Regions that may be read
+    bit [31:0] frame_base;
+    int unsigned frame_width;
+    int unsigned frame_bytes;
+    bit [31:0] kernel_base;
+    bit kernel_enable;
+    bit [31:0] frame_next;
+    bit [31:0] kernel_next;
+    bit frame_read[];
+    bit kernel_read[KERNEL_BYTES];
+
+    // State
+    burst_t bursts[$];
+    bit ar_waiting;
+    bit [31:0] ar_address_held;
+    bit [7:0] ar_length_held;
+    bit r_valid;
+    bit ar_valid_before;
+    int unsigned ar_rise_cycle;
+    int error_cycle;
+    bit [31:0] first_error_address;
+    int stop_cycle;
+    int unsigned ar_count;
+    int unsigned beat_count;
+    int unsigned error_beats;
+
+    function new(virtual ngb_tb_if vif, ngb_log log, ngb_memory memory);
+      this.vif = vif;
+      this.log = log;
+      this.memory = memory;
+      ar_ready_percent = 100;
+      r_gap_percent = 0;
+      latency_min = 2;
+      latency_max = 2;
+      stall_percent = 0;
+      stall_min = 50;
+      stall_max = 300;
+      frame_bytes = 0;
+      kernel_enable = 1'b0;
+      ar_count = 0;
+      beat_count = 0;
+      error_beats = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      bursts.delete();
+      ar_stall_until = 0;
+      r_stall_until = 0;
+      ar_waiting = 1'b0;
+      ar_valid_before = 1'b0;
+      error_cycle = -1;
+      stop_cycle = -1;
+      r_valid = 1'b0;
+      vif.arready = 1'b0;
+      vif.rvalid = 1'b0;
+      vif.rdata = '0;
+      vif.rresp = '0;
+      vif.rlast = 1'b0;
+      vif.rid = '0;
+    endfunction
+
+    function void set_frame(bit [31:0] base, int unsigned width, int unsigned height);
+      frame_base  = base;
+      frame_width = width;
+      frame_bytes = width * height;
+      frame_next  = base;
+      frame_read  = new[frame_bytes];
+      error_cycle = -1;
+      stop_cycle  = -1;
+    endfunction
+
+    function void set_kernels(bit [31:0] base);
+      kernel_base   = base;
+      kernel_enable = 1'b1;
+      kernel_next   = base;
+      foreach (kernel_read[i]) kernel_read[i] = 1'b0;
+      error_cycle = -1;
+      stop_cycle  = -1;
+    endfunction
+
+    function int unsigned unread_frame_bytes();
+      int unsigned count = 0;
+      foreach (frame_read[i]) if (!frame_read[i]) count++;
+      return count;
+    endfunction
+
+    function int unsigned unread_kernel_bytes();
+      int unsigned count = 0;
+      foreach (kernel_read[i]) if (!kernel_read[i]) count++;
+      return count;
+    endfunction
+
+    function bit [1:0] response_of(bit [31:0] address, int unsigned length);
+      bit [31:0] last = address + 8 * (length + 1) - 1;
+      foreach (error_ranges[i]) begin
+        if (address <= error_ranges[i].high && last >= error_ranges[i].low)
+          return error_ranges[i].resp;
+      end
+      return AXI_RESP_OKAY;
+    endfunction
+
+    // Drive the inputs for the next edge
+    function void drive(bit in_reset);
+      if (in_reset) begin
+        reset();
+        return;
+      end
+      if (log.cycle >= ar_stall_until && log.chance(stall_percent) && log.chance(10))
+        ar_stall_until = log.cycle + log.between(stall_min, stall_max);
+      if (log.cycle >= r_stall_until && log.chance(stall_percent) && log.chance(10))
+        r_stall_until = log.cycle + log.between(stall_min, stall_max);
+      vif.arready = log.cycle >= ar_stall_until && log.chance(ar_ready_percent);
+      if (r_valid) return;
+      if (bursts.size() > 0 && bursts[0].ready_cycle <= log.cycle &&
+          log.cycle >= r_stall_until && !log.chance(
+              r_gap_percent
+          )) begin
+        bit [31:0] address = bursts[0].address + 8 * bursts[0].beat;
+        r_valid = 1'b1;
+        vif.rvalid = 1'b1;
+        vif.rdata = memory.read_word(address);
+        vif.rresp = bursts[0].resp;
+        vif.rlast = bursts[0].beat == bursts[0].length;
+      end else begin
+        vif.rvalid = 1'b0;
+        vif.rdata  = {$urandom, $urandom};
+        vif.rresp  = $urandom;
+        vif.rlast  = $urandom;
+      end
+    endfunction
+
+    // Check a burst address against the read rules
+    function void check_address(bit [31:0] address, int unsigned length);
+      bit [31:0] last = address + 8 * (length + 1) - 1;
+      if (vif.arsize != AXI_SIZE_8_BYTES)
+        log.fail($sformatf("AR 0x%08h: ARSIZE %0d, expected 3", address, vif.arsize));
+      if (vif.arburst != AXI_BURST_INCR)
+        log.fail($sformatf("AR 0x%08h: ARBURST %0d, expected INCR", address, vif.arburst));
+      if (vif.arid != 0) log.fail($sformatf("AR 0x%08h: ARID %0d, expected 0", address, vif.arid));
+      if (vif.arcache != AXI_CACHE_MODIFIABLE || vif.arprot != 0)
+        log.fail($sformatf("AR 0x%08h: ARCACHE %0h ARPROT %0h", address, vif.arcache, vif.arprot));
+      if (length > 15) log.fail($sformatf("AR 0x%08h: ARLEN %0d over 15", address, length));
+      if (address[2:0] != 0) log.fail($sformatf("AR 0x%08h: not 8-byte aligned", address));
+      if (address[31:12] != last[31:12])
+        log.fail($sformatf("AR 0x%08h len %0d crosses a 4 KB boundary", address, length));
+      if (bursts.size() >= 4) log.fail($sformatf("AR 0x%08h: a fifth burst outstanding", address));
+      if (frame_bytes > 0 && address >= frame_base && address < frame_base + frame_bytes) begin
+        if (last >= frame_base + frame_bytes)
+          log.fail($sformatf("AR 0x%08h len %0d runs past the frame", address, length));
+        else if ((address - frame_base) / frame_width != (last - frame_base) / frame_width)
+          log.fail($sformatf("AR 0x%08h len %0d crosses a row end", address, length));
+        if (address < frame_next)
+          log.fail($sformatf(
+                   "AR 0x%08h is not in ascending order (next 0x%08h)", address, frame_next));
+        frame_next = last + 1;
+        for (bit [31:0] a = address; a <= last && a < frame_base + frame_bytes; a++)
+        frame_read[a-frame_base] = 1'b1;
+      end else if (kernel_enable && address >= kernel_base && address < kernel_base + KERNEL_BYTES)
+      begin
+        if (last >= kernel_base + KERNEL_BYTES)
+          log.fail($sformatf("AR 0x%08h len %0d runs past the kernels", address, length));
+        if (address < kernel_next)
+          log.fail($sformatf(
+                   "AR 0x%08h is not in ascending order (next 0x%08h)", address, kernel_next));
+        kernel_next = last + 1;
+        for (bit [31:0] a = address; a <= last && a < kernel_base + KERNEL_BYTES; a++)
+        kernel_read[a-kernel_base] = 1'b1;
+      end else begin
+        log.fail($sformatf("AR 0x%08h len %0d outside the frame and kernels", address, length));
+      end
+    endfunction
+
+    // Record the handshakes of this edge
+    function void sample ();
+      if (vif.arvalid) begin
+        if (!ar_valid_before) ar_rise_cycle = log.cycle;
+        if (ar_waiting && (vif.araddr != ar_address_held || vif.arlen != ar_length_held))
+          log.fail("AR changed while ARVALID waited for ARREADY");
+        if (vif.arready) begin
+          burst_t burst;
+          check_address(vif.araddr, vif.arlen);
+          if (error_cycle >= 0 && ar_rise_cycle > error_cycle + 1)
+            log.fail($sformatf(
+                     "AR 0x%08h issued %0d cycles after the error response",
+                     vif.araddr,
+                     ar_rise_cycle - error_cycle
+                     ));
+          if (stop_cycle >= 0 && ar_rise_cycle > stop_cycle)
+            log.fail($sformatf(
+                     "AR 0x%08h issued %0d cycles after the abort",
+                     vif.araddr,
+                     ar_rise_cycle - stop_cycle
+                     ));
+          burst.address = vif.araddr;
+          burst.length = vif.arlen;
+          burst.beat = 0;
+          burst.ready_cycle = log.cycle + log.between(latency_min, latency_max);
+          burst.resp = response_of(vif.araddr, vif.arlen);
+          bursts.push_back(burst);
+          ar_count++;
+          ar_waiting = 1'b0;
+          ar_valid_before = 1'b0;
+        end else begin
+          ar_waiting = 1'b1;
+          ar_valid_before = 1'b1;
+          ar_address_held = vif.araddr;
+          ar_length_held = vif.arlen;
+        end
+      end else begin
+        if (ar_waiting) log.fail("ARVALID fell before ARREADY");
+        ar_waiting = 1'b0;
+        ar_valid_before = 1'b0;
+      end
+      if (r_valid && vif.rready) begin
+        r_valid = 1'b0;
+        beat_count++;
+        if (bursts[0].resp != AXI_RESP_OKAY) begin
+          if (error_cycle < 0) begin
+            error_cycle = log.cycle;
+            first_error_address = bursts[0].address;
+          end
+          error_beats++;
+        end
+        if (bursts[0].beat == bursts[0].length) void'(bursts.pop_front());
+        else bursts[0].beat++;
+      end
+    endfunction
+  endclass
+
+  // AXI4 write slave over the shared memory, with the write tracker
+  class ngb_axi_write_slave;
+    typedef struct {
+      bit [31:0] address;
+      int unsigned length;
+      int unsigned beat;
+      bit [1:0] resp;
+      int unsigned rise_cycle;
+    } burst_t;
+    typedef struct {
+      bit [63:0] data;
+      bit [7:0] strobe;
+      bit last;
+    } beat_t;
+    typedef struct {
+      int unsigned ready_cycle;
+      bit [1:0] resp;
+      bit [31:0] address;
+    } response_t;
+
+    virtual ngb_tb_if vif;
+    ngb_log log;
+    ngb_memory memory;
+
+    // Backpressure knobs
+    int unsigned aw_ready_percent;
+    int unsigned w_ready_percent;
+    int unsigned stall_percent;
+    int unsigned stall_min;
+    int unsigned stall_max;
+    int unsigned latency_min;
+    int unsigned latency_max;
+    ngb_error_range_t error_ranges[$];
+
+    // Output regions and write counts
+    bit [31:0] image_base;
+    int unsigned image_width;
+    int unsigned image_bytes;
+    bit [31:0] map_base;
+    int unsigned map_records;
+    byte unsigned image_count[];
+    byte unsigned map_count[];
+    int unsigned outside_bytes;
+    int unsigned double_bytes;
+
+    // State
+    burst_t bursts[$];
+    beat_t early_beats[$];
+    response_t responses[$];
+    int unsigned outstanding;
+    bit aw_waiting;
+    bit [31:0] aw_address_held;
+    bit [7:0] aw_length_held;
+    bit aw_valid_before;
+    int unsigned aw_rise_cycle;
+    bit w_waiting;
+    bit [63:0] w_data_held;
+    bit [7:0] w_strobe_held;
+    bit b_valid;
+    int unsigned aw_stall_until;
+    int unsigned w_stall_until;
+    int error_cycle;
+    int stop_cycle;
+    int unsigned late_addresses;
+    int unsigned aw_count;
+    int unsigned beat_count;
+    int unsigned error_responses;
+    bit [31:0] first_error_address;
+
+    function new(virtual ngb_tb_if vif, ngb_log log, ngb_memory memory);
+      this.vif = vif;
+      this.log = log;
+      this.memory = memory;
+      aw_ready_percent = 100;
+      w_ready_percent = 100;
+      stall_percent = 0;
+      stall_min = 50;
+      stall_max = 300;
+      latency_min = 1;
+      latency_max = 1;
+      image_bytes = 0;
+      map_records = 0;
+      aw_count = 0;
+      beat_count = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      bursts.delete();
+      early_beats.delete();
+      responses.delete();
+      outstanding = 0;
+      aw_waiting = 1'b0;
+      aw_valid_before = 1'b0;
+      w_waiting = 1'b0;
+      b_valid = 1'b0;
+      aw_stall_until = 0;
+      w_stall_until = 0;
+      vif.awready = 1'b0;
+      vif.wready = 1'b0;
+      vif.bvalid = 1'b0;
+      vif.bresp = '0;
+      vif.bid = '0;
+    endfunction
+
+    // Start a job: new regions, counts cleared
+    function void set_regions(bit [31:0] image, int unsigned width, int unsigned height,
+                              bit [31:0] map, int unsigned records);
+      image_base = image;
+      image_width = width;
+      image_bytes = width * height;
+      map_base = map;
+      map_records = records;
+      image_count = new[image_bytes];
+      map_count = new[4 * records];
+      outside_bytes = 0;
+      double_bytes = 0;
+      error_cycle = -1;
+      stop_cycle = -1;
+      late_addresses = 0;
+      error_responses = 0;
+      first_error_address = 0;
+    endfunction
+
+    function int unsigned map_span();
+      return 8 * ((map_records + 1) / 2);
+    endfunction
+
+    function bit in_image(bit [31:0] address);
+      return image_bytes > 0 && address >= image_base && address < image_base + image_bytes;
+    endfunction
+
+    function bit in_map(bit [31:0] address);
+      return map_records > 0 && address >= map_base && address < map_base + map_span();
+    endfunction
+
+    function bit [1:0] response_of(bit [31:0] address, int unsigned length);
+      bit [31:0] last = address + 8 * (length + 1) - 1;
+      foreach (error_ranges[i]) begin
+        if (address <= error_ranges[i].high && last >= error_ranges[i].low)
+          return error_ranges[i].resp;
+      end
+      return AXI_RESP_OKAY;
+    endfunction
+
+    // Count unwritten bytes of the image and the map
+    function int unsigned unwritten_bytes();
+      int unsigned count = 0;
+      foreach (image_count[i]) if (image_count[i] == 0) count++;
+      foreach (map_count[i]) if (map_count[i] == 0) count++;
+      return count;
+    endfunction
+
+    function int unsigned written_bytes();
+      int unsigned count = 0;
+      foreach (image_count[i]) if (image_count[i] != 0) count++;
+      foreach (map_count[i]) if (map_count[i] != 0) count++;
+      return count;
+    endfunction
+
+    // Drive the inputs for the next edge
+    function void drive(bit in_reset);
+      if (in_reset) begin
+        reset();
+        return;
+      end
+      if (log.cycle >= aw_stall_until && log.chance(stall_percent) && log.chance(10))
+        aw_stall_until = log.cycle + log.between(stall_min, stall_max);
+      if (log.cycle >= w_stall_until && log.chance(stall_percent) && log.chance(10))
+        w_stall_until = log.cycle + log.between(stall_min, stall_max);
+      vif.awready = log.cycle >= aw_stall_until && log.chance(aw_ready_percent);
+      vif.wready  = log.cycle >= w_stall_until && log.chance(w_ready_percent);
+      if (b_valid) return;
+      if (responses.size() > 0 && responses[0].ready_cycle <= log.cycle) begin
+        b_valid = 1'b1;
+        vif.bvalid = 1'b1;
+        vif.bresp = responses[0].resp;
+      end else begin
+        vif.bvalid = 1'b0;
+        vif.bresp  = $urandom;
+      end
+    endfunction
+
+    // Check a burst address against the write rules
+    function void check_address(bit [31:0] address, int unsigned length);
+      bit [31:0] last = address + 8 * (length + 1) - 1;
+      if (vif.awsize != AXI_SIZE_8_BYTES)
+        log.fail($sformatf("AW 0x%08h: AWSIZE %0d, expected 3", address, vif.awsize));
+      if (vif.awburst != AXI_BURST_INCR)
+        log.fail($sformatf("AW 0x%08h: AWBURST %0d, expected INCR", address, vif.awburst));
+      if (vif.awid != 0) log.fail($sformatf("AW 0x%08h: AWID %0d, expected 0", address, vif.awid));
+      if (vif.awcache != AXI_CACHE_MODIFIABLE || vif.awprot != 0)
+        log.fail($sformatf("AW 0x%08h: AWCACHE %0h AWPROT %0h", address, vif.awcache, vif.awprot));
+      if (length > 15) log.fail($sformatf("AW 0x%08h: AWLEN %0d over 15", address, length));
+      if (address[2:0] != 0) log.fail($sformatf("AW 0x%08h: not 8-byte aligned", address));
+      if (address[31:12] != last[31:12])
+        log.fail($sformatf("AW 0x%08h len %0d crosses a 4 KB boundary", address, length));
+      if (outstanding >= 4) log.fail($sformatf("AW 0x%08h: a fifth burst outstanding", address));
+      if (in_image(address)) begin
+        if (last >= image_base + image_bytes)
+          log.fail($sformatf("AW 0x%08h len %0d runs past the image", address, length));
+        else if ((address - image_base) / image_width != (last - image_base) / image_width)
+          log.fail($sformatf("AW 0x%08h len %0d crosses an image row end", address, length));
+      end else if (in_map(address)) begin
+        if (last >= map_base + map_span())
+          log.fail($sformatf("AW 0x%08h len %0d runs past the map", address, length));
+      end else begin
+        log.fail($sformatf("AW 0x%08h len %0d outside the image and map", address, length));
+      end
+    endfunction
+
+    // Apply one beat to its burst
+    function void apply_beat(int index, beat_t beat);
+      bit [31:0] address = bursts[index].address + 8 * bursts[index].beat;
+      bit is_last = bursts[index].beat == bursts[index].length;
+      bit [7:0] expected_strobe = 8'hFF;
+      if (beat.last != is_last)
+        log.fail($sformatf(
+                 "W beat %0d of burst 0x%08h: WLAST %0d, expected %0d",
+                 bursts[index].beat,
+                 bursts[index].address,
+                 beat.last,
+                 is_last
+                 ));
+      if (in_map(address) && map_records % 2 == 1 && address == map_base + map_span() - 8)
+        expected_strobe = 8'h0F;
+      if (beat.strobe != expected_strobe)
+        log.fail(
+            $sformatf(
+            "W beat at 0x%08h: WSTRB %02h, expected %02h", address, beat.strobe, expected_strobe));
+      for (int i = 0; i < 8; i++) begin
+        bit [31:0] byte_address = address + i;
+        if (!beat.strobe[i]) continue;
+        if (in_image(byte_address)) begin
+          int unsigned offset = byte_address - image_base;
+          if (image_count[offset] != 0) begin
+            double_bytes++;
+            if (double_bytes <= 5)
+              log.fail($sformatf(
+                       "image byte 0x%08h (row %0d, col %0d) written twice",
+                       byte_address,
+                       offset / image_width,
+                       offset % image_width
+                       ));
+          end
+          image_count[offset]++;
+        end else if (map_records > 0 && byte_address >= map_base &&
+                     byte_address < map_base + 4 * map_records) begin
+          int unsigned offset = byte_address - map_base;
+          if (map_count[offset] != 0) begin
+            double_bytes++;
+            if (double_bytes <= 5)
+              log.fail($sformatf(
+                       "map byte 0x%08h (record %0d) written twice", byte_address, offset / 4));
+          end
+          map_count[offset]++;
+        end else begin
+          outside_bytes++;
+          if (outside_bytes <= 5)
+            log.fail($sformatf("byte 0x%08h written outside the image and map", byte_address));
+        end
+        // Store error bursts too, so their data is checked like any other
+        memory.write_byte(byte_address, beat.data[8*i+:8]);
+      end
+      beat_count++;
+      if (is_last) begin
+        response_t response;
+        response.ready_cycle = log.cycle + log.between(latency_min, latency_max);
+        response.resp = bursts[index].resp;
+        response.address = bursts[index].address;
+        responses.push_back(response);
+        bursts.delete(index);
+      end else begin
+        bursts[index].beat++;
+      end
+    endfunction
+
+    // Record the handshakes of this edge
+    function void sample ();
+      beat_t beat;
+      // Write address
+      if (vif.awvalid) begin
+        if (!aw_valid_before) aw_rise_cycle = log.cycle;
+        if (aw_waiting && (vif.awaddr != aw_address_held || vif.awlen != aw_length_held))
+          log.fail("AW changed while AWVALID waited for AWREADY");
+        if (vif.awready) begin
+          burst_t burst;
+          check_address(vif.awaddr, vif.awlen);
+          if (error_cycle >= 0 && aw_rise_cycle > error_cycle + 1) begin
+            late_addresses++;
+            log.fail($sformatf(
+                     "AW 0x%08h issued %0d cycles after the error response",
+                     vif.awaddr,
+                     aw_rise_cycle - error_cycle
+                     ));
+          end
+          if (stop_cycle >= 0 && aw_rise_cycle > stop_cycle) begin
+            late_addresses++;
+            log.fail($sformatf(
+                     "AW 0x%08h issued %0d cycles after the abort",
+                     vif.awaddr,
+                     aw_rise_cycle - stop_cycle
+                     ));
+          end
+          burst.address = vif.awaddr;
+          burst.length = vif.awlen;
+          burst.beat = 0;
+          burst.resp = response_of(vif.awaddr, vif.awlen);
+          burst.rise_cycle = aw_rise_cycle;
+          bursts.push_back(burst);
+          outstanding++;
+          aw_count++;
+          aw_waiting = 1'b0;
+          aw_valid_before = 1'b0;
+          // Beats that came before their address
+          while (early_beats.size() > 0) begin
+            int index = -1;
+            foreach (bursts[i]) if (index < 0 && bursts[i].beat <= bursts[i].length) index = i;
+            if (index < 0) break;
+            apply_beat(index, early_beats.pop_front());
+            if (bursts.size() == 0) break;
+          end
+        end else begin
+          aw_waiting = 1'b1;
+          aw_address_held = vif.awaddr;
+          aw_length_held = vif.awlen;
+          aw_valid_before = 1'b1;
+        end
+      end else begin
+        if (aw_waiting) log.fail("AWVALID fell before AWREADY");
+        aw_waiting = 1'b0;
+        aw_valid_before = 1'b0;
+      end
+
+      // Write data
+      if (vif.wvalid) begin
+        if (w_waiting && (vif.wdata != w_data_held || vif.wstrb != w_strobe_held))
+          log.fail("W changed while WVALID waited for WREADY");
+        if (vif.wready) begin
+          beat.data   = vif.wdata;
+          beat.strobe = vif.wstrb;
+          beat.last   = vif.wlast;
+          w_waiting   = 1'b0;
+          if (bursts.size() > 0) apply_beat(0, beat);
+          else early_beats.push_back(beat);
+          if (early_beats.size() > 64) log.fail("more than 64 W beats ahead of their address");
+        end else begin
+          w_waiting = 1'b1;
+          w_data_held = vif.wdata;
+          w_strobe_held = vif.wstrb;
+        end
+      end else begin
+        if (w_waiting) log.fail("WVALID fell before WREADY");
+        w_waiting = 1'b0;
+      end
+
+      // Write response
+      if (b_valid && vif.bready) begin
+        b_valid = 1'b0;
+        if (outstanding == 0) log.fail("B response with no burst outstanding");
+        else outstanding--;
+        if (responses[0].resp != AXI_RESP_OKAY) begin
+          if (error_cycle < 0) begin
+            error_cycle = log.cycle;
+            first_error_address = responses[0].address;
+          end
+          error_responses++;
+        end
+        void'(responses.pop_front());
+      end
+    endfunction
+  endclass
+
+  // AXI4-Stream source
+  class ngb_axis_source;
+    typedef struct {
+      bit [15:0] data;
+      bit user;
+      bit last;
+    } beat_t;
+
+    virtual ngb_tb_if vif;
+    ngb_log log;
+    beat_t beats[$];
+    int unsigned gap_percent;
+    bit t_valid;
+    int unsigned taken;
+
+    function new(virtual ngb_tb_if vif, ngb_log log);
+      this.vif = vif;
+      this.log = log;
+      gap_percent = 0;
+      taken = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      t_valid = 1'b0;
+      vif.tvalid = 1'b0;
+      vif.tdata = '0;
+      vif.tuser = 1'b0;
+      vif.tlast = 1'b0;
+    endfunction
+
+    function void clear();
+      beats.delete();
+      reset();
+    endfunction
+
+    // Queue a frame, two pixels per beat
+    function void push_frame(const ref byte unsigned frame[MAX_PIXELS], input int unsigned width,
+                             input int unsigned height);
+      for (int unsigned y = 0; y < height; y++) begin
+        for (int unsigned b = 0; b < width / 2; b++) begin
+          beat_t beat;
+          beat.data = {frame[y*width+2*b+1], frame[y*width+2*b]};
+          beat.user = y == 0 && b == 0;
+          beat.last = b == width / 2 - 1;
+          beats.push_back(beat);
+        end
+      end
+    endfunction
+
+    function void push_beat(bit [15:0] data, bit user, bit last);
+      beat_t beat;
+      beat.data = data;
+      beat.user = user;
+      beat.last = last;
+      beats.push_back(beat);
+    endfunction
+
+    function void drive(bit in_reset);
+      if (in_reset) begin
+        reset();
+        return;
+      end
+      if (t_valid) return;
+      if (beats.size() > 0 && !log.chance(gap_percent)) begin
+        t_valid = 1'b1;
+        vif.tvalid = 1'b1;
+        vif.tdata = beats[0].data;
+        vif.tuser = beats[0].user;
+        vif.tlast = beats[0].last;
+      end else begin
+        vif.tvalid = 1'b0;
+        vif.tdata  = $urandom;
+        vif.tuser  = $urandom;
+        vif.tlast  = $urandom;
+      end
+    endfunction
+
+    function void sample ();
+      if (t_valid && vif.tready) begin
+        t_valid = 1'b0;
+        taken++;
+        void'(beats.pop_front());
+      end
+    endfunction
+  endclass
+
+  // Test case: frame, size and name
+  class ngb_case;
+    string name;
+    int unsigned width;
+    int unsigned height;
+    byte unsigned frame[MAX_PIXELS];
+
+    // Read an integer field of the one-line JSON file
+    static function int json_integer(string text, string key);
+      string pattern = {"\"", key, "\":"};
+      int value;
+      for (int i = 0; i + pattern.len() <= text.len(); i++) begin
+        if (text.substr(i, i + pattern.len() - 1) == pattern) begin
+          if ($sscanf(text.substr(i + pattern.len(), text.len() - 1), "%d", value) == 1)
+            return value;
+        end
+      end
+      return -1;
+    endfunction
+
+    function bit load(string directory, string case_name, ngb_log log);
+      int file;
+      string line;
+      string text = "";
+      int unsigned words = 0;
+      bit [63:0] word;
+      name = case_name;
+      file = $fopen({directory, "/", case_name, ".json"}, "r");
+      if (file == 0) begin
+        log.fail($sformatf("cannot open %s/%s.json", directory, case_name));
+        return 0;
+      end
+      while ($fgets(line, file) > 0) text = {text, line};
+      $fclose(file);
+      width  = json_integer(text, "width");
+      height = json_integer(text, "height");
+      if (width < 16 || width > MAX_FRAME_WIDTH || height < 16 || height > MAX_FRAME_HEIGHT) begin
+        log.fail($sformatf("%s.json: bad size %0d x %0d", case_name, width, height));
+        return 0;
+      end
+      file = $fopen({directory, "/", case_name, ".frame.hex"}, "r");
+      if (file == 0) begin
+        log.fail($sformatf("cannot open %s/%s.frame.hex", directory, case_name));
+        return 0;
+      end
+      while ($fgets(
+          line, file
+      ) > 0) begin
+        if ($sscanf(line, "%h", word) != 1) continue;
+        if (words < width * height / 8) begin
+          for (int i = 0; i < 8; i++) frame[8*words+i] = word[8*i+:8];
+        end
+        words++;
+      end
+      $fclose(file);
+      if (words != width * height / 8) begin
+        log.fail($sformatf(
+                 "%s.frame.hex holds %0d words, expected %0d", case_name, words, width * height / 8
+                 ));
+        return 0;
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // Expected results from the C model, compared with memory
+  class ngb_scoreboard;
+    ngb_log log;
+    ngb_memory memory;
+    byte unsigned kernels[KERNEL_BYTES];
+    int unsigned records[MAX_BLOCKS];
+    byte unsigned image[MAX_PIXELS];
+    int unsigned width;
+    int unsigned height;
+
+    function new(ngb_log log, ngb_memory memory);
+      this.log = log;
+      this.memory = memory;
+    endfunction
+
+    function bit load_kernels(string path);
+      int file;
+      string line;
+      int unsigned words = 0;
+      bit [63:0] word;
+      file = $fopen(path, "r");
+      if (file == 0) begin
+        log.fail($sformatf("cannot open %s", path));
+        return 0;
+      end
+      while ($fgets(
+          line, file
+      ) > 0) begin
+        if ($sscanf(line, "%h", word) != 1) continue;
+        if (words < KERNEL_BYTES / 8) for (int i = 0; i < 8; i++) kernels[8*words+i] = word[8*i+:8];
+        words++;
+      end
+      $fclose(file);
+      if (words != KERNEL_BYTES / 8) begin
+        log.fail($sformatf("%s holds %0d words, expected %0d", path, words, KERNEL_BYTES / 8));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    // Run the model on a frame with the job registers
+    function bit predict(ngb_case frame_case, ngb_job_t job);
+      int status;
+      width = job.width;
+      height = job.height;
+      status = ngb_dpi_run_job(
+          job.width,
+          job.height,
+          job.variance_threshold,
+          job.coherence_threshold,
+          job.target_deviation,
+          job.default_frequency,
+          job.output_shift,
+          job.output_offset,
+          job.fill_value,
+          frame_case.frame,
+          kernels,
+          records,
+          image
+      );
+      if (status != 0) begin
+        log.fail($sformatf("model returned %0d for %s", status, frame_case.name));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function int unsigned foreground_blocks();
+      int unsigned count = 0;
+      for (int b = 0; b < (width / 16) * (height / 16); b++) if (records[b][7]) count++;
+      return count;
+    endfunction
+
+    // Compare memory with the prediction, only where written if partial
+    function int unsigned compare(ngb_job_t job, bit partial, ngb_axi_write_slave writes,
+                                  string what);
+      int unsigned mismatches = 0;
+      int unsigned blocks = (width / 16) * (height / 16);
+      for (int unsigned i = 0; i < width * height; i++) begin
+        byte unsigned seen;
+        if (partial && writes.image_count[i] == 0) continue;
+        seen = memory.read_byte(job.image_base + i);
+        if (seen != image[i]) begin
+          mismatches++;
+          if (mismatches <= 8)
+            log.fail($sformatf(
+                     "%s: pixel (row %0d, col %0d) is %0d, expected %0d (block %0d)",
+                     what,
+                     i / width,
+                     i % width,
+                     seen,
+                     image[i],
+                     (i / width / 16) * (width / 16) + (i % width) / 16
+                     ));
+        end
+      end
+      for (int unsigned b = 0; b < blocks; b++) begin
+        bit [31:0] seen;
+        if (partial && writes.map_count[4*b] == 0) continue;
+        for (int i = 0; i < 4; i++) seen[8*i+:8] = memory.read_byte(job.map_base + 4 * b + i);
+        if (seen != records[b]) begin
+          mismatches++;
+          if (mismatches <= 16)
+            log.fail($sformatf(
+                     "%s: record %0d is %08h, expected %08h (orientation %0d/%0d frequency %0d/%0d foreground %0d/%0d coherence %0d/%0d mean %0d/%0d gain %0d/%0d)",
+                     what,
+                     b,
+                     seen,
+                     records[b],
+                     seen[3:0],
+                     records[b][3:0],
+                     seen[6:4],
+                     records[b][6:4],
+                     seen[7],
+                     records[b][7],
+                     seen[15:8],
+                     records[b][15:8],
+                     seen[23:16],
+                     records[b][23:16],
+                     seen[31:24],
+                     records[b][31:24]
+                     ));
+        end
+      end
+      if (mismatches > 0)
+        log.fail($sformatf("%s: %0d mismatches in image and map", what, mismatches));
+      return mismatches;
+    endfunction
+
+    // Write the map and image in memory for the Python checks
+    function void dump(ngb_job_t job, string directory);
+      int file;
+      int unsigned blocks = (width / 16) * (height / 16);
+      file = $fopen({directory, "/map.hex"}, "w");
+      if (file == 0) begin
+        log.fail($sformatf("cannot write %s/map.hex", directory));
+        return;
+      end
+      for (int unsigned b = 0; b < blocks; b++) begin
+        bit [31:0] record;
+        for (int i = 0; i < 4; i++) record[8*i+:8] = memory.read_byte(job.map_base + 4 * b + i);
+        $fdisplay(file, "%08h", record);
+      end
+      $fclose(file);
+      file = $fopen({directory, "/image.hex"}, "w");
+      if (file == 0) begin
+        log.fail($sformatf("cannot write %s/image.hex", directory));
+        return;
+      end
+      for (int unsigned w = 0; w < width * height / 8; w++) begin
+        $fdisplay(file, "%016h", memory.read_word(job.image_base + 8 * w));
+      end
+      $fclose(file);
+    endfunction
+  endclass
+
+  // Environment: clock loop, bus models and job helpers
+  class ngb_env;
+    virtual ngb_tb_if vif;
+    ngb_log log;
+    ngb_memory memory;
+    ngb_apb_master apb;
+    ngb_axi_read_slave reader;
+    ngb_axi_write_slave writer;
+    ngb_axis_source stream;
+    ngb_scoreboard board;
+    int unsigned cycle_limit;
+    bit reset_at_edge;
+    bit reset_before;
+    int unsigned reset_edges;
+    int unsigned ar_valid_cycles;
+    int unsigned aw_valid_cycles;
+    int unsigned w_valid_cycles;
+    int unsigned qactive_cycles;
+    bit stopped;
+
+    function new(virtual ngb_tb_if vif, int unsigned seed);
+      this.vif = vif;
+      log = new(seed);
+      memory = new();
+      apb = new(vif, log);
+      reader = new(vif, log, memory);
+      writer = new(vif, log, memory);
+      stream = new(vif, log);
+      board = new(log, memory);
+      cycle_limit = 1_000_000;
+      reset_at_edge = 1'b1;
+      reset_before = 1'b1;
+      reset_edges = 0;
+      stopped = 1'b0;
+      apb.idle();
+      vif.rst_n = 1'b0;
+      vif.qreqn = 1'b1;
+    endfunction
+
+    // Check the reset values of the handshake outputs
+    function void check_reset_outputs();
+      if (vif.pready || vif.tready || vif.rready || vif.bready || vif.arvalid || vif.awvalid ||
+          vif.wvalid || vif.irq)
+        log.fail($sformatf(
+                 "handshake output high in reset: PREADY %0d TREADY %0d RREADY %0d BREADY %0d ARVALID %0d AWVALID %0d WVALID %0d IRQ %0d",
+                 vif.pready,
+                 vif.tready,
+                 vif.rready,
+                 vif.bready,
+                 vif.arvalid,
+                 vif.awvalid,
+                 vif.wvalid,
+                 vif.irq
+                 ));
+    endfunction
+
+    // Drive at the falling edge, sample what the next rising edge will see
+    task automatic run_clock();
+      forever begin
+        @(negedge vif.clk);
+        reader.drive(!vif.rst_n);
+        writer.drive(!vif.rst_n);
+        stream.drive(!vif.rst_n);
+        #2;
+        log.cycle++;
+        if (reset_before && reset_edges > 0 && !vif.rst_n) check_reset_outputs();
+        if (!vif.rst_n) begin
+          reset_edges++;
+          reset_before = 1'b1;
+        end else begin
+          reset_before = 1'b0;
+          reader.sample();
+          writer.sample();
+          stream.sample();
+          if (vif.arvalid) ar_valid_cycles++;
+          if (vif.awvalid) aw_valid_cycles++;
+          if (vif.wvalid) w_valid_cycles++;
+          if (vif.qactive) qactive_cycles++;
+        end
+        if (log.cycle > cycle_limit) begin
+          log.fail($sformatf("watchdog: test exceeded its bound of %0d cycles", cycle_limit));
+          finish();
+        end
+      end
+    endtask
+
+    // Report the result and end the simulation
+    function void finish();
+      string name;
+      if (!$value$plusargs("TEST=%s", name)) name = "unnamed";
+      if (log.errors == 0) begin
+        $display("PASS %s (%0d cycles)", name, log.cycle);
+        $display("1 passed, 0 failed");
+        $finish;
+      end else begin
+        $display("FAIL %s: %s (%0d errors)", name, log.first_error, log.errors);
+        $display("0 passed, 1 failed");
+        $fatal(1, "test %s failed", name);
+      end
+    endfunction
+
+    task automatic wait_cycles(int unsigned count);
+      repeat (count) @(negedge vif.clk);
+    endtask
+
+    // Hold reset for a number of cycles, release at a falling edge
+    task automatic reset(int unsigned cycles = 6);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b0;
+      apb.idle();
+      repeat (cycles) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      stopped   = 1'b0;
+    endtask
+
+    // Register access helpers
+    task automatic write(bit [13:0] address, bit [31:0] data, bit [3:0] strobe = 4'hF);
+      bit error;
+      apb.write(address, data, error, strobe);
+      if (error) log.fail($sformatf("APB write 0x%08h to 0x%04h got PSLVERR", data, address));
+    endtask
+
+    task automatic write_refused(bit [13:0] address, bit [31:0] data, string what);
+      bit error;
+      apb.write(address, data, error);
+      if (!error)
+        log.fail($sformatf("%s: write 0x%08h to 0x%04h was not refused", what, data, address));
+    endtask
+
+    task automatic read(bit [13:0] address, output bit [31:0] data);
+      bit error;
+      apb.read(address, data, error);
+      if (error) log.fail($sformatf("APB read of 0x%04h got PSLVERR", address));
+    endtask
+
+    task automatic expect_read(bit [13:0] address, bit [31:0] expected, string what,
+                               bit [31:0] mask = 32'hFFFF_FFFF);
+      bit [31:0] data;
+      read(address, data);
+      if ((data & mask) != (expected & mask))
+        log.fail($sformatf(
+                 "%s: read 0x%08h from 0x%04h, expected 0x%08h (mask 0x%08h)",
+                 what,
+                 data,
+                 address,
+                 expected,
+                 mask
+                 ));
+    endtask
+
+    // Wait for the interrupt line with a bound
+    task automatic wait_irq(int unsigned bound, string what);
+      int unsigned start = log.cycle;
+      while (vif.irq !== 1'b1) begin
+        if (log.cycle - start > bound) begin
+          log.fail($sformatf("%s: no interrupt within %0d cycles", what, bound));
+          return;
+        end
+        @(negedge vif.clk);
+        #2;
+      end
+    endtask
+
+    // Wait until STATUS.BUSY falls
+    task automatic wait_idle(int unsigned bound, string what);
+      bit [31:0] status;
+      int unsigned start = log.cycle;
+      forever begin
+        read(REG_STATUS, status);
+        if ((status & (STATUS_BUSY | STATUS_KLOAD_BUSY)) == 0) return;
+        if (log.cycle - start > bound) begin
+          log.fail($sformatf("%s: still busy after %0d cycles", what, bound));
+          return;
+        end
+        wait_cycles(20);
+      end
+    endtask
+
+    // Read and clear the interrupt status, check it
+    task automatic expect_irq_status(bit [31:0] expected, string what);
+      bit [31:0] status;
+      read(REG_IRQ_STATUS, status);
+      if (status != expected)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status, expected));
+      write(REG_IRQ_STATUS, status);
+    endtask
+
+    task automatic expect_error(bit [3:0] cause, bit [31:0] address, string what);
+      bit [31:0] value;
+      read(REG_ERR_CAUSE, value);
+      if (value[3:0] != cause)
+        log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected cause %0d", what, value, cause));
+      read(REG_ERR_ADDR, value);
+      if (value != address)
+        log.fail($sformatf("%s: ERR_ADDR 0x%08h, expected 0x%08h", what, value, address));
+    endtask
+
+    // Default job registers and addresses
+    function ngb_job_t default_job(int unsigned width, int unsigned height);
+      ngb_job_t job;
+      job.width = width;
+      job.height = height;
+      job.variance_threshold = 100;
+      job.coherence_threshold = 40;
+      job.target_deviation = 40;
+      job.default_frequency = 3;
+      job.output_shift = 13;
+      job.output_offset = 128;
+      job.fill_value = 255;
+      // Bases placed so bursts meet 4 KB boundaries inside rows
+      job.frame_base = 32'h0001_07C8;
+      job.image_base = 32'h0004_0338;
+      job.map_base = 32'h0008_0FE8;
+      job.kernel_base = 32'h0002_0F10;
+      return job;
+    endfunction
+
+    task automatic write_job(ngb_job_t job);
+      write(REG_WIDTH, job.width);
+      write(REG_HEIGHT, job.height);
+      write(REG_VAR_THRESHOLD, job.variance_threshold);
+      write(REG_COH_THRESHOLD, job.coherence_threshold);
+      write(REG_TARGET_DEV, job.target_deviation);
+      write(REG_DEFAULT_FREQ, job.default_frequency);
+      write(REG_OUT_SHIFT, job.output_shift);
+      write(REG_OUT_OFFSET, job.output_offset);
+      write(REG_FILL_VALUE, job.fill_value);
+      write(REG_FRAME_BASE, job.frame_base);
+      write(REG_IMAGE_BASE, job.image_base);
+      write(REG_MAP_BASE, job.map_base);
+      write(REG_KERNEL_BASE, job.kernel_base);
+    endtask
+
+    // Place a frame and the kernels in memory
+    function void place_frame(ngb_case frame_case, ngb_job_t job);
+      for (int unsigned i = 0; i < frame_case.width * frame_case.height; i++)
+      memory.write_byte(job.frame_base + i, frame_case.frame[i]);
+    endfunction
+
+    function void place_kernels(const ref byte unsigned kernels[KERNEL_BYTES],
+                                input bit [31:0] base);
+      for (int i = 0; i < KERNEL_BYTES; i++) memory.write_byte(base + i, kernels[i]);
+    endfunction
+
+    // Load the kernels: KLOAD in the memory build, the window in the stream build
+    task automatic load_kernels(ngb_job_t job, const ref byte unsigned kernels[KERNEL_BYTES]);
+`ifdef NGB_STREAM
+      write_window(kernels);
+      write(REG_KVALID, 1);
+`else
+      place_kernels(kernels, job.kernel_base);
+      reader.set_kernels(job.kernel_base);
+      write(REG_KERNEL_BASE, job.kernel_base);
+      write(REG_IRQ_ENABLE, 32'hF);
+      write(REG_CTRL, CMD_KLOAD);
+      wait_irq(20000, "kernel load");
+      expect_irq_status(IRQ_KLOAD_DONE, "kernel load");
+      if (reader.unread_kernel_bytes() != 0)
+        log.fail($sformatf("kernel load left %0d kernel bytes unread", reader.unread_kernel_bytes()
+                 ));
+`endif
+      expect_read(REG_STATUS, STATUS_KVALID, "KVALID after the kernel load", STATUS_KVALID);
+    endtask
+
+    task automatic write_window(const ref byte unsigned kernels[KERNEL_BYTES]);
+      for (int i = 0; i < KERNEL_BYTES / 4; i++) begin
+        bit [31:0] data;
+        for (int b = 0; b < 4; b++) data[8*b+:8] = kernels[4*i+b];
+        write(WINDOW_BASE + 4 * i, data);
+      end
+    endtask
+
+    // Arm the bus models for a job on a frame
+    function void arm_job(ngb_case frame_case, ngb_job_t job);
+      writer.set_regions(job.image_base, job.width, job.height, job.map_base,
+                         (job.width / 16) * (job.height / 16));
+`ifdef NGB_STREAM
+      stream.clear();
+      stream.push_frame(frame_case.frame, frame_case.width, frame_case.height);
+`else
+      place_frame(frame_case, job);
+      reader.set_frame(job.frame_base, job.width, job.height);
+`endif
+    endfunction
+
+    // Cycle bound of one job with backpressure
+    function int unsigned job_bound(ngb_job_t job);
+      return 40_000 + 12 * job.width * job.height;
+    endfunction
+
+    // Start a job and wait for its end
+    task automatic run_job(ngb_job_t job, bit [31:0] expected_status, string what);
+      write(REG_IRQ_ENABLE, 32'hF);
+      write(REG_CTRL, CMD_START);
+      wait_irq(job_bound(job), what);
+      expect_irq_status(expected_status, what);
+    endtask
+
+    // Check a job that ended with DONE
+    function void check_done(ngb_job_t job, string what);
+      int unsigned unwritten = writer.unwritten_bytes();
+      void'(board.compare(job, 1'b0, writer, what));
+      if (unwritten != 0)
+        log.fail($sformatf("%s: %0d bytes of image and map unwritten", what, unwritten));
+`ifndef NGB_STREAM
+      if (reader.unread_frame_bytes() != 0)
+        log.fail($sformatf("%s: %0d frame bytes never read", what, reader.unread_frame_bytes()));
+`endif
+      if (writer.outstanding != 0 || writer.bursts.size() != 0)
+        log.fail($sformatf(
+                 "%s: %0d write bursts still outstanding at DONE", what, writer.outstanding));
+    endfunction
+
+    // Check a job that ended early: written bytes are correct and written once
+    function void check_partial(ngb_job_t job, string what);
+      void'(board.compare(job, 1'b1, writer, what));
+      if (writer.bursts.size() != 0 || writer.early_beats.size() != 0)
+        log.fail($sformatf("%s: a write burst was left without its data", what));
+      if (writer.outstanding != 0)
+        log.fail(
+            $sformatf(
+            "%s: %0d write responses not collected when the job ended", what, writer.outstanding));
+    endfunction
+
+    // Set random backpressure on every channel
+    function void backpressure(int unsigned level);
+      case (level)
+        0: begin
+          reader.ar_ready_percent = 100;
+          reader.r_gap_percent = 0;
+          reader.latency_min = 1;
+          reader.latency_max = 1;
+          reader.stall_percent = 0;
+          writer.aw_ready_percent = 100;
+          writer.w_ready_percent = 100;
+          writer.stall_percent = 0;
+          writer.latency_min = 1;
+          writer.latency_max = 1;
+          stream.gap_percent = 0;
+        end
+        1: begin
+          reader.ar_ready_percent = 60;
+          reader.r_gap_percent = 20;
+          reader.latency_min = 2;
+          reader.latency_max = 20;
+          reader.stall_percent = 0;
+          writer.aw_ready_percent = 50;
+          writer.w_ready_percent = 70;
+          writer.stall_percent = 0;
+          writer.latency_min = 1;
+          writer.latency_max = 12;
+          stream.gap_percent = 20;
+        end
+        default: begin
+          reader.ar_ready_percent = 40;
+          reader.r_gap_percent = 35;
+          reader.latency_min = 2;
+          reader.latency_max = 40;
+          reader.stall_percent = 3;
+          writer.aw_ready_percent = 40;
+          writer.w_ready_percent = 60;
+          writer.stall_percent = 5;
+          writer.latency_min = 1;
+          writer.latency_max = 30;
+          stream.gap_percent = 35;
+        end
+      endcase
+    endfunction
+  endclass
+
+endpackage
