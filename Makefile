@@ -25,6 +25,8 @@ UNIT_TESTS += freq
 UNIT_TESTS += grad
 UNIT_TESTS += orient
 UNIT_TESTS += segm
+UNIT_TESTS += ctl
+UNIT_TESTS += csr
 
 # Reference checks: C model self tests, Python self tests, model against Python
 CHECK_TESTS := model py crosscheck

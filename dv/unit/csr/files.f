@@ -1,0 +1,5 @@
+rtl/ngb_pkg.sv
+rtl/ngb_sync.sv
+rtl/ngb_csr.sv
+rtl/ngb_ctl.sv
+dv/unit/ctl/tb_ctl.sv

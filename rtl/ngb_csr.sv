@@ -1,0 +1,494 @@
+// Register block
+module ngb_csr
+  import ngb_pkg::*;
+#(
+    parameter bit SENSOR_BUILD = 1'b0
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    // APB4 slave
+    input  logic                                  i_psel,
+    input  logic                                  i_penable,
+    input  logic                                  i_pwrite,
+    input  logic          [   APB_ADDR_WIDTH-1:0] i_paddr,
+    input  logic          [   APB_DATA_WIDTH-1:0] i_pwdata,
+    input  logic          [                  3:0] i_pstrb,
+    output logic          [   APB_DATA_WIDTH-1:0] o_prdata,
+    output logic                                  o_pready,
+    output logic                                  o_pslverr,
+    output logic                                  o_irq,
+    // Commands and configuration to the sequencer
+    output logic                                  o_start,
+    output logic                                  o_abort,
+    output logic                                  o_kload,
+    output job_config_t                           o_config,
+    output logic          [   AXI_ADDR_WIDTH-1:0] o_kernel_base,
+    output logic                                  o_kernels_valid,
+    output logic                                  o_window_active,
+    output logic                                  o_status_pending,
+    output logic                                  o_apb_access,
+    // State and events from the sequencer
+    input  logic                                  i_busy,
+    input  logic                                  i_kload_busy,
+    input  logic                                  i_stopped,
+    input  phase_e                                i_phase,
+    input  logic                                  i_job_done,
+    input  logic                                  i_job_error,
+    input  logic                                  i_job_aborted,
+    input  logic                                  i_kload_done,
+    input  logic                                  i_kload_ok,
+    input  logic                                  i_error_valid,
+    input  error_report_t                         i_error,
+    // Clock-enable counter inputs
+    input  logic          [       UNIT_COUNT-1:0] i_unit_enables,
+    input  logic                                  i_tree_enable,
+    input  logic                                  i_norm_enable,
+    // Kernel window to the kernel bank
+    output logic                                  o_window_valid,
+    output logic                                  o_window_write,
+    output logic          [WINDOW_WORD_WIDTH-1:0] o_window_address,
+    output logic          [   APB_DATA_WIDTH-1:0] o_window_write_data,
+    output logic          [                  3:0] o_window_write_strobe,
+    input  logic                                  i_window_done,
+    input  logic          [   APB_DATA_WIDTH-1:0] i_window_read_data
+);
+
+  // Register offsets
+  typedef logic [APB_ADDR_WIDTH-1:0] offset_t;
+  localparam offset_t OFFSET_ID = 14'h000;
+  localparam offset_t OFFSET_CTRL = 14'h004;
+  localparam offset_t OFFSET_STATUS = 14'h008;
+  localparam offset_t OFFSET_IRQ_STATUS = 14'h00C;
+  localparam offset_t OFFSET_IRQ_ENABLE = 14'h010;
+  localparam offset_t OFFSET_KVALID = 14'h014;
+  localparam offset_t OFFSET_ERR_CAUSE = 14'h018;
+  localparam offset_t OFFSET_ERR_ADDR = 14'h01C;
+  localparam offset_t OFFSET_WIDTH = 14'h020;
+  localparam offset_t OFFSET_HEIGHT = 14'h024;
+  localparam offset_t OFFSET_VAR_THRESHOLD = 14'h028;
+  localparam offset_t OFFSET_COH_THRESHOLD = 14'h02C;
+  localparam offset_t OFFSET_TARGET_DEV = 14'h030;
+  localparam offset_t OFFSET_DEFAULT_FREQ = 14'h034;
+  localparam offset_t OFFSET_OUT_SHIFT = 14'h038;
+  localparam offset_t OFFSET_OUT_OFFSET = 14'h03C;
+  localparam offset_t OFFSET_FILL_VALUE = 14'h040;
+  localparam offset_t OFFSET_FRAME_BASE = 14'h044;
+  localparam offset_t OFFSET_IMAGE_BASE = 14'h048;
+  localparam offset_t OFFSET_MAP_BASE = 14'h04C;
+  localparam offset_t OFFSET_KERNEL_BASE = 14'h050;
+
+  // Counter and window regions
+  localparam int CYCLE_COUNTERS = 8;
+  localparam int ENABLE_COUNTERS = UNIT_COUNT + 2;
+  localparam int COUNTER_WIDTH = 32;
+  localparam offset_t CYCLE_BASE = 14'h080;
+  localparam offset_t ENABLE_BASE = 14'h0C0;
+  localparam int WINDOW_OFFSET_WIDTH = 13;
+  localparam logic [WINDOW_OFFSET_WIDTH-1:0] WINDOW_BYTES = 13'h1900;
+
+  // Register values and fields
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4E47_4231;
+  localparam int COMMAND_WIDTH = 3;
+  localparam logic [COMMAND_WIDTH-1:0] COMMAND_START = 3'b001;
+  localparam logic [COMMAND_WIDTH-1:0] COMMAND_ABORT = 3'b010;
+  localparam logic [COMMAND_WIDTH-1:0] COMMAND_KLOAD = 3'b100;
+  localparam int IRQ_WIDTH = 4;
+  localparam int IRQ_DONE = 0;
+  localparam int IRQ_ERROR = 1;
+  localparam int IRQ_ABORTED = 2;
+  localparam int IRQ_KLOAD_DONE = 3;
+  localparam int OVERFLOW_BIT = 8;
+
+  // Register state
+  job_config_t                         config_r;
+  job_config_t                         shadow_r;
+  logic        [   AXI_ADDR_WIDTH-1:0] kernel_base_r;
+  logic        [        IRQ_WIDTH-1:0] irq_status_r;
+  logic        [        IRQ_WIDTH-1:0] irq_enable_r;
+  logic                                irq_r;
+  logic                                kvalid_r;
+  cause_e                              error_cause_r;
+  logic                                error_overflow_r;
+  logic        [   AXI_ADDR_WIDTH-1:0] error_address_r;
+  logic        [    COUNTER_WIDTH-1:0] cycle_count_r         [ CYCLE_COUNTERS];
+  logic        [    COUNTER_WIDTH-1:0] enable_count_r        [ENABLE_COUNTERS];
+  logic                                window_valid_r;
+  logic                                window_pending_r;
+  logic                                window_write_r;
+  logic        [WINDOW_WORD_WIDTH-1:0] window_address_r;
+  logic        [   APB_DATA_WIDTH-1:0] window_write_data_r;
+  logic        [                  3:0] window_write_strobe_r;
+
+  // Access decode
+  offset_t                             offset;
+  logic                                access;
+  logic                                write_access;
+  logic                                commands_allowed;
+  logic        [    COMMAND_WIDTH-1:0] command;
+  logic                                ctrl_write;
+  logic                                command_error;
+  logic                                kvalid_error;
+  logic                                window_hit;
+  logic                                window_first;
+  logic                                window_issue;
+  logic                                window_error;
+  logic                                window_wait;
+  logic        [   APB_DATA_WIDTH-1:0] read_data;
+  logic        [        IRQ_WIDTH-1:0] irq_set;
+  logic        [        IRQ_WIDTH-1:0] irq_clear;
+  logic                                log_clear;
+  logic        [   CYCLE_COUNTERS-1:0] cycle_events;
+  logic        [  ENABLE_COUNTERS-1:0] enable_events;
+
+  // Merge a write into a register by byte strobes
+  function automatic logic [APB_DATA_WIDTH-1:0] merge_write(
+      input logic [APB_DATA_WIDTH-1:0] old_value, input logic [APB_DATA_WIDTH-1:0] write_data,
+      input logic [3:0] strobe);
+    logic [APB_DATA_WIDTH-1:0] byte_mask;
+    for (int lane = 0; lane < 4; lane++) begin
+      byte_mask[8*lane+:8] = {8{strobe[lane]}};
+    end
+    return (old_value & ~byte_mask) | (write_data & byte_mask);
+  endfunction
+
+  // Decode the access phase
+  assign offset = {i_paddr[APB_ADDR_WIDTH-1:2], 2'b00};
+  assign access = i_psel & i_penable;
+  assign write_access = access & i_pwrite & i_rst_n;
+  assign commands_allowed = !i_busy && !i_kload_busy && !i_stopped;
+
+  // Check commands
+  assign command = i_pwdata[COMMAND_WIDTH-1:0] & {COMMAND_WIDTH{i_pstrb[0]}};
+  assign ctrl_write = write_access && offset == OFFSET_CTRL;
+  assign o_start = ctrl_write && command == COMMAND_START && commands_allowed;
+  assign o_abort = ctrl_write && command == COMMAND_ABORT;
+  assign o_kload = ctrl_write && command == COMMAND_KLOAD && commands_allowed && !SENSOR_BUILD;
+
+  always_comb begin
+    command_error = 1'b0;
+    if (ctrl_write) begin
+      if ($countones(command) > 1) begin
+        command_error = 1'b1;
+      end else if (command == COMMAND_START) begin
+        command_error = !commands_allowed;
+      end else if (command == COMMAND_KLOAD) begin
+        command_error = !commands_allowed || SENSOR_BUILD;
+      end
+    end
+  end
+
+  assign kvalid_error = write_access && offset == OFFSET_KVALID && !commands_allowed;
+
+  // Decode the kernel window
+  assign window_hit = i_paddr[APB_ADDR_WIDTH-1] && i_paddr[WINDOW_OFFSET_WIDTH-1:0] < WINDOW_BYTES;
+  assign window_first = access && i_rst_n && window_hit && !window_pending_r;
+  assign window_issue = window_first && SENSOR_BUILD && commands_allowed;
+  assign window_error = window_first && !(SENSOR_BUILD && commands_allowed);
+  assign window_wait = window_issue || (window_pending_r && !i_window_done);
+
+  // Answer the access
+  assign o_pready = i_rst_n && !window_wait;
+  assign o_pslverr = i_rst_n && (command_error || kvalid_error || window_error);
+  assign o_prdata = read_data;
+
+  // Select read data
+  always_comb begin
+    read_data = '0;
+    if (i_paddr[APB_ADDR_WIDTH-1]) begin
+      if (window_pending_r) begin
+        read_data = i_window_read_data;
+      end
+    end else if (offset[APB_ADDR_WIDTH-1:5] == CYCLE_BASE[APB_ADDR_WIDTH-1:5]) begin
+      read_data = cycle_count_r[offset[4:2]];
+    end else if (offset[APB_ADDR_WIDTH-1:6] == ENABLE_BASE[APB_ADDR_WIDTH-1:6]) begin
+      if (32'(offset[5:2]) < ENABLE_COUNTERS) begin
+        read_data = enable_count_r[offset[5:2]];
+      end
+    end else begin
+      case (offset)
+        OFFSET_ID: read_data = ID_VALUE;
+        OFFSET_STATUS: begin
+          read_data[0]   = i_busy;
+          read_data[1]   = i_kload_busy;
+          read_data[2]   = kvalid_r;
+          read_data[3]   = i_stopped;
+          read_data[7:4] = i_phase;
+        end
+        OFFSET_IRQ_STATUS: read_data[IRQ_WIDTH-1:0] = irq_status_r;
+        OFFSET_IRQ_ENABLE: read_data[IRQ_WIDTH-1:0] = irq_enable_r;
+        OFFSET_KVALID: read_data[0] = kvalid_r;
+        OFFSET_ERR_CAUSE: begin
+          read_data[3:0] = error_cause_r;
+          read_data[OVERFLOW_BIT] = error_overflow_r;
+        end
+        OFFSET_ERR_ADDR: read_data = error_address_r;
+        OFFSET_WIDTH: read_data[SIZE_WIDTH-1:0] = config_r.width;
+        OFFSET_HEIGHT: read_data[SIZE_WIDTH-1:0] = config_r.height;
+        OFFSET_VAR_THRESHOLD: read_data[15:0] = config_r.variance_threshold;
+        OFFSET_COH_THRESHOLD: read_data[COHERENCE_WIDTH-1:0] = config_r.coherence_threshold;
+        OFFSET_TARGET_DEV: read_data[7:0] = config_r.target_deviation;
+        OFFSET_DEFAULT_FREQ: read_data[FREQ_BIN_WIDTH-1:0] = config_r.default_frequency;
+        OFFSET_OUT_SHIFT: read_data[4:0] = config_r.output_shift;
+        OFFSET_OUT_OFFSET: read_data[7:0] = config_r.output_offset;
+        OFFSET_FILL_VALUE: read_data[7:0] = config_r.fill_value;
+        OFFSET_FRAME_BASE: read_data = config_r.frame_base;
+        OFFSET_IMAGE_BASE: read_data = config_r.image_base;
+        OFFSET_MAP_BASE: read_data = config_r.map_base;
+        OFFSET_KERNEL_BASE: read_data = kernel_base_r;
+        default: read_data = '0;
+      endcase
+    end
+  end
+
+  // Write configuration registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_r      <= '0;
+      kernel_base_r <= '0;
+      irq_enable_r  <= '0;
+    end else if (write_access) begin
+      case (offset)
+        OFFSET_IRQ_ENABLE: begin
+          irq_enable_r <= IRQ_WIDTH'(merge_write(32'(irq_enable_r), i_pwdata, i_pstrb));
+        end
+        OFFSET_WIDTH: begin
+          config_r.width <= SIZE_WIDTH'(merge_write(32'(config_r.width), i_pwdata, i_pstrb));
+        end
+        OFFSET_HEIGHT: begin
+          config_r.height <= SIZE_WIDTH'(merge_write(32'(config_r.height), i_pwdata, i_pstrb));
+        end
+        OFFSET_VAR_THRESHOLD: begin
+          config_r.variance_threshold <=
+              16'(merge_write(32'(config_r.variance_threshold), i_pwdata, i_pstrb));
+        end
+        OFFSET_COH_THRESHOLD: begin
+          config_r.coherence_threshold <=
+              COHERENCE_WIDTH'(merge_write(32'(config_r.coherence_threshold), i_pwdata, i_pstrb));
+        end
+        OFFSET_TARGET_DEV: begin
+          config_r.target_deviation <=
+              8'(merge_write(32'(config_r.target_deviation), i_pwdata, i_pstrb));
+        end
+        OFFSET_DEFAULT_FREQ: begin
+          config_r.default_frequency <=
+              FREQ_BIN_WIDTH'(merge_write(32'(config_r.default_frequency), i_pwdata, i_pstrb));
+        end
+        OFFSET_OUT_SHIFT: begin
+          config_r.output_shift <= 5'(merge_write(32'(config_r.output_shift), i_pwdata, i_pstrb));
+        end
+        OFFSET_OUT_OFFSET: begin
+          config_r.output_offset <= 8'(merge_write(32'(config_r.output_offset), i_pwdata, i_pstrb));
+        end
+        OFFSET_FILL_VALUE: begin
+          config_r.fill_value <= 8'(merge_write(32'(config_r.fill_value), i_pwdata, i_pstrb));
+        end
+        OFFSET_FRAME_BASE: begin
+          if (!SENSOR_BUILD) begin
+            config_r.frame_base <= merge_write(config_r.frame_base, i_pwdata, i_pstrb);
+          end
+        end
+        OFFSET_IMAGE_BASE: begin
+          config_r.image_base <= merge_write(config_r.image_base, i_pwdata, i_pstrb);
+        end
+        OFFSET_MAP_BASE: begin
+          config_r.map_base <= merge_write(config_r.map_base, i_pwdata, i_pstrb);
+        end
+        OFFSET_KERNEL_BASE: begin
+          if (!SENSOR_BUILD) begin
+            kernel_base_r <= merge_write(kernel_base_r, i_pwdata, i_pstrb);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Copy the shadow at start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= '0;
+    end else if (o_start) begin
+      shadow_r <= config_r;
+    end
+  end
+
+  // Update interrupt status
+  assign irq_set[IRQ_DONE] = i_job_done;
+  assign irq_set[IRQ_ERROR] = i_job_error || (i_kload_done && !i_kload_ok);
+  assign irq_set[IRQ_ABORTED] = i_job_aborted;
+  assign irq_set[IRQ_KLOAD_DONE] = i_kload_done;
+  assign irq_clear = (write_access && offset == OFFSET_IRQ_STATUS && i_pstrb[0]) ?
+      i_pwdata[IRQ_WIDTH-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
+      irq_r        <= |(irq_status_r & irq_enable_r);
+    end
+  end
+
+  // Update kernels valid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kvalid_r <= 1'b0;
+    end else if (o_kload) begin
+      kvalid_r <= 1'b0;
+    end else if (i_kload_done && i_kload_ok) begin
+      kvalid_r <= 1'b1;
+    end else if (write_access && offset == OFFSET_KVALID && commands_allowed && i_pstrb[0]) begin
+      kvalid_r <= i_pwdata[0];
+    end
+  end
+
+  // Log the first error
+  assign log_clear = write_access && offset == OFFSET_ERR_CAUSE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_cause_r    <= CAUSE_NONE;
+      error_overflow_r <= 1'b0;
+      error_address_r  <= '0;
+    end else begin
+      if (log_clear) begin
+        error_cause_r    <= CAUSE_NONE;
+        error_overflow_r <= 1'b0;
+        error_address_r  <= '0;
+      end
+      if (i_error_valid) begin
+        if (log_clear || error_cause_r == CAUSE_NONE) begin
+          error_cause_r   <= i_error.cause;
+          error_address_r <= i_error.address;
+        end else begin
+          error_overflow_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count phase cycles
+  assign cycle_events[0] = 1'b1;
+  assign cycle_events[1] = i_phase == PHASE_FILL;
+  assign cycle_events[2] = i_phase == PHASE_PASS1;
+  assign cycle_events[3] = i_phase == PHASE_FIELD;
+  assign cycle_events[4] = i_phase == PHASE_PASS2;
+  assign cycle_events[5] = i_phase == PHASE_FILLIN;
+  assign cycle_events[6] = i_phase == PHASE_PASS3;
+  assign cycle_events[7] = i_phase == PHASE_DRAIN || i_phase == PHASE_ABORT;
+  assign enable_events   = {i_norm_enable, i_tree_enable, i_unit_enables};
+
+  always_ff @(posedge i_clk) begin
+    for (int counter = 0; counter < CYCLE_COUNTERS; counter++) begin
+      if (!i_rst_n || o_start) begin
+        cycle_count_r[counter] <= '0;
+      end else if (i_busy && cycle_events[counter]) begin
+        cycle_count_r[counter] <= cycle_count_r[counter] + 1'b1;
+      end
+    end
+  end
+
+  // Count clock enables
+  always_ff @(posedge i_clk) begin
+    for (int counter = 0; counter < ENABLE_COUNTERS; counter++) begin
+      if (!i_rst_n || o_start) begin
+        enable_count_r[counter] <= '0;
+      end else if (i_busy && enable_events[counter]) begin
+        enable_count_r[counter] <= enable_count_r[counter] + 1'b1;
+      end
+    end
+  end
+
+  // Issue window accesses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_valid_r   <= 1'b0;
+      window_pending_r <= 1'b0;
+    end else begin
+      window_valid_r <= window_issue;
+      if (window_issue) begin
+        window_pending_r <= 1'b1;
+      end else if (i_window_done) begin
+        window_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (window_issue) begin
+      window_write_r        <= i_pwrite;
+      window_address_r      <= i_paddr[WINDOW_OFFSET_WIDTH-1:2];
+      window_write_data_r   <= i_pwdata;
+      window_write_strobe_r <= i_pwrite ? i_pstrb : 4'b0000;
+    end
+  end
+
+  // Drive outputs
+  assign o_irq = irq_r;
+  assign o_config = shadow_r;
+  assign o_kernel_base = kernel_base_r;
+  assign o_kernels_valid = kvalid_r;
+
+  // Mark the window active from the first access cycle, so a power request decided in that cycle
+  // is denied.
+  assign o_window_active = window_issue || window_pending_r;
+
+  assign o_status_pending = |irq_status_r || error_cause_r != CAUSE_NONE;
+  assign o_apb_access = i_psel;
+  assign o_window_valid = window_valid_r;
+  assign o_window_write = window_write_r;
+  assign o_window_address = window_address_r;
+  assign o_window_write_data = window_write_data_r;
+  assign o_window_write_strobe = window_write_strobe_r;
+
+`ifndef SYNTHESIS
+  // Check one job end at a time
+  logic [3:0] check_ends;
+  assign check_ends = {i_job_done, i_job_error, i_job_aborted, i_kload_done};
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(check_ends))
+  else $error("ngb_csr: more than one end event");
+
+  // Check commands only when idle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_start || o_kload) |-> (!i_busy && !i_kload_busy && !i_stopped))
+  else $error("ngb_csr: command accepted while busy or stopped");
+
+  // Check one command at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_start, o_abort, o_kload}))
+  else $error("ngb_csr: more than one command");
+
+  // Check no kernel load in the sensor build
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(SENSOR_BUILD && o_kload))
+  else $error("ngb_csr: kernel load in the sensor build");
+
+  // Check error reports carry a cause
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_error_valid |-> i_error.cause != CAUSE_NONE)
+  else $error("ngb_csr: error report without cause");
+
+  // Check window pulse and done
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_window_valid |-> window_pending_r)
+  else $error("ngb_csr: window valid without pending access");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_done |-> window_pending_r)
+  else $error("ngb_csr: window done without pending access");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_pending_r |-> access)
+  else $error("ngb_csr: APB access left during a window access");
+
+  // Check no window access in the memory build
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_window_active && !SENSOR_BUILD))
+  else $error("ngb_csr: window access in the memory build");
+
+  // Check ready low in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready)
+  else $error("ngb_csr: ready high in reset");
+
+  // Check error only with ready
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready)
+  else $error("ngb_csr: error without ready");
+`endif
+
+endmodule

@@ -1,0 +1,126 @@
+/* Ningbo-GFB registers */
+#ifndef NGB_REGS_H
+#define NGB_REGS_H
+
+/* Register offsets */
+#define NGB_ID                0x000u
+#define NGB_CTRL              0x004u
+#define NGB_STATUS            0x008u
+#define NGB_IRQ_STATUS        0x00Cu
+#define NGB_IRQ_ENABLE        0x010u
+#define NGB_KVALID            0x014u
+#define NGB_ERR_CAUSE         0x018u
+#define NGB_ERR_ADDR          0x01Cu
+#define NGB_WIDTH             0x020u
+#define NGB_HEIGHT            0x024u
+#define NGB_VAR_THRESHOLD     0x028u
+#define NGB_COH_THRESHOLD     0x02Cu
+#define NGB_TARGET_DEV        0x030u
+#define NGB_DEFAULT_FREQ      0x034u
+#define NGB_OUT_SHIFT         0x038u
+#define NGB_OUT_OFFSET        0x03Cu
+#define NGB_FILL_VALUE        0x040u
+#define NGB_FRAME_BASE        0x044u
+#define NGB_IMAGE_BASE        0x048u
+#define NGB_MAP_BASE          0x04Cu
+#define NGB_KERNEL_BASE       0x050u
+
+/* Identification value */
+#define NGB_ID_VALUE          0x4E474231u
+
+/* CTRL commands, write exactly one */
+#define NGB_CTRL_START        (1u << 0)
+#define NGB_CTRL_ABORT        (1u << 1)
+#define NGB_CTRL_KLOAD        (1u << 2)
+
+/* STATUS fields */
+#define NGB_STATUS_BUSY       (1u << 0)
+#define NGB_STATUS_KLOAD_BUSY (1u << 1)
+#define NGB_STATUS_KVALID     (1u << 2)
+#define NGB_STATUS_STOPPED    (1u << 3)
+#define NGB_STATUS_PHASE_SHIFT 4
+#define NGB_STATUS_PHASE_MASK (0xFu << NGB_STATUS_PHASE_SHIFT)
+
+/* Phase codes in STATUS.PHASE */
+#define NGB_PHASE_IDLE        0u
+#define NGB_PHASE_CHECK       1u
+#define NGB_PHASE_FILL        2u
+#define NGB_PHASE_PASS1       3u
+#define NGB_PHASE_FIELD       4u
+#define NGB_PHASE_PASS2       5u
+#define NGB_PHASE_FILLIN      6u
+#define NGB_PHASE_PASS3       7u
+#define NGB_PHASE_DRAIN       8u
+#define NGB_PHASE_ABORT       9u
+#define NGB_PHASE_KLOAD       10u
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define NGB_IRQ_DONE          (1u << 0)
+#define NGB_IRQ_ERROR         (1u << 1)
+#define NGB_IRQ_ABORTED       (1u << 2)
+#define NGB_IRQ_KLOAD_DONE    (1u << 3)
+#define NGB_IRQ_MASK          0xFu
+
+/* KVALID field */
+#define NGB_KVALID_VALID      (1u << 0)
+
+/* ERR_CAUSE fields */
+#define NGB_ERR_CAUSE_SHIFT   0
+#define NGB_ERR_CAUSE_MASK    (0xFu << NGB_ERR_CAUSE_SHIFT)
+#define NGB_ERR_OVERFLOW      (1u << 8)
+
+/* Error causes */
+#define NGB_CAUSE_NONE        0u
+#define NGB_CAUSE_SIZE        1u
+#define NGB_CAUSE_ALIGN       2u
+#define NGB_CAUSE_KERNELS     3u
+#define NGB_CAUSE_READ        4u
+#define NGB_CAUSE_KERNEL_READ 5u
+#define NGB_CAUSE_WRITE       6u
+#define NGB_CAUSE_FRAME       7u
+
+/* Job register field masks */
+#define NGB_WIDTH_MASK         0x1FFu
+#define NGB_HEIGHT_MASK        0x1FFu
+#define NGB_VAR_THRESHOLD_MASK 0xFFFFu
+#define NGB_COH_THRESHOLD_MASK 0xFFu
+#define NGB_TARGET_DEV_MASK    0xFFu
+#define NGB_DEFAULT_FREQ_MASK  0x7u
+#define NGB_OUT_SHIFT_MASK     0x1Fu
+#define NGB_OUT_OFFSET_MASK    0xFFu
+#define NGB_FILL_VALUE_MASK    0xFFu
+#define NGB_BASE_ALIGN_MASK    0x7u
+
+/* Cycle counters */
+#define NGB_CYCLES_JOB        0x080u
+#define NGB_CYCLES_FILL       0x084u
+#define NGB_CYCLES_PASS1      0x088u
+#define NGB_CYCLES_FIELD      0x08Cu
+#define NGB_CYCLES_PASS2      0x090u
+#define NGB_CYCLES_FILLIN     0x094u
+#define NGB_CYCLES_PASS3      0x098u
+#define NGB_CYCLES_DRAIN      0x09Cu
+
+/* Clock-enable counters, one per unit, then the gabor gates */
+#define NGB_ENABLES(unit)     (0x0C0u + 4u * (unit))
+#define NGB_UNIT_FILL         0u
+#define NGB_UNIT_FBUF         1u
+#define NGB_UNIT_GRAD         2u
+#define NGB_UNIT_ORIENT       3u
+#define NGB_UNIT_SEGM         4u
+#define NGB_UNIT_FREQ         5u
+#define NGB_UNIT_KBANK        6u
+#define NGB_UNIT_GABOR        7u
+#define NGB_UNIT_WDMA         8u
+#define NGB_UNIT_BMAP         9u
+#define NGB_ENABLES_TREE      0x0E8u
+#define NGB_ENABLES_NORM      0x0ECu
+
+/* Kernel window, sensor-attached build only */
+#define NGB_KWINDOW_BASE      0x2000u
+#define NGB_KWINDOW_BYTES     6400u
+#define NGB_KWINDOW_WORD(q, w) (NGB_KWINDOW_BASE + 16u * (10u * (q) + (w)))
+#define NGB_KERNEL_COUNT      40u
+#define NGB_KERNEL_WORDS      10u
+
+#endif
