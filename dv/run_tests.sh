@@ -29,7 +29,7 @@ run_entry() {
     bash dv/run_unit.sh "$name" >"$log_dir/$name.log" 2>&1 || status=$?
   fi
   if [ "$status" -eq 0 ]; then
-    echo "test: $kind $name: PASS, $(grep -E '[0-9]+ passed, [0-9]+ failed' "$log_dir/$name.log" | tail -n 1)"
+    echo "test: $kind $name: PASS, $(grep -oE '[0-9]+ passed, [0-9]+ failed.*' "$log_dir/$name.log" | tail -n 1)"
   else
     echo "test: $kind $name: FAIL (exit $status, log $log_dir/$name.log)"
     tail -n 5 "$log_dir/$name.log" | sed 's/^/test:   /'

@@ -4,161 +4,161 @@ module ngb_engine
 #(
     parameter bit SENSOR_BUILD = 1'b0
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // APB4 slave
-    input  logic                        i_psel,
-    input  logic                        i_penable,
-    input  logic                        i_pwrite,
-    input  logic [  APB_ADDR_WIDTH-1:0] i_paddr,
-    input  logic [  APB_DATA_WIDTH-1:0] i_pwdata,
-    input  logic [                 3:0] i_pstrb,
-    output logic [  APB_DATA_WIDTH-1:0] o_prdata,
-    output logic                        o_pready,
-    output logic                        o_pslverr,
+    input  logic                                 i_psel,
+    input  logic                                 i_penable,
+    input  logic                                 i_pwrite,
+    input  logic          [  APB_ADDR_WIDTH-1:0] i_paddr,
+    input  logic          [  APB_DATA_WIDTH-1:0] i_pwdata,
+    input  logic          [                 3:0] i_pstrb,
+    output logic          [  APB_DATA_WIDTH-1:0] o_prdata,
+    output logic                                 o_pready,
+    output logic                                 o_pslverr,
     // AXI4 write master
-    output logic [    AXI_ID_WIDTH-1:0] o_awid,
-    output logic [  AXI_ADDR_WIDTH-1:0] o_awaddr,
-    output logic [   AXI_LEN_WIDTH-1:0] o_awlen,
-    output logic [                 2:0] o_awsize,
-    output logic [                 1:0] o_awburst,
-    output logic [                 3:0] o_awcache,
-    output logic [                 2:0] o_awprot,
-    output logic                        o_awvalid,
-    input  logic                        i_awready,
-    output logic [  AXI_DATA_WIDTH-1:0] o_wdata,
-    output logic [  AXI_STRB_WIDTH-1:0] o_wstrb,
-    output logic                        o_wlast,
-    output logic                        o_wvalid,
-    input  logic                        i_wready,
-    input  logic [    AXI_ID_WIDTH-1:0] i_bid,
-    input  logic [                 1:0] i_bresp,
-    input  logic                        i_bvalid,
-    output logic                        o_bready,
+    output logic          [    AXI_ID_WIDTH-1:0] o_awid,
+    output logic          [  AXI_ADDR_WIDTH-1:0] o_awaddr,
+    output logic          [   AXI_LEN_WIDTH-1:0] o_awlen,
+    output logic          [                 2:0] o_awsize,
+    output logic          [                 1:0] o_awburst,
+    output logic          [                 3:0] o_awcache,
+    output logic          [                 2:0] o_awprot,
+    output logic                                 o_awvalid,
+    input  logic                                 i_awready,
+    output logic          [  AXI_DATA_WIDTH-1:0] o_wdata,
+    output logic          [  AXI_STRB_WIDTH-1:0] o_wstrb,
+    output logic                                 o_wlast,
+    output logic                                 o_wvalid,
+    input  logic                                 i_wready,
+    input  logic          [    AXI_ID_WIDTH-1:0] i_bid,
+    input  logic          [                 1:0] i_bresp,
+    input  logic                                 i_bvalid,
+    output logic                                 o_bready,
     // Interrupt and Q-channel
-    output logic                        o_irq,
-    input  logic                        i_qreqn,
-    output logic                        o_qacceptn,
-    output logic                        o_qdeny,
-    output logic                        o_qactive,
+    output logic                                 o_irq,
+    input  logic                                 i_qreqn,
+    output logic                                 o_qacceptn,
+    output logic                                 o_qdeny,
+    output logic                                 o_qactive,
     // Front end, on its own gated clock
-    output logic                        o_fill_clk,
-    output logic                        o_fill_start,
-    output logic                        o_fill_kload_start,
-    output logic                        o_fill_abort,
-    output job_config_t                 o_fill_config,
-    output logic [  AXI_ADDR_WIDTH-1:0] o_kernel_base,
-    input  logic                        i_fill_busy,
-    input  logic                        i_fill_error_valid,
-    input  error_report_t               i_fill_error,
-    input  logic                        i_fbuf_write_valid,
-    input  logic [       ROW_WIDTH-1:0] i_fbuf_write_row,
-    input  logic [  COL_WORD_WIDTH-1:0] i_fbuf_write_col_word,
-    input  logic [ FBUF_DATA_WIDTH-1:0] i_fbuf_write_data,
-    input  logic                        i_kernel_write_valid,
-    input  logic [KSRAM_ADDR_WIDTH-1:0] i_kernel_write_address,
-    input  logic [KSRAM_DATA_WIDTH-1:0] i_kernel_write_data
+    output logic                                 o_fill_clk,
+    output logic                                 o_fill_start,
+    output logic                                 o_fill_kload_start,
+    output logic                                 o_fill_abort,
+    output job_config_t                          o_fill_config,
+    output logic          [  AXI_ADDR_WIDTH-1:0] o_kernel_base,
+    input  logic                                 i_fill_busy,
+    input  logic                                 i_fill_error_valid,
+    input  error_report_t                        i_fill_error,
+    input  logic                                 i_fbuf_write_valid,
+    input  logic          [       ROW_WIDTH-1:0] i_fbuf_write_row,
+    input  logic          [  COL_WORD_WIDTH-1:0] i_fbuf_write_col_word,
+    input  logic          [ FBUF_DATA_WIDTH-1:0] i_fbuf_write_data,
+    input  logic                                 i_kernel_write_valid,
+    input  logic          [KSRAM_ADDR_WIDTH-1:0] i_kernel_write_address,
+    input  logic          [KSRAM_DATA_WIDTH-1:0] i_kernel_write_data
 );
 
   // Sequencer and register block
-  job_config_t                                          config_shadow;
-  phase_e                                               phase;
-  logic                                                 start_command;
-  logic                                                 abort_command;
-  logic                                                 kload_command;
-  logic                                                 kernels_valid;
-  logic                                                 window_active;
-  logic                                                 status_pending;
-  logic                                                 apb_access;
-  logic                                                 job_busy;
-  logic                                                 kload_busy;
-  logic                                                 stopped;
-  logic                                                 job_done;
-  logic                                                 job_error;
-  logic                                                 job_aborted;
-  logic                                                 kload_done;
-  logic                                                 kload_ok;
-  logic                                                 error_valid;
-  error_report_t                                        error_report;
-  logic                 [            UNIT_COUNT-1:0]    unit_enables;
-  logic                 [            UNIT_COUNT-1:0]    unit_clocks;
-  logic                                                 qreqn_sync;
-  logic                                                 unit_abort;
+  job_config_t                                                  config_shadow;
+  phase_e                                                       phase;
+  logic                                                         start_command;
+  logic                                                         abort_command;
+  logic                                                         kload_command;
+  logic                                                         kernels_valid;
+  logic                                                         window_active;
+  logic                                                         status_pending;
+  logic                                                         apb_access;
+  logic                                                         job_busy;
+  logic                                                         kload_busy;
+  logic                                                         stopped;
+  logic                                                         job_done;
+  logic                                                         job_error;
+  logic                                                         job_aborted;
+  logic                                                         kload_done;
+  logic                                                         kload_ok;
+  logic                                                         error_valid;
+  error_report_t                                                error_report;
+  logic           [        UNIT_COUNT-1:0]                      unit_enables;
+  logic           [        UNIT_COUNT-1:0]                      unit_clocks;
+  logic                                                         qreqn_sync;
+  logic                                                         unit_abort;
 
   // Unit control
-  logic                                                 grad_start;
-  logic                                                 grad_busy;
-  logic                                                 orient_start;
-  logic                                                 orient_busy;
-  logic                                                 segm_start;
-  logic                                                 segm_busy;
-  logic                                                 freq_start;
-  logic                                                 freq_busy;
-  logic                                                 freq_fill_in;
-  logic                                                 kbank_start;
-  logic                                                 gabor_start;
-  logic                                                 gabor_busy;
-  logic                                                 wdma_start;
-  logic                                                 wdma_map_start;
-  logic                                                 wdma_busy;
-  logic                                                 wdma_error_valid;
-  error_report_t                                        wdma_error;
+  logic                                                         grad_start;
+  logic                                                         grad_busy;
+  logic                                                         orient_start;
+  logic                                                         orient_busy;
+  logic                                                         segm_start;
+  logic                                                         segm_busy;
+  logic                                                         freq_start;
+  logic                                                         freq_busy;
+  logic                                                         freq_fill_in;
+  logic                                                         kbank_start;
+  logic                                                         gabor_start;
+  logic                                                         gabor_busy;
+  logic                                                         wdma_start;
+  logic                                                         wdma_map_start;
+  logic                                                         wdma_busy;
+  logic                                                         wdma_error_valid;
+  error_report_t                                                wdma_error;
 
   // Kernel window
-  logic                                                 window_valid;
-  logic                                                 window_write;
-  logic                 [     WINDOW_WORD_WIDTH-1:0]    window_address;
-  logic                 [        APB_DATA_WIDTH-1:0]    window_write_data;
-  logic                 [                       3:0]    window_write_strobe;
-  logic                                                 window_done;
-  logic                 [        APB_DATA_WIDTH-1:0]    window_read_data;
+  logic                                                         window_valid;
+  logic                                                         window_write;
+  logic           [ WINDOW_WORD_WIDTH-1:0]                      window_address;
+  logic           [    APB_DATA_WIDTH-1:0]                      window_write_data;
+  logic           [                   3:0]                      window_write_strobe;
+  logic                                                         window_done;
+  logic           [    APB_DATA_WIDTH-1:0]                      window_read_data;
 
   // Frame-buffer ports
-  logic                                                 tile_valid;
-  tile_request_t                                        tile_request;
-  logic                                                 tile_response_valid;
-  logic                 [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] tile_data;
-  logic                                                 grad_tile_valid;
-  tile_request_t                                        grad_tile_request;
-  logic                                                 gabor_tile_valid;
-  tile_request_t                                        gabor_tile_request;
-  logic                                                 gather_valid;
-  gather_sample_t       [        GATHER_SAMPLES-1:0]    gather_samples;
-  logic                 [      GATHER_TAG_WIDTH-1:0]    gather_tag;
-  logic                                                 gather_ready;
-  logic                                                 gather_response_valid;
-  logic                 [GATHER_SAMPLES-1:0][PIXEL_WIDTH-1:0] gather_pixels;
-  logic                 [      GATHER_TAG_WIDTH-1:0]    gather_response_tag;
+  logic                                                         tile_valid;
+  tile_request_t                                                tile_request;
+  logic                                                         tile_response_valid;
+  logic           [        FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] tile_data;
+  logic                                                         grad_tile_valid;
+  tile_request_t                                                grad_tile_request;
+  logic                                                         gabor_tile_valid;
+  tile_request_t                                                gabor_tile_request;
+  logic                                                         gather_valid;
+  gather_sample_t [    GATHER_SAMPLES-1:0]                      gather_samples;
+  logic           [  GATHER_TAG_WIDTH-1:0]                      gather_tag;
+  logic                                                         gather_ready;
+  logic                                                         gather_response_valid;
+  logic           [    GATHER_SAMPLES-1:0][    PIXEL_WIDTH-1:0] gather_pixels;
+  logic           [  GATHER_TAG_WIDTH-1:0]                      gather_response_tag;
 
   // Pass 1 streams
-  logic                                                 sums_valid;
-  block_sums_t                                          sums;
-  logic                                                 orient_sums_ready;
-  logic                                                 segm_sums_ready;
-  logic                                                 coherence_valid;
-  logic                 [       COHERENCE_WIDTH-1:0]    coherence;
-  logic                                                 coherence_ready;
+  logic                                                         sums_valid;
+  block_sums_t                                                  sums;
+  logic                                                         orient_sums_ready;
+  logic                                                         segm_sums_ready;
+  logic                                                         coherence_valid;
+  logic           [   COHERENCE_WIDTH-1:0]                      coherence;
+  logic                                                         coherence_ready;
 
   // Block-map clients
-  logic                 [          BMAP_CLIENTS-1:0]    bmap_valid;
-  bmap_request_t        [          BMAP_CLIENTS-1:0]    bmap_request;
-  logic                 [          BMAP_CLIENTS-1:0]    bmap_grant;
-  logic                 [          BMAP_CLIENTS-1:0]    bmap_read_valid;
-  logic                 [          RECORD_WIDTH-1:0]    bmap_read_data;
+  logic           [      BMAP_CLIENTS-1:0]                      bmap_valid;
+  bmap_request_t  [      BMAP_CLIENTS-1:0]                      bmap_request;
+  logic           [      BMAP_CLIENTS-1:0]                      bmap_grant;
+  logic           [      BMAP_CLIENTS-1:0]                      bmap_read_valid;
+  logic           [      RECORD_WIDTH-1:0]                      bmap_read_data;
 
   // Kernel selection and output bytes
-  logic                                                 next_valid;
-  logic                 [    KERNEL_INDEX_WIDTH-1:0]    next_kernel;
-  logic                 [       TRANSFORM_WIDTH-1:0]    next_transform;
-  logic                                                 next_ready;
-  logic                                                 next_loaded;
-  logic                                                 advance;
-  logic signed          [COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficients;
-  logic                                                 pixel_valid;
-  logic                 [           PIXEL_WIDTH-1:0]    pixel;
-  logic                                                 credit_return;
-  logic                                                 tree_enable;
-  logic                                                 norm_enable;
+  logic                                                         next_valid;
+  logic           [KERNEL_INDEX_WIDTH-1:0]                      next_kernel;
+  logic           [   TRANSFORM_WIDTH-1:0]                      next_transform;
+  logic                                                         next_ready;
+  logic                                                         next_loaded;
+  logic                                                         advance;
+  logic signed    [        COEF_COUNT-1:0][     COEF_WIDTH-1:0] coefficients;
+  logic                                                         pixel_valid;
+  logic           [       PIXEL_WIDTH-1:0]                      pixel;
+  logic                                                         credit_return;
+  logic                                                         tree_enable;
+  logic                                                         norm_enable;
 
   // Synchronize power request
   ngb_sync #(
@@ -508,8 +508,7 @@ module ngb_engine
   else $error("ngb_engine: frame-buffer write outside fill");
 
   // Check kernel writes only while loading
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_kernel_write_valid |-> kload_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kernel_write_valid |-> kload_busy)
   else $error("ngb_engine: kernel write outside a load");
 `endif
 

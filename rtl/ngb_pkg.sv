@@ -102,14 +102,14 @@ package ngb_pkg;
 
   // Error causes
   typedef enum logic [3:0] {
-    CAUSE_NONE         = 4'd0,
-    CAUSE_SIZE         = 4'd1,
-    CAUSE_ALIGN        = 4'd2,
-    CAUSE_KERNELS      = 4'd3,
-    CAUSE_READ         = 4'd4,
-    CAUSE_KERNEL_READ  = 4'd5,
-    CAUSE_WRITE        = 4'd6,
-    CAUSE_FRAME        = 4'd7
+    CAUSE_NONE        = 4'd0,
+    CAUSE_SIZE        = 4'd1,
+    CAUSE_ALIGN       = 4'd2,
+    CAUSE_KERNELS     = 4'd3,
+    CAUSE_READ        = 4'd4,
+    CAUSE_KERNEL_READ = 4'd5,
+    CAUSE_WRITE       = 4'd6,
+    CAUSE_FRAME       = 4'd7
   } cause_e;
 
   // Gated units
@@ -129,18 +129,18 @@ package ngb_pkg;
 
   // Shadowed job configuration
   typedef struct packed {
-    logic [SIZE_WIDTH-1:0]       width;
-    logic [SIZE_WIDTH-1:0]       height;
-    logic [15:0]                 variance_threshold;
-    logic [COHERENCE_WIDTH-1:0]  coherence_threshold;
-    logic [7:0]                  target_deviation;
-    logic [FREQ_BIN_WIDTH-1:0]   default_frequency;
-    logic [4:0]                  output_shift;
-    logic [7:0]                  output_offset;
-    logic [7:0]                  fill_value;
-    logic [AXI_ADDR_WIDTH-1:0]   frame_base;
-    logic [AXI_ADDR_WIDTH-1:0]   image_base;
-    logic [AXI_ADDR_WIDTH-1:0]   map_base;
+    logic [SIZE_WIDTH-1:0]      width;
+    logic [SIZE_WIDTH-1:0]      height;
+    logic [15:0]                variance_threshold;
+    logic [COHERENCE_WIDTH-1:0] coherence_threshold;
+    logic [7:0]                 target_deviation;
+    logic [FREQ_BIN_WIDTH-1:0]  default_frequency;
+    logic [4:0]                 output_shift;
+    logic [7:0]                 output_offset;
+    logic [7:0]                 fill_value;
+    logic [AXI_ADDR_WIDTH-1:0]  frame_base;
+    logic [AXI_ADDR_WIDTH-1:0]  image_base;
+    logic [AXI_ADDR_WIDTH-1:0]  map_base;
   } job_config_t;
 
   // Block record, also the map format in memory

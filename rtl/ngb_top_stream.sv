@@ -2,75 +2,75 @@
 module ngb_top_stream
   import ngb_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // APB4 slave
-    input  logic                        i_psel,
-    input  logic                        i_penable,
-    input  logic                        i_pwrite,
-    input  logic [  APB_ADDR_WIDTH-1:0] i_paddr,
-    input  logic [  APB_DATA_WIDTH-1:0] i_pwdata,
-    input  logic [                 3:0] i_pstrb,
-    input  logic [                 2:0] i_pprot,
-    output logic [  APB_DATA_WIDTH-1:0] o_prdata,
-    output logic                        o_pready,
-    output logic                        o_pslverr,
+    input  logic                       i_psel,
+    input  logic                       i_penable,
+    input  logic                       i_pwrite,
+    input  logic [ APB_ADDR_WIDTH-1:0] i_paddr,
+    input  logic [ APB_DATA_WIDTH-1:0] i_pwdata,
+    input  logic [                3:0] i_pstrb,
+    input  logic [                2:0] i_pprot,
+    output logic [ APB_DATA_WIDTH-1:0] o_prdata,
+    output logic                       o_pready,
+    output logic                       o_pslverr,
     // AXI4 write master
-    output logic [    AXI_ID_WIDTH-1:0] o_awid,
-    output logic [  AXI_ADDR_WIDTH-1:0] o_awaddr,
-    output logic [   AXI_LEN_WIDTH-1:0] o_awlen,
-    output logic [                 2:0] o_awsize,
-    output logic [                 1:0] o_awburst,
-    output logic [                 3:0] o_awcache,
-    output logic [                 2:0] o_awprot,
-    output logic                        o_awvalid,
-    input  logic                        i_awready,
-    output logic [  AXI_DATA_WIDTH-1:0] o_wdata,
-    output logic [  AXI_STRB_WIDTH-1:0] o_wstrb,
-    output logic                        o_wlast,
-    output logic                        o_wvalid,
-    input  logic                        i_wready,
-    input  logic [    AXI_ID_WIDTH-1:0] i_bid,
-    input  logic [                 1:0] i_bresp,
-    input  logic                        i_bvalid,
-    output logic                        o_bready,
+    output logic [   AXI_ID_WIDTH-1:0] o_awid,
+    output logic [ AXI_ADDR_WIDTH-1:0] o_awaddr,
+    output logic [  AXI_LEN_WIDTH-1:0] o_awlen,
+    output logic [                2:0] o_awsize,
+    output logic [                1:0] o_awburst,
+    output logic [                3:0] o_awcache,
+    output logic [                2:0] o_awprot,
+    output logic                       o_awvalid,
+    input  logic                       i_awready,
+    output logic [ AXI_DATA_WIDTH-1:0] o_wdata,
+    output logic [ AXI_STRB_WIDTH-1:0] o_wstrb,
+    output logic                       o_wlast,
+    output logic                       o_wvalid,
+    input  logic                       i_wready,
+    input  logic [   AXI_ID_WIDTH-1:0] i_bid,
+    input  logic [                1:0] i_bresp,
+    input  logic                       i_bvalid,
+    output logic                       o_bready,
     // Interrupt and Q-channel
-    output logic                        o_irq,
-    input  logic                        i_qreqn,
-    output logic                        o_qacceptn,
-    output logic                        o_qdeny,
-    output logic                        o_qactive,
+    output logic                       o_irq,
+    input  logic                       i_qreqn,
+    output logic                       o_qacceptn,
+    output logic                       o_qdeny,
+    output logic                       o_qactive,
     // AXI4-Stream slave
-    input  logic [ AXIS_DATA_WIDTH-1:0] i_tdata,
-    input  logic                        i_tuser,
-    input  logic                        i_tlast,
-    input  logic                        i_tvalid,
-    output logic                        o_tready
+    input  logic [AXIS_DATA_WIDTH-1:0] i_tdata,
+    input  logic                       i_tuser,
+    input  logic                       i_tlast,
+    input  logic                       i_tvalid,
+    output logic                       o_tready
 );
 
   // Front-end connection
-  logic                        fill_clk;
-  logic                        fill_start;
-  logic                        fill_kload_start;
-  logic                        fill_abort;
-  job_config_t                 fill_config;
-  logic [  AXI_ADDR_WIDTH-1:0] kernel_base;
-  logic                        fill_busy;
-  logic                        fill_error_valid;
-  error_report_t               fill_error;
-  logic                        fbuf_write_valid;
-  logic [       ROW_WIDTH-1:0] fbuf_write_row;
-  logic [  COL_WORD_WIDTH-1:0] fbuf_write_col_word;
-  logic [ FBUF_DATA_WIDTH-1:0] fbuf_write_data;
-  logic                        kernel_write_valid;
-  logic [KSRAM_ADDR_WIDTH-1:0] kernel_write_address;
-  logic [KSRAM_DATA_WIDTH-1:0] kernel_write_data;
-  logic                        pready;
-  logic                        awvalid;
-  logic                        wvalid;
-  logic                        bready;
-  logic                        irq;
-  logic                        tready;
+  logic                                 fill_clk;
+  logic                                 fill_start;
+  logic                                 fill_kload_start;
+  logic                                 fill_abort;
+  job_config_t                          fill_config;
+  logic          [  AXI_ADDR_WIDTH-1:0] kernel_base;
+  logic                                 fill_busy;
+  logic                                 fill_error_valid;
+  error_report_t                        fill_error;
+  logic                                 fbuf_write_valid;
+  logic          [       ROW_WIDTH-1:0] fbuf_write_row;
+  logic          [  COL_WORD_WIDTH-1:0] fbuf_write_col_word;
+  logic          [ FBUF_DATA_WIDTH-1:0] fbuf_write_data;
+  logic                                 kernel_write_valid;
+  logic          [KSRAM_ADDR_WIDTH-1:0] kernel_write_address;
+  logic          [KSRAM_DATA_WIDTH-1:0] kernel_write_data;
+  logic                                 pready;
+  logic                                 awvalid;
+  logic                                 wvalid;
+  logic                                 bready;
+  logic                                 irq;
+  logic                                 tready;
 
   // Hold every handshake output low in reset
   assign o_pready  = pready & i_rst_n;

@@ -1,0 +1,74 @@
+# Ningbo-GFB
+
+Ningbo-GFB is a fingerprint ridge-enhancement accelerator in SystemVerilog. It
+takes one 8-bit frame of up to 256 x 400 pixels per job, estimates a 16-bin
+orientation field and an 8-bin ridge frequency for every 16 x 16 block,
+segments the print from the background, and filters every foreground pixel
+with one of 128 Gabor kernels (15 x 15) chosen by its block. It writes the
+enhanced image and a 32-bit record per block over AXI4.
+
+```
+            APB4 ──► ngb_csr ◄──► ngb_ctl (sequencer, abort, clock enables, Q-channel)
+                        │              │ phase, start, abort
+ AXI4 rd / AXIS ──► ngb_fill ──► ngb_fbuf (16 banks) ──► tile port ──► ngb_grad ──► ngb_orient ─┐
+                        │              │                     │            └──────► ngb_segm ──┤
+                        │              └──► gather port ──► ngb_freq ◄────────────────────────┤
+                        ▼                                    │                               ▼
+                    ngb_kbank ──► coefficient files ──► ngb_gabor ◄── tile port        ngb_bmap (block records)
+                                                             │
+                                                             ▼
+                                                         ngb_wdma ──► AXI4 write
+```
+
+## Features
+
+- Two builds around one engine: `ngb_top_mem` fills its frame buffer and loads
+  kernels through an AXI4 64-bit read master, `ngb_top_stream` takes a 16-bit
+  AXI4-Stream and loads kernels through an APB window.
+- APB4 register block with shadowed job registers, interrupt, error log with
+  the first failing address and cause, and cycle and clock-enable counters.
+- Pass 1 Sobel gradients at 4 pixels per cycle, 5 x 5 smoothing of the
+  doubled-angle field and a serial CORDIC into 16 orientation bins.
+- Segmentation by variance and coherence with a 3 x 3 close and open, and a
+  per-block gain from a reciprocal square-root table and one Newton step.
+- Pass 2 ridge frequency from a 32-point signature sampled along the ridge
+  normal through a 4-sample gather port, with neighbour fill-in.
+- Pass 3 normalization with 8 multipliers, a 113-tap folded MAC tree at one
+  output pixel per cycle, kernels loaded through 8 dihedral transforms, and
+  per-stage clock gating of background blocks.
+- AXI4 write master with 16-beat bursts, 4 outstanding, and abort on SLVERR or
+  DECERR.
+- AMBA LPI Q-channel for power-down between captures.
+
+The register header for software is `sw/ngb_regs.h`. The ports, registers and
+the algorithm are specified in `doc/interface.rst`.
+
+## Running
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs
+the reference checks, the unit tests and the top-level suite, and `make elab`
+elaborates both builds in Yosys and checks for latches, loops and undriven or
+multiply driven nets. `make help` lists the other targets. CI runs
+`.ci/run`, which installs SciPy and then runs the same command.
+
+## Measured results
+
+MEASURED_RESULTS
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL and the file lists `ngb_top_mem.f` and `ngb_top_stream.f` |
+| `syn/` | synthesis views of the RAM and clock-gate wrappers, elaboration checks |
+| `dv/model/` | bit-exact C model with DPI-C and Python bindings |
+| `dv/py/` | print and kernel generators, double-precision reference, target checks |
+| `dv/tb/` | top-level testbench and tests |
+| `dv/unit/` | unit testbenches |
+| `dv/tests/cases/` | generated frames and kernels |
+| `doc/` | specification, design review, known issues |
+| `sw/` | register header |
