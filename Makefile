@@ -47,13 +47,14 @@ SLANG_LINT_FLAGS := -Wextra -Werror --error-limit=50
 VERIBLE_FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100
 FORMAT_FILES = $(wildcard rtl/*.sv syn/*.sv dv/tb/*.sv dv/unit/*/*.sv)
 
-.PHONY: help lint elab test format format-check clean
+.PHONY: help lint elab test targets format format-check clean
 
 help:
 	@echo "Targets:"
 	@echo "  lint          Verilator -Wall and slang on each build ($(BUILDS))"
 	@echo "  elab          Yosys elaboration checks on each build"
-	@echo "  test          unit tests, then top-level tests"
+	@echo "  test          reference checks, unit tests, top-level tests, targets"
+	@echo "  targets       print tests and the accuracy targets alone"
 	@echo "  unit-NAME     one unit test from dv/unit/NAME"
 	@echo "  top-NAME      one top-level test"
 	@echo "  format        format every SystemVerilog file with Verible"
@@ -97,6 +98,11 @@ check-py:
 
 check-crosscheck:
 	@python3 dv/py/ngb_crosscheck.py
+
+# Run the print tests, then measure the accuracy targets on their dumps
+targets:
+	@bash dv/tb/run_top.sh -j $$(nproc) $$(bash dv/tb/run_top.sh --list | grep '^print_')
+	@python3 dv/py/ngb_target_suite.py
 
 unit-%:
 	@bash dv/run_unit.sh $*

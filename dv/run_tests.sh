@@ -78,6 +78,18 @@ else
   failed=$((failed + 1))
 fi
 
+# Measure the accuracy targets on the dumps of the print tests
+echo "test: accuracy targets"
+if python3 dv/py/ngb_target_suite.py >"$log_dir/targets.log" 2>&1; then
+  passed=$((passed + 1))
+  grep '^targets: ' "$log_dir/targets.log" | tail -n 8
+  echo "test: check targets: PASS"
+else
+  failed=$((failed + 1))
+  grep '^targets: ' "$log_dir/targets.log" | tail -n 8
+  echo "test: check targets: FAIL (log $log_dir/targets.log)"
+fi
+
 echo "test: total time $((SECONDS - start)) s"
 if [ $((passed + failed)) -eq 0 ]; then
   echo "test: FAIL, no test ran"

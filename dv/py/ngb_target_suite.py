@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Accuracy targets over every synthetic print that the top-level suite ran."""
+
+import argparse
+import glob
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import ngb_prints  # noqa: E402
+import ngb_reference  # noqa: E402
+import ngb_targets  # noqa: E402
+
+# The data job of the top-level testbench
+TESTBENCH_JOB = ngb_reference.Job(100, 40, 40, 3, 13, 128, 255)
+
+
+class Tally(ngb_targets.Report):
+    """Keep the counts behind each figure of one case."""
+
+    def __init__(self):
+        super().__init__(allow_empty=True)
+        self.counts = {}
+
+    def percentage(self, label, hits, total, target):
+        self.counts[label[:3]] = (hits, total)
+        super().percentage(label, hits, total, target)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--cases", default="dv/tests/cases")
+    parser.add_argument("--dumps", default="build/top_mem")
+    args = parser.parse_args()
+
+    hits = {"(1)": 0, "(2)": 0}
+    totals = {"(1)": 0, "(2)": 0}
+    errors = []
+    misses = []
+    cases = 0
+    for meta_path in sorted(glob.glob(os.path.join(args.cases, "*.json"))):
+        with open(meta_path) as handle:
+            meta = json.load(handle)
+        if meta.get("generator") != "dv/py/ngb_prints.py":
+            continue
+        name = os.path.basename(meta_path)[:-len(".json")]
+        dump = os.path.join(args.dumps, "print_" + name)
+        try:
+            pixels, meta = ngb_prints.load_case(args.cases, name)
+            h, w = pixels.shape
+            rtl = ngb_reference.unpack_records(
+                ngb_reference.read_map_hex(os.path.join(dump, "map.hex"), h // 16, w // 16))
+            image = ngb_prints.read_frame(os.path.join(dump, "image.hex"), w, h)
+        except (OSError, ValueError, KeyError) as error:
+            print(f"targets: FAIL, {name}: unreadable dump ({error}); run make test first")
+            return 2
+        print(f"targets: measuring {name}", flush=True)
+        tally = Tally()
+        ngb_targets.measure(pixels, meta, rtl, image, TESTBENCH_JOB, tally)
+        cases += 1
+        for key in hits:
+            if key in tally.counts:
+                hits[key] += tally.counts[key][0]
+                totals[key] += tally.counts[key][1]
+        if tally.failures:
+            misses.append(name)
+
+        # Keep the filter error of every foreground pixel
+        fg_pixels = np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
+        if fg_pixels.any():
+            expected = ngb_targets.float_filter(pixels, rtl, TESTBENCH_JOB)
+            errors.append(np.abs(image.astype(float) - expected)[fg_pixels])
+
+    if not cases:
+        print("targets: FAIL, no synthetic print was measured")
+        return 2
+    error = np.concatenate(errors)
+    reference = 100.0 * hits["(1)"] / totals["(1)"]
+    analytic = 100.0 * hits["(2)"] / totals["(2)"]
+    figures = [
+        ("orientation, same or adjacent bin as NumPy", f"{reference:.2f}%", ">= 98%",
+         reference >= ngb_targets.ORIENT_REFERENCE_TARGET),
+        ("orientation, within one bin of analytic", f"{analytic:.2f}%", ">= 95%",
+         analytic >= ngb_targets.ORIENT_ANALYTIC_TARGET),
+        ("filter, max abs error over fg pixels", f"{error.max():.0f} LSB", "<= 4",
+         error.max() <= ngb_targets.FILTER_MAX_TARGET),
+        ("filter, mean abs error over fg pixels", f"{error.mean():.3f} LSB", "<= 0.5",
+         error.mean() <= ngb_targets.FILTER_MEAN_TARGET),
+    ]
+    print(f"targets: over {cases} synthetic prints, {totals['(1)']} coherent foreground "
+          f"blocks, {totals['(2)']} contact blocks, {error.size} foreground pixels")
+    for label, value, target, passed in figures:
+        print(f"targets: {label:44s} {value:>10s}  target {target:7s} "
+              f"{'PASS' if passed else 'FAIL'}")
+    if misses:
+        print(f"targets: cases missing a figure on their own: {' '.join(misses)}")
+    failed = sum(1 for figure in figures if not figure[3])
+    print(f"targets: {len(figures) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
