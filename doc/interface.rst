@@ -350,7 +350,8 @@ load is active, no start or kernel-load command is being accepted, no kernel
 window access is in progress, every bit of ``IRQ_STATUS`` is clear (whatever
 ``IRQ_ENABLE`` holds) and ``ERR_CAUSE`` is zero. Otherwise it is denied. A start
 written in the same cycle as a request is decided is accepted, and the request
-is denied. Clear ``IRQ_STATUS`` and the error log after you read them, and the
+is denied. A request decided in the cycle a job or kernel load ends is denied,
+because the status bit it sets is not yet visible. Clear ``IRQ_STATUS`` and the error log after you read them, and the
 next request is accepted.
 
 In the stopped state the START and KLOAD commands, writes to ``KVALID`` and
@@ -467,7 +468,7 @@ during a job changes the register you read back, not the running job.
      - ``FRAME_BASE``
      - RW, S
      - 0
-     - 31:0 frame address, memory-attached build only
+     - 31:0 frame address, memory-attached build only, reads 0 in the other
    * - 0x048
      - ``IMAGE_BASE``
      - RW, S
@@ -482,7 +483,7 @@ during a job changes the register you read back, not the running job.
      - ``KERNEL_BASE``
      - RW
      - 0
-     - 31:0 kernel address, memory-attached build only
+     - 31:0 kernel address, memory-attached build only, reads 0 in the other
    * - 0x080 to 0x09C
      - ``CYCLES``
      - RO
@@ -528,7 +529,12 @@ nothing.
      - clears ``KVALID`` and loads the 40 kernels from ``KERNEL_BASE``
 
 A refused command is answered with PSLVERR and changes nothing. KLOAD is always
-refused in the sensor-attached build.
+refused in the sensor-attached build. A write to ``CTRL`` without ``i_pstrb[0]``
+carries no command. ABORT during a kernel load is ignored.
+
+When a unit error and an ABORT command arrive in the same cycle, the job ends
+with ERROR. An ABORT accepted while the last write response is being collected
+ends the job as ABORTED.
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -542,8 +548,8 @@ If a bit is set and cleared in the same cycle, it stays set.
 The error log keeps the first error since it was last cleared. When an error
 occurs with ``ERR_CAUSE.CAUSE`` at zero, the cause and address are stored.
 When the log is already full, only ``OVERFLOW`` is set. Any write to
-``ERR_CAUSE`` clears cause, overflow and ``ERR_ADDR``. If an error arrives in
-the cycle of that write, the error is stored.
+``ERR_CAUSE`` clears cause, overflow and ``ERR_ADDR``, whatever its strobes. If
+an error arrives in the cycle of that write, the error is stored.
 
 .. list-table::
    :header-rows: 1
