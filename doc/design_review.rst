@@ -1,0 +1,116 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the cycle and clock-enable budgets. A second set
+of cases came from a later reading of the plan. Every case below held for the
+plan as it stood and was fixed in the plan or the specification. The last
+column names the test or run that covers it. Tests are named as ``make test``
+runs them (unit tests as ``unit/NAME``, top-level tests as ``top/NAME``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A single clock gate on the adder tree closes at the first background
+       column while outputs of the last foreground column are still in the
+       tree, so they are lost or replaced.
+     - high
+     - A foreground bit travels with every column and output, each stage's
+       gate opens for the bit entering it, and the fill bypass is delayed to
+       the tree latency.
+     - ``unit/gabor`` (checkerboard and staircase masks with gating), ``top/edges``, ``top/print_edges_checker_256x400``
+   * - The frequency bin compared the peak span with edge times ``n``, so
+       period 9 came out as 6.75 and every period of 6 or less failed.
+     - high
+     - The span is compared with edge times ``n - 1``.
+     - ``unit/freq`` (periods 5, 10 and 15, two-peak signatures), ``top/print_period5_64x64``, ``top/print_period10_64x64``, ``top/print_period15_64x64``
+   * - A map write fixed at 400 records overran a 64 x 64 job's map by 1,536
+       bytes, and an 80 x 80 job has 25 records, half a beat at the end.
+     - high
+     - Exactly ``(W/16)(H/16)`` records are written, the last beat with
+       strobes 0x0F when the count is odd.
+     - ``top/job_64x64``, ``top/job_80x80``, ``top/job_256x400`` with the write tracker, ``unit/wdma``
+   * - A stream line whose last beat lacks TLAST, or lines longer than the
+       job width, were not flagged.
+     - high
+     - TLAST must be on the last beat of every line and on no other beat.
+     - ``top/stream_tlast_missing``, ``top/stream_tlast_early``, ``top/stream_tuser_mid``, ``top/stream_before_tuser``, ``unit/fill_stream``
+   * - Firmware writing the kernel window or the kernels-valid flag during a
+       job collides with the loader on the single-port kernel SRAM.
+     - high
+     - Window accesses and kernels-valid writes are refused with PSLVERR
+       while a job or load runs and in the stopped state.
+     - ``top/window_busy``
+   * - Between jobs the kernel bank is clock-gated, so window writes are lost
+       or PREADY never rises.
+     - high
+     - The sequencer opens the kernel-bank clock for each window access,
+       PREADY waits for the access, and the access counts as activity for the
+       Q-channel.
+     - ``top/window_idle``, ``unit/ctl``
+   * - The kernel-unchanged skip reused the previous job's active file after a
+       kernel reload that changed the same kernel number.
+     - medium
+     - The active tag has a valid bit cleared at pass 3 start and by every
+       kernel SRAM write.
+     - ``top/kernel_reload``, ``unit/gabor``, ``unit/kbank``
+   * - A kernel load that ends in SLVERR left kernels-valid set over a
+       half-written kernel set.
+     - medium
+     - KLOAD clears the flag first and sets it only after an error-free load.
+     - ``top/kernel_load_error``
+   * - A Q-channel request accepted with an error interrupt pending loses the
+       error log to the power-down.
+     - medium
+     - The request is denied while any status bit or the error log is set,
+       whatever the interrupt enables hold.
+     - ``top/qchannel``, ``unit/ctl``
+   * - Normalization gated per 8-column tile gives 68.7% of pass-3 cycles on
+       a print split by a background gap, against the 65% target.
+     - medium
+     - Normalization is gated per column step, replicated edge columns reuse
+       the normalized edge column, and the tree is gated in the lead-in.
+     - ``top/gating_partial`` (met), ``top/gating_split`` (see the case on split prints below)
+   * - Smoothing the 35 blocks still pending at the end of pass 1 at 64
+       cycles each overran the 2,000-cycle field budget.
+     - medium
+     - Smoothing and binning take at most 48 cycles per block.
+     - ``top/budget_256x400``
+   * - Mean and gain of 400 blocks had no store until the end of pass 1.
+     - medium
+     - Segm writes mean and gain to the block map as each block arrives.
+     - bit-exact record comparison in every ``top/print_*`` and ``top/job_*`` test
+   * - Gated units receive no clock edge during a synchronous reset, so their
+       state stays random after power-up, for example a stray AWVALID.
+     - high
+     - Every clock gate, the inner gabor gates included, is held open while
+       reset is low, and reset must last at least 4 cycles.
+     - ``top/random_init``, ``top/reset_mid_job``
+   * - The Q-channel request is asynchronous but was sampled without a
+       synchronizer, so the sequencer and the accept flop could disagree.
+     - high
+     - The request passes a two-flop synchronizer and only its output is used.
+       The Q-channel outputs come from flops.
+     - ``unit/ctl`` and ``top/qchannel`` for the handshake. The setup-window race itself cannot be simulated, so it rests on the synchronizer wrapper and the flop outputs.
+   * - Normalization with per-column gating still needs 66.2% of pass-3
+       cycles on a print whose block rows are split by background gaps.
+     - medium
+     - Not fixed. Normalizing every pixel once before pass 3 and writing it back to the frame buffer was considered and not adopted in this release. The miss is listed in the known issues.
+     - ``top/gating_split`` fails as a listed known issue
+   * - The frequency bits of a background block were never written, so the
+       map carried a previous job's value or random SRAM data.
+     - medium
+     - Every background block gets frequency bin 0, written in the fill-in
+       phase of every job, and never counts as a valid neighbour.
+     - bit-exact record comparison in every ``top/print_*`` test, ``unit/freq``
+   * - A power-down was accepted while an unread error was held with its
+       interrupt disabled.
+     - medium
+     - The request is denied while any status bit or the error log is set.
+     - ``top/qchannel``, ``unit/ctl``
