@@ -23,10 +23,11 @@ WORK = os.path.join(ROOT, "build", "mutants")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
 
-# Units, their RTL files and the unit test that must catch a fault in them
+# Units, their RTL files and the unit tests that must catch a fault in them.
+# The register block and the sequencer have one testbench in two builds.
 UNITS = {
-    "csr": (["rtl/ngb_csr.sv"], "csr"),
-    "ctl": (["rtl/ngb_ctl.sv"], "ctl"),
+    "csr": (["rtl/ngb_csr.sv"], "ctl csr"),
+    "ctl": (["rtl/ngb_ctl.sv"], "ctl csr"),
     "fill_axi": (["rtl/ngb_fill_axi.sv"], "fill_axi"),
     "fill_stream": (["rtl/ngb_fill_stream.sv"], "fill_stream"),
     "wdma": (["rtl/ngb_wdma.sv"], "wdma"),
@@ -198,13 +199,16 @@ def apply(copy, row):
     return index + 1
 
 
-def builds(copy, test):
-    """Lint the unit test build the way run_unit.sh compiles it."""
-    result = subprocess.run(
-        ["verilator", "--lint-only", "--timing", "--assert", "--top-module", "tb_" + test,
-         "-f", f"dv/unit/{test}/files.f", f"dv/unit/{test}/tb_{test}.sv"],
-        cwd=copy, capture_output=True, text=True)
-    return result.returncode == 0
+def builds(copy, tests):
+    """Lint each unit test build the way run_unit.sh compiles it."""
+    for test in tests.split():
+        result = subprocess.run(
+            ["verilator", "--lint-only", "--timing", "--assert", "--top-module", "tb_" + test,
+             "-f", f"dv/unit/{test}/files.f", f"dv/unit/{test}/tb_{test}.sv"],
+            cwd=copy, capture_output=True, text=True)
+        if result.returncode != 0:
+            return False
+    return True
 
 
 def draw(arguments):
@@ -279,15 +283,21 @@ def run_test(copy, test, timeout, log_name):
     return outcome, seconds, failures[0].strip() if failures else ""
 
 
-def run_one(row, timeout):
-    """Apply one fault to a copy of the tree and run its unit test."""
+def run_one(row, timeouts):
+    """Apply one fault to a copy of the tree and run its unit tests until one fails."""
     copy = make_copy(row["id"])
     if apply(copy, row) is None:
         shutil.rmtree(copy, ignore_errors=True)
         return "line gone", 0.0, ""
-    outcome = run_test(copy, row["test"], timeout, row["id"] + ".log")
+    total = 0.0
+    for test in row["test"].split():
+        outcome, seconds, failure = run_test(copy, test, timeouts[test],
+                                             f"{row['id']}_{test}.log")
+        total += seconds
+        if outcome != "survived":
+            break
     shutil.rmtree(copy, ignore_errors=True)
-    return outcome
+    return outcome, total, (f"{test}: {failure}" if failure else "")
 
 
 def run(arguments):
@@ -302,19 +312,21 @@ def run(arguments):
     # Check that each test passes unmodified, so a failure can only come from the fault
     timeouts = {}
     copy = make_copy("clean")
-    for test in sorted({row["test"] for row in rows}):
-        print(f"mutants: running {test} on the unmodified tree")
-        outcome, seconds, failure = run_test(copy, test, 900, f"clean_{test}.log")
-        if outcome != "survived":
-            print(f"mutants: FAIL, {test} does not pass unmodified ({outcome}) {failure}")
-            return 1
-        timeouts[test] = max(120, int(5 * seconds))
-        print(f"mutants: {test} passes unmodified in {seconds:.0f} s")
+    tests = sorted({test for row in rows for test in row["test"].split()})
+    print(f"mutants: running {' '.join(tests)} on the unmodified tree")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        clean = pool.map(lambda test: run_test(copy, test, 900, f"clean_{test}.log"), tests)
+        for test, (outcome, seconds, failure) in zip(tests, clean):
+            if outcome != "survived":
+                print(f"mutants: FAIL, {test} does not pass unmodified ({outcome}) {failure}")
+                return 1
+            timeouts[test] = max(120, int(5 * seconds))
+            print(f"mutants: {test} passes unmodified in {seconds:.0f} s")
     shutil.rmtree(copy, ignore_errors=True)
 
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_one, row, timeouts[row["test"]]): row for row in rows}
+        futures = {pool.submit(run_one, row, timeouts): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcomes[row["id"]] = future.result()
