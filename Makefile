@@ -47,7 +47,7 @@ SLANG_LINT_FLAGS := -Wextra -Werror --error-limit=50
 VERIBLE_FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100
 FORMAT_FILES = $(wildcard rtl/*.sv syn/*.sv dv/tb/*.sv dv/unit/*/*.sv)
 
-.PHONY: help lint elab test targets format format-check clean
+.PHONY: help lint elab test targets synth format format-check clean
 
 help:
 	@echo "Targets:"
@@ -55,6 +55,7 @@ help:
 	@echo "  elab          Yosys elaboration checks on each build"
 	@echo "  test          reference checks, unit tests, top-level tests, targets"
 	@echo "  targets       print tests and the accuracy targets alone"
+	@echo "  synth         Yosys synthesis and OpenSTA setup check at 64 MHz"
 	@echo "  unit-NAME     one unit test from dv/unit/NAME"
 	@echo "  top-NAME      one top-level test"
 	@echo "  format        format every SystemVerilog file with Verible"
@@ -98,6 +99,10 @@ check-py:
 
 check-crosscheck:
 	@python3 dv/py/ngb_crosscheck.py
+
+# Synthesize for IHP SG13G2 and check setup timing at 64 MHz before placement
+synth:
+	@python3 syn/synth_timing.py
 
 # Run the print tests, then measure the accuracy targets on their dumps
 targets:
