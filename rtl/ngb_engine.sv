@@ -122,6 +122,14 @@ module ngb_engine
   tile_request_t                                                grad_tile_request;
   logic                                                         gabor_tile_valid;
   tile_request_t                                                gabor_tile_request;
+  logic                                                         fbuf_write_valid;
+  logic           [         ROW_WIDTH-1:0]                      fbuf_write_row;
+  logic           [    COL_WORD_WIDTH-1:0]                      fbuf_write_col_word;
+  logic           [   FBUF_DATA_WIDTH-1:0]                      fbuf_write_data;
+  logic                                                         gabor_write_valid;
+  logic           [         ROW_WIDTH-1:0]                      gabor_write_row;
+  logic           [    COL_WORD_WIDTH-1:0]                      gabor_write_col_word;
+  logic           [   FBUF_DATA_WIDTH-1:0]                      gabor_write_data;
   logic                                                         gather_valid;
   gather_sample_t [    GATHER_SAMPLES-1:0]                      gather_samples;
   logic           [  GATHER_TAG_WIDTH-1:0]                      gather_tag;
@@ -299,14 +307,29 @@ module ngb_engine
     end
   end
 
+  // Select write client by phase, gabor writes normalized pixels back in pass 3
+  always_comb begin
+    if (phase == PHASE_PASS3) begin
+      fbuf_write_valid    = gabor_write_valid;
+      fbuf_write_row      = gabor_write_row;
+      fbuf_write_col_word = gabor_write_col_word;
+      fbuf_write_data     = gabor_write_data;
+    end else begin
+      fbuf_write_valid    = i_fbuf_write_valid;
+      fbuf_write_row      = i_fbuf_write_row;
+      fbuf_write_col_word = i_fbuf_write_col_word;
+      fbuf_write_data     = i_fbuf_write_data;
+    end
+  end
+
   ngb_fbuf u_fbuf (
       .i_clk           (unit_clocks[UNIT_FBUF]),
       .i_rst_n         (i_rst_n),
       .i_height        (config_shadow.height),
-      .i_write_valid   (i_fbuf_write_valid),
-      .i_write_row     (i_fbuf_write_row),
-      .i_write_col_word(i_fbuf_write_col_word),
-      .i_write_data    (i_fbuf_write_data),
+      .i_write_valid   (fbuf_write_valid),
+      .i_write_row     (fbuf_write_row),
+      .i_write_col_word(fbuf_write_col_word),
+      .i_write_data    (fbuf_write_data),
       .i_tile_valid    (tile_valid),
       .i_tile_request  (tile_request),
       .o_tile_valid    (tile_response_valid),
@@ -430,33 +453,37 @@ module ngb_engine
   );
 
   ngb_gabor u_gabor (
-      .i_clk            (unit_clocks[UNIT_GABOR]),
-      .i_rst_n          (i_rst_n),
-      .i_start          (gabor_start),
-      .i_abort          (unit_abort),
-      .i_config         (config_shadow),
-      .o_busy           (gabor_busy),
-      .o_tile_valid     (gabor_tile_valid),
-      .o_tile_request   (gabor_tile_request),
-      .i_tile_valid     (tile_response_valid),
-      .i_tile_data      (tile_data),
-      .o_bmap_valid     (bmap_valid[BMAP_GABOR]),
-      .o_bmap_request   (bmap_request[BMAP_GABOR]),
-      .i_bmap_grant     (bmap_grant[BMAP_GABOR]),
-      .i_bmap_read_valid(bmap_read_valid[BMAP_GABOR]),
-      .i_bmap_read_data (bmap_read_data),
-      .o_next_valid     (next_valid),
-      .o_next_kernel    (next_kernel),
-      .o_next_transform (next_transform),
-      .i_next_ready     (next_ready),
-      .i_next_loaded    (next_loaded),
-      .o_advance        (advance),
-      .i_coefficients   (coefficients),
-      .o_pixel_valid    (pixel_valid),
-      .o_pixel          (pixel),
-      .i_credit_return  (credit_return),
-      .o_tree_enable    (tree_enable),
-      .o_norm_enable    (norm_enable)
+      .i_clk                (unit_clocks[UNIT_GABOR]),
+      .i_rst_n              (i_rst_n),
+      .i_start              (gabor_start),
+      .i_abort              (unit_abort),
+      .i_config             (config_shadow),
+      .o_busy               (gabor_busy),
+      .o_tile_valid         (gabor_tile_valid),
+      .o_tile_request       (gabor_tile_request),
+      .i_tile_valid         (tile_response_valid),
+      .i_tile_data          (tile_data),
+      .o_fbuf_write_valid   (gabor_write_valid),
+      .o_fbuf_write_row     (gabor_write_row),
+      .o_fbuf_write_col_word(gabor_write_col_word),
+      .o_fbuf_write_data    (gabor_write_data),
+      .o_bmap_valid         (bmap_valid[BMAP_GABOR]),
+      .o_bmap_request       (bmap_request[BMAP_GABOR]),
+      .i_bmap_grant         (bmap_grant[BMAP_GABOR]),
+      .i_bmap_read_valid    (bmap_read_valid[BMAP_GABOR]),
+      .i_bmap_read_data     (bmap_read_data),
+      .o_next_valid         (next_valid),
+      .o_next_kernel        (next_kernel),
+      .o_next_transform     (next_transform),
+      .i_next_ready         (next_ready),
+      .i_next_loaded        (next_loaded),
+      .o_advance            (advance),
+      .i_coefficients       (coefficients),
+      .o_pixel_valid        (pixel_valid),
+      .o_pixel              (pixel),
+      .i_credit_return      (credit_return),
+      .o_tree_enable        (tree_enable),
+      .o_norm_enable        (norm_enable)
   );
 
   ngb_wdma u_wdma (
@@ -502,10 +529,15 @@ module ngb_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grad_tile_valid && gabor_tile_valid))
   else $error("ngb_engine: two tile clients at once");
 
-  // Check frame-buffer write only in fill
+  // Check frame-buffer writes by the fill unit only in fill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_fbuf_write_valid |-> (phase == PHASE_FILL || phase == PHASE_ABORT))
-  else $error("ngb_engine: frame-buffer write outside fill");
+  else $error("ngb_engine: frame-buffer write from the fill unit outside fill");
+
+  // Check frame-buffer writes by gabor only in pass 3
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   gabor_write_valid |-> (phase == PHASE_PASS3 || phase == PHASE_ABORT))
+  else $error("ngb_engine: frame-buffer write from gabor outside pass 3");
 
   // Check kernel writes only while loading
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kernel_write_valid |-> kload_busy)

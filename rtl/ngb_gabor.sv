@@ -16,6 +16,11 @@ module ngb_gabor
     output tile_request_t                                               o_tile_request,
     input  logic                                                        i_tile_valid,
     input  logic          [        FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] i_tile_data,
+    // Frame-buffer write port, normalized pixels
+    output logic                                                        o_fbuf_write_valid,
+    output logic          [         ROW_WIDTH-1:0]                      o_fbuf_write_row,
+    output logic          [    COL_WORD_WIDTH-1:0]                      o_fbuf_write_col_word,
+    output logic          [   FBUF_DATA_WIDTH-1:0]                      o_fbuf_write_data,
     // Block map reads
     output logic                                                        o_bmap_valid,
     output bmap_request_t                                               o_bmap_request,
@@ -41,49 +46,93 @@ module ngb_gabor
 
   import ngb_gabor_pkg::*;
 
+  // Normalization pre-pass
+  logic                                                                 prenorm_busy;
+  logic                                                                 prenorm_done;
+  logic                                                                 prenorm_tile_valid;
+  tile_request_t                                                        prenorm_tile_request;
+  logic                                                                 prenorm_bmap_valid;
+  bmap_request_t                                                        prenorm_bmap_request;
+
+  // Strips
+  logic                                                                 strips_start;
+  logic                                                                 strips_busy;
+  logic                                                                 strips_tile_valid;
+  tile_request_t                                                        strips_tile_request;
+  logic                                                                 records_bmap_valid;
+  bmap_request_t                                                        records_bmap_request;
+
   // Record lookups
-  logic                                                                    strip_ready;
-  logic         [    STRIP_WIDTH-1:0]                                      issue_strip;
-  logic         [BLOCK_COL_WIDTH-1:0]                                      scale_block;
-  block_scale_t                                                            scale_a;
-  block_scale_t                                                            scale_b;
-  logic         [        LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0]                 lookup_block;
-  logic         [        LOOKUPS-1:0]                                      lookup_foreground;
-  logic                                                                    request_sent;
+  logic                                                                 strip_ready;
+  logic          [STRIP_WIDTH-1:0]                                      issue_strip;
+  logic          [    LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0]                 lookup_block;
+  logic          [    LOOKUPS-1:0]                                      lookup_foreground;
+  logic                                                                 request_sent;
 
   // Pipeline
-  norm_slot_t                                                              slot;
-  logic                                                                    shift;
-  logic                                                                    tree_valid;
-  logic                                                                    tree_foreground;
-  logic                                                                    tree_second;
-  logic                                                                    tree_last;
-  logic                                                                    pipeline_empty;
-  logic signed  [     FBUF_BANKS-1:0][     NORM_WIDTH-1:0]                 column;
-  logic signed  [    WINDOW_ROWS-1:0][    WINDOW_COLS-1:0][NORM_WIDTH-1:0] window;
-  logic                                                                    column_enable;
-  logic                                                                    window_enable;
-  logic                                                                    pixel_last;
+  column_slot_t                                                         slot;
+  logic                                                                 shift;
+  logic                                                                 tree_valid;
+  logic                                                                 tree_foreground;
+  logic                                                                 tree_second;
+  logic                                                                 tree_last;
+  logic                                                                 pipeline_empty;
+  logic signed   [ FBUF_BANKS-1:0][     NORM_WIDTH-1:0]                 column;
+  logic signed   [WINDOW_ROWS-1:0][    WINDOW_COLS-1:0][NORM_WIDTH-1:0] window;
+  logic                                                                 pixel_last;
+
+  // Normalize every pixel a foreground output reads, once
+  ngb_gabor_prenorm u_prenorm (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (i_start),
+      .i_abort          (i_abort),
+      .i_width          (i_config.width),
+      .i_height         (i_config.height),
+      .o_busy           (prenorm_busy),
+      .o_done           (prenorm_done),
+      .o_tile_valid     (prenorm_tile_valid),
+      .o_tile_request   (prenorm_tile_request),
+      .i_tile_valid     (i_tile_valid),
+      .i_tile_data      (i_tile_data),
+      .o_write_valid    (o_fbuf_write_valid),
+      .o_write_row      (o_fbuf_write_row),
+      .o_write_col_word (o_fbuf_write_col_word),
+      .o_write_data     (o_fbuf_write_data),
+      .o_bmap_valid     (prenorm_bmap_valid),
+      .o_bmap_request   (prenorm_bmap_request),
+      .i_bmap_grant     (i_bmap_grant),
+      .i_bmap_read_valid(i_bmap_read_valid && prenorm_busy),
+      .i_bmap_read_data (i_bmap_read_data),
+      .o_enable         (o_norm_enable)
+  );
+
+  // Share the tile port and the block map, the pre-pass first
+  assign o_tile_valid   = prenorm_tile_valid || strips_tile_valid;
+  assign o_tile_request = prenorm_busy ? prenorm_tile_request : strips_tile_request;
+  assign o_bmap_valid   = prenorm_bmap_valid || records_bmap_valid;
+  assign o_bmap_request = prenorm_busy ? prenorm_bmap_request : records_bmap_request;
+  assign o_busy         = prenorm_busy || prenorm_done || strips_busy;
+
+  // Start the strips when the pre-pass is done
+  assign strips_start   = prenorm_done && !i_abort;
 
   ngb_gabor_records u_records (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_start            (i_start),
+      .i_start            (strips_start),
       .i_abort            (i_abort),
-      .i_busy             (o_busy),
+      .i_busy             (strips_busy),
       .i_width            (i_config.width),
       .i_height           (i_config.height),
       .i_issue_strip      (issue_strip),
       .o_strip_ready      (strip_ready),
-      .i_scale_block      (scale_block),
-      .o_scale_a          (scale_a),
-      .o_scale_b          (scale_b),
       .i_lookup_block     (lookup_block),
       .o_lookup_foreground(lookup_foreground),
-      .o_bmap_valid       (o_bmap_valid),
-      .o_bmap_request     (o_bmap_request),
-      .i_bmap_grant       (i_bmap_grant),
-      .i_bmap_read_valid  (i_bmap_read_valid),
+      .o_bmap_valid       (records_bmap_valid),
+      .o_bmap_request     (records_bmap_request),
+      .i_bmap_grant       (i_bmap_grant && !prenorm_busy),
+      .i_bmap_read_valid  (i_bmap_read_valid && !prenorm_busy),
       .i_bmap_read_data   (i_bmap_read_data),
       .o_next_valid       (o_next_valid),
       .o_next_kernel      (o_next_kernel),
@@ -95,18 +144,15 @@ module ngb_gabor
   ngb_gabor_issue u_issue (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_start            (i_start),
+      .i_start            (strips_start),
       .i_abort            (i_abort),
       .i_width            (i_config.width),
       .i_height           (i_config.height),
-      .o_busy             (o_busy),
-      .o_tile_valid       (o_tile_valid),
-      .o_tile_request     (o_tile_request),
+      .o_busy             (strips_busy),
+      .o_tile_valid       (strips_tile_valid),
+      .o_tile_request     (strips_tile_request),
       .o_issue_strip      (issue_strip),
       .i_strip_ready      (strip_ready),
-      .o_scale_block      (scale_block),
-      .i_scale_a          (scale_a),
-      .i_scale_b          (scale_b),
       .o_lookup_block     (lookup_block),
       .i_lookup_foreground(lookup_foreground),
       .i_request_sent     (request_sent),
@@ -122,15 +168,14 @@ module ngb_gabor
       .o_advance          (o_advance)
   );
 
-  ngb_gabor_norm u_norm (
+  ngb_gabor_column u_column (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_abort),
-      .i_tile_valid(i_tile_valid),
+      .i_tile_valid(i_tile_valid && !prenorm_busy),
       .i_tile_data (i_tile_data),
       .i_slot      (slot),
-      .o_column    (column),
-      .o_enable    (column_enable)
+      .o_column    (column)
   );
 
   ngb_gabor_window u_window (
@@ -138,8 +183,7 @@ module ngb_gabor
       .i_rst_n (i_rst_n),
       .i_shift (shift),
       .i_column(column),
-      .o_window(window),
-      .o_enable(window_enable)
+      .o_window(window)
   );
 
   ngb_gabor_tree u_tree (
@@ -162,8 +206,6 @@ module ngb_gabor
       .o_empty        (pipeline_empty)
   );
 
-  assign o_norm_enable = column_enable || window_enable;
-
 `ifndef SYNTHESIS
   // Count bytes of each strip
   logic [SIZE_WIDTH+1:0] strip_bytes_r;
@@ -185,6 +227,15 @@ module ngb_gabor
   // Check no byte after the job
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pixel_valid |-> o_busy)
   else $error("ngb_gabor: byte while not busy");
+
+  // Check the pre-pass and the strips never overlap
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   prenorm_busy |-> !strips_busy && !records_bmap_valid && !strips_tile_valid)
+  else $error("ngb_gabor: strips active during the pre-pass");
+
+  // Check frame-buffer writes only during the pre-pass
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fbuf_write_valid |-> prenorm_busy)
+  else $error("ngb_gabor: frame-buffer write outside the pre-pass");
 
   // Check tile requests stay in range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

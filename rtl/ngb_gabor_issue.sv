@@ -3,38 +3,38 @@ module ngb_gabor_issue
   import ngb_pkg::*;
   import ngb_gabor_pkg::*;
 (
-    input  logic                                                     i_clk,
-    input  logic                                                     i_rst_n,
-    input  logic                                                     i_start,
-    input  logic                                                     i_abort,
-    input  logic          [     SIZE_WIDTH-1:0]                      i_width,
-    input  logic          [     SIZE_WIDTH-1:0]                      i_height,
-    output logic                                                     o_busy,
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  logic                                                 i_start,
+    input  logic                                                 i_abort,
+    input  logic          [ SIZE_WIDTH-1:0]                      i_width,
+    // Only the strip count of the height is used
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          [ SIZE_WIDTH-1:0]                      i_height,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                                 o_busy,
     // Tile port
-    output logic                                                     o_tile_valid,
-    output tile_request_t                                            o_tile_request,
+    output logic                                                 o_tile_valid,
+    output tile_request_t                                        o_tile_request,
     // Record lookups
-    output logic          [    STRIP_WIDTH-1:0]                      o_issue_strip,
-    input  logic                                                     i_strip_ready,
-    output logic          [BLOCK_COL_WIDTH-1:0]                      o_scale_block,
-    input  block_scale_t                                             i_scale_a,
-    input  block_scale_t                                             i_scale_b,
-    output logic          [        LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] o_lookup_block,
-    input  logic          [        LOOKUPS-1:0]                      i_lookup_foreground,
+    output logic          [STRIP_WIDTH-1:0]                      o_issue_strip,
+    input  logic                                                 i_strip_ready,
+    output logic          [    LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] o_lookup_block,
+    input  logic          [    LOOKUPS-1:0]                      i_lookup_foreground,
     // Kernel state
-    input  logic                                                     i_request_sent,
-    input  logic                                                     i_next_loaded,
+    input  logic                                                 i_request_sent,
+    input  logic                                                 i_next_loaded,
     // Credits from the write master
-    input  logic                                                     i_credit_return,
+    input  logic                                                 i_credit_return,
     // Pipeline behind the issue point
-    input  logic                                                     i_pipeline_empty,
-    output norm_slot_t                                               o_slot,
-    output logic                                                     o_shift,
-    output logic                                                     o_tree_valid,
-    output logic                                                     o_tree_foreground,
-    output logic                                                     o_tree_second,
-    output logic                                                     o_tree_last,
-    output logic                                                     o_advance
+    input  logic                                                 i_pipeline_empty,
+    output column_slot_t                                         o_slot,
+    output logic                                                 o_shift,
+    output logic                                                 o_tree_valid,
+    output logic                                                 o_tree_foreground,
+    output logic                                                 o_tree_second,
+    output logic                                                 o_tree_last,
+    output logic                                                 o_advance
 );
 
   localparam int LEAD_STEPS = KERNEL_RADIUS;
@@ -49,7 +49,7 @@ module ngb_gabor_issue
 
   // Step held for the second cycle
   typedef struct packed {
-    logic normalize;
+    logic take_column;
     logic output_valid;
     logic foreground;
     logic strip_last;
@@ -75,7 +75,7 @@ module ngb_gabor_issue
   logic          [         COL_WIDTH-1:0] reach_high;
   // verilator lint_on UNUSEDSIGNAL
   logic          [         COL_WIDTH-1:0] output_column;
-  logic                                   normalize_step;
+  logic                                   column_step;
   logic                                   tile_step;
   logic                                   has_output;
   logic                                   block_first;
@@ -86,15 +86,13 @@ module ngb_gabor_issue
   logic                                   strip_last;
   logic                                   credits_ok;
   logic          [        SIZE_WIDTH-1:0] row;
-  logic signed   [        SIZE_WIDTH+1:0] first_row;
-  logic          [   BLOCK_ROW_WIDTH-1:0] row_a;
-  logic          [        FBUF_BANKS-1:0] lane_b;
+  logic signed   [    TILE_ROW_WIDTH-1:0] first_row;
 
   // Pipeline registers
   step_event_t                            event_now;
-  step_event_t                            event_r           [1:ISSUE_TO_TREE];
-  norm_slot_t                             slot_now;
-  norm_slot_t                             slot_r            [1:ISSUE_TO_NORM];
+  step_event_t                            event_r           [  1:ISSUE_TO_TREE];
+  column_slot_t                           slot_now;
+  column_slot_t                           slot_r            [1:ISSUE_TO_COLUMN];
   logic                                   tile_valid_r;
   tile_request_t                          tile_request_r;
   logic                                   pipeline_busy;
@@ -129,8 +127,8 @@ module ngb_gabor_issue
     end
   end
 
-  // Normalize column 0 once and columns 1 to W - 1, reuse the edge columns
-  assign normalize_step = (step_r == '0) ||
+  // Take column 0 once and columns 1 to W - 1, reuse the edge columns
+  assign column_step = (step_r == '0) ||
       ((step_r >= STEP_WIDTH'(LEAD_STEPS + 1)) && (step_r < width_steps + STEP_WIDTH'(LEAD_STEPS)));
   assign tile_step = (step_r == '0) ||
       ((step_r >= STEP_WIDTH'(LEAD_STEPS + PIXELS_PER_WORD)) &&
@@ -141,7 +139,6 @@ module ngb_gabor_issue
 
   // Look up the blocks this step reaches
   assign o_issue_strip = strip_r;
-  assign o_scale_block = column[COL_WIDTH-1:BLOCK_COL_WIDTH];
   assign o_lookup_block[LOOKUP_LOW] = reach_low[COL_WIDTH-1:BLOCK_COL_WIDTH];
   assign o_lookup_block[LOOKUP_HIGH] = reach_high[COL_WIDTH-1:BLOCK_COL_WIDTH];
   assign o_lookup_block[LOOKUP_OUTPUT] = output_column[COL_WIDTH-1:BLOCK_COL_WIDTH];
@@ -149,31 +146,9 @@ module ngb_gabor_issue
   assign output_foreground = has_output && i_lookup_foreground[LOOKUP_OUTPUT];
   assign need_kernel = output_foreground && block_first;
 
-  // Find lanes in the lower block row
-  always_comb begin
-    logic signed [     SIZE_WIDTH+1:0] lane_row;
-    logic        [     SIZE_WIDTH-1:0] clamped_row;
-    logic        [BLOCK_ROW_WIDTH-1:0] lane_block_row;
-    row       = {strip_r, 1'b0};
-    first_row = $signed({2'b00, row}) - (SIZE_WIDTH + 2)'(KERNEL_RADIUS);
-    if (first_row < 0) begin
-      row_a = '0;
-    end else begin
-      row_a = BLOCK_ROW_WIDTH'(first_row >>> BLOCK_COL_WIDTH);
-    end
-    for (int lane = 0; lane < FBUF_BANKS; lane++) begin
-      lane_row = first_row + (SIZE_WIDTH + 2)'(lane);
-      if (lane_row < 0) begin
-        clamped_row = '0;
-      end else if (lane_row > $signed({2'b00, i_height - 1'b1})) begin
-        clamped_row = i_height - 1'b1;
-      end else begin
-        clamped_row = SIZE_WIDTH'(lane_row);
-      end
-      lane_block_row = BLOCK_ROW_WIDTH'(clamped_row >> BLOCK_COL_WIDTH);
-      lane_b[lane]   = (lane_block_row != row_a);
-    end
-  end
+  // Find the first window row of the strip
+  assign row = {strip_r, 1'b0};
+  assign first_row = $signed({1'b0, row}) - TILE_ROW_WIDTH'(KERNEL_RADIUS);
 
   // Issue a step when records, credits and kernel allow
   assign credits_ok = !has_output || (credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP));
@@ -256,7 +231,7 @@ module ngb_gabor_issue
   // Hold the step for its second cycle
   always_ff @(posedge i_clk) begin
     if (go) begin
-      info_r.normalize    <= normalize_step && needed;
+      info_r.take_column  <= column_step && needed;
       info_r.output_valid <= has_output;
       info_r.foreground   <= output_foreground;
       info_r.strip_last   <= step_last;
@@ -268,25 +243,21 @@ module ngb_gabor_issue
     event_now = '0;
     slot_now = '0;
     slot_now.pixel = column[PIXEL_INDEX_WIDTH-1:0];
-    slot_now.scale_a = i_scale_a;
-    slot_now.scale_b = i_scale_b;
     if (go) begin
       event_now.valid        = 1'b1;
       event_now.shift        = needed;
       event_now.output_valid = has_output;
       event_now.foreground   = output_foreground;
       event_now.advance      = need_kernel;
-      slot_now.valid         = normalize_step && needed;
-      slot_now.lane_b        = lane_b[NORM_LANES-1:0];
+      slot_now.valid         = column_step && needed;
     end else if (second_r) begin
       event_now.valid        = 1'b1;
       event_now.second       = 1'b1;
       event_now.output_valid = info_r.output_valid;
       event_now.foreground   = info_r.foreground;
       event_now.strip_last   = info_r.strip_last;
-      slot_now.valid         = info_r.normalize;
+      slot_now.valid         = info_r.take_column;
       slot_now.half          = 1'b1;
-      slot_now.lane_b        = lane_b[FBUF_BANKS-1:NORM_LANES];
     end
   end
 
@@ -306,17 +277,17 @@ module ngb_gabor_issue
 
   always_ff @(posedge i_clk) begin
     slot_r[1] <= slot_now;
-    for (int stage = 2; stage <= ISSUE_TO_NORM; stage++) begin
+    for (int stage = 2; stage <= ISSUE_TO_COLUMN; stage++) begin
       slot_r[stage] <= slot_r[stage-1];
     end
     if (!i_rst_n || i_abort) begin
-      for (int stage = 1; stage <= ISSUE_TO_NORM; stage++) begin
+      for (int stage = 1; stage <= ISSUE_TO_COLUMN; stage++) begin
         slot_r[stage].valid <= 1'b0;
       end
     end
   end
 
-  assign o_slot = slot_r[ISSUE_TO_NORM];
+  assign o_slot = slot_r[ISSUE_TO_COLUMN];
   assign o_shift = event_r[ISSUE_TO_SHIFT].valid && !event_r[ISSUE_TO_SHIFT].second &&
       event_r[ISSUE_TO_SHIFT].shift;
   assign o_tree_valid = event_r[ISSUE_TO_TREE].valid && event_r[ISSUE_TO_TREE].output_valid;
@@ -336,7 +307,7 @@ module ngb_gabor_issue
 
   always_ff @(posedge i_clk) begin
     if (go && tile_step) begin
-      tile_request_r.first_row <= TILE_ROW_WIDTH'(first_row);
+      tile_request_r.first_row <= first_row;
       tile_request_r.col_word  <= column[COL_WIDTH-1:PIXEL_INDEX_WIDTH];
     end
   end
@@ -349,7 +320,7 @@ module ngb_gabor_issue
     for (int stage = 1; stage <= ISSUE_TO_TREE; stage++) begin
       pipeline_busy |= event_r[stage].valid;
     end
-    for (int stage = 1; stage <= ISSUE_TO_NORM; stage++) begin
+    for (int stage = 1; stage <= ISSUE_TO_COLUMN; stage++) begin
       pipeline_busy |= slot_r[stage].valid;
     end
   end

@@ -34,7 +34,7 @@ package ngb_gabor_pkg;
   localparam int LOOKUP_OUTPUT = 2;
 
   // Cycles from issue to each stage
-  localparam int ISSUE_TO_NORM = 3;
+  localparam int ISSUE_TO_COLUMN = 3;
   localparam int ISSUE_TO_SHIFT = 7;
   localparam int ISSUE_TO_TREE = 8;
 
@@ -51,15 +51,12 @@ package ngb_gabor_pkg;
     logic [TRANSFORM_WIDTH-1:0]    transform;
   } block_kernel_t;
 
-  // Half a column to normalize
+  // Half a column to take from the tile
   typedef struct packed {
     logic                         valid;
     logic                         half;
     logic [PIXEL_INDEX_WIDTH-1:0] pixel;
-    block_scale_t                 scale_a;
-    block_scale_t                 scale_b;
-    logic [NORM_LANES-1:0]        lane_b;
-  } norm_slot_t;
+  } column_slot_t;
 
   // One cycle of an issued column step
   typedef struct packed {

@@ -8,17 +8,14 @@ module ngb_gabor_records
     input  logic                                                        i_start,
     input  logic                                                        i_abort,
     input  logic                                                        i_busy,
-    // Only the block count of the width is used
+    // Only the block count of the width and the strip count of the height are used
     // verilator lint_off UNUSEDSIGNAL
     input  logic          [        SIZE_WIDTH-1:0]                      i_width,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic          [        SIZE_WIDTH-1:0]                      i_height,
+    // verilator lint_on UNUSEDSIGNAL
     // Lookups for the issue point
     input  logic          [       STRIP_WIDTH-1:0]                      i_issue_strip,
     output logic                                                        o_strip_ready,
-    input  logic          [   BLOCK_COL_WIDTH-1:0]                      i_scale_block,
-    output block_scale_t                                                o_scale_a,
-    output block_scale_t                                                o_scale_b,
     input  logic          [           LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] i_lookup_block,
     output logic          [           LOOKUPS-1:0]                      o_lookup_foreground,
     // Block map reads
@@ -36,7 +33,6 @@ module ngb_gabor_records
 );
 
   localparam int BUFFERS = 2;
-  localparam int ROW_SPAN = FBUF_BANKS / 2;
 
   typedef enum logic [1:0] {
     FETCH_IDLE,
@@ -74,32 +70,20 @@ module ngb_gabor_records
   fetch_state_e                          fetch_state_r;
   logic          [      STRIP_WIDTH-1:0] fetched_r;
   logic          [  BLOCK_COL_WIDTH-1:0] fetch_block_r;
-  logic                                  fetch_second_r;
   logic                                  fetch_start;
   logic                                  fetch_last;
   logic          [       SIZE_WIDTH-1:0] fetch_row;
-  logic signed   [       SIZE_WIDTH+1:0] fetch_first_row;
-  logic          [         SIZE_WIDTH:0] fetch_last_row;
-  logic          [  BLOCK_ROW_WIDTH-1:0] row_a;
-  logic          [  BLOCK_ROW_WIDTH-1:0] row_b;
   logic          [  BLOCK_ROW_WIDTH-1:0] row_output;
-  logic                                  two_rows;
-  logic                                  output_b;
   logic          [BLOCK_INDEX_WIDTH-1:0] fetch_index;
   logic                                  flight_last_r;
   logic          [  BLOCK_COL_WIDTH-1:0] flight_block_r;
-  logic                                  flight_second_r;
-  logic                                  flight_output_r;
-  logic                                  flight_both_r;
-  // Coherence is not used in pass 3
+  // Coherence, mean and gain are not used here
   // verilator lint_off UNUSEDSIGNAL
   block_record_t                         read_record;
   // verilator lint_on UNUSEDSIGNAL
 
   // Record buffers, one per strip in flight
-  block_scale_t                          scale_a_r       [BUFFERS][MAX_BLOCKS_X];
-  block_scale_t                          scale_b_r       [BUFFERS][MAX_BLOCKS_X];
-  block_kernel_t                         choice_r        [BUFFERS][MAX_BLOCKS_X];
+  block_kernel_t                         choice_r       [BUFFERS][MAX_BLOCKS_X];
 
   // Kernel walker
   logic          [      STRIP_WIDTH-1:0] walk_strip_r;
@@ -111,64 +95,41 @@ module ngb_gabor_records
   assign blocks_wide = i_width[SIZE_WIDTH-1:BLOCK_COL_WIDTH];
   assign strips = i_height[SIZE_WIDTH-1:1];
 
-  // Find the block rows of the strip being fetched
-  always_comb begin
-    fetch_row       = {fetched_r, 1'b0};
-    fetch_first_row = $signed({2'b00, fetch_row}) - (SIZE_WIDTH + 2)'(KERNEL_RADIUS);
-    fetch_last_row  = {1'b0, fetch_row} + (SIZE_WIDTH + 1)'(ROW_SPAN);
-    if (fetch_first_row < 0) begin
-      row_a = '0;
-    end else begin
-      row_a = BLOCK_ROW_WIDTH'(fetch_first_row >>> BLOCK_COL_WIDTH);
-    end
-    if (fetch_last_row > (SIZE_WIDTH + 1)'(i_height - 1'b1)) begin
-      row_b = BLOCK_ROW_WIDTH'((i_height - 1'b1) >> BLOCK_COL_WIDTH);
-    end else begin
-      row_b = BLOCK_ROW_WIDTH'(fetch_last_row >> BLOCK_COL_WIDTH);
-    end
-    row_output = BLOCK_ROW_WIDTH'(fetch_row >> BLOCK_COL_WIDTH);
-    two_rows   = (row_a != row_b);
-    output_b   = (row_output != row_a);
-  end
+  // Find the block row of the strip being fetched
+  assign fetch_row = {fetched_r, 1'b0};
+  assign row_output = BLOCK_ROW_WIDTH'(fetch_row >> BLOCK_COL_WIDTH);
 
   assign fetch_start = i_busy && (fetch_state_r == FETCH_IDLE) && (fetched_r < strips) &&
       ({1'b0, fetched_r} <= {1'b0, i_issue_strip} + 1'b1) &&
       ({1'b0, fetched_r} <= {1'b0, walk_strip_r} + 1'b1);
-  assign fetch_last = (fetch_second_r || !two_rows) &&
-      ({1'b0, fetch_block_r} == blocks_wide - 1'b1);
-  assign fetch_index = BLOCK_INDEX_WIDTH'(fetch_second_r ? row_b : row_a) *
-      BLOCK_INDEX_WIDTH'(blocks_wide) + BLOCK_INDEX_WIDTH'(fetch_block_r);
+  assign fetch_last = ({1'b0, fetch_block_r} == blocks_wide - 1'b1);
+  assign fetch_index = BLOCK_INDEX_WIDTH'(row_output) * BLOCK_INDEX_WIDTH'(blocks_wide) +
+      BLOCK_INDEX_WIDTH'(fetch_block_r);
 
-  // Request records of both block rows, block by block
+  // Request records of the output block row, block by block
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_state_r  <= FETCH_IDLE;
-      fetched_r      <= '0;
-      fetch_block_r  <= '0;
-      fetch_second_r <= 1'b0;
+      fetch_state_r <= FETCH_IDLE;
+      fetched_r     <= '0;
+      fetch_block_r <= '0;
     end else if (i_start || i_abort) begin
-      fetch_state_r  <= FETCH_IDLE;
-      fetched_r      <= '0;
-      fetch_block_r  <= '0;
-      fetch_second_r <= 1'b0;
+      fetch_state_r <= FETCH_IDLE;
+      fetched_r     <= '0;
+      fetch_block_r <= '0;
     end else begin
       case (fetch_state_r)
         FETCH_IDLE: begin
           if (fetch_start) begin
-            fetch_state_r  <= FETCH_REQUEST;
-            fetch_block_r  <= '0;
-            fetch_second_r <= 1'b0;
+            fetch_state_r <= FETCH_REQUEST;
+            fetch_block_r <= '0;
           end
         end
         FETCH_REQUEST: begin
           if (i_bmap_grant) begin
             if (fetch_last) begin
               fetch_state_r <= FETCH_WAIT;
-            end else if (two_rows && !fetch_second_r) begin
-              fetch_second_r <= 1'b1;
             end else begin
-              fetch_second_r <= 1'b0;
-              fetch_block_r  <= fetch_block_r + 1'b1;
+              fetch_block_r <= fetch_block_r + 1'b1;
             end
           end
         end
@@ -195,36 +156,23 @@ module ngb_gabor_records
   // Remember where the granted read goes
   always_ff @(posedge i_clk) begin
     if (o_bmap_valid && i_bmap_grant) begin
-      flight_last_r   <= fetch_last;
-      flight_block_r  <= fetch_block_r;
-      flight_second_r <= fetch_second_r;
-      flight_output_r <= (fetch_second_r == output_b);
-      flight_both_r   <= !two_rows;
+      flight_last_r  <= fetch_last;
+      flight_block_r <= fetch_block_r;
     end
   end
 
-  // Store mean, gain and kernel choice
+  // Store the kernel choice
   assign read_record = block_record_t'(i_bmap_read_data);
 
   always_ff @(posedge i_clk) begin
     if (i_bmap_read_valid) begin
-      if (!flight_second_r) begin
-        scale_a_r[fetched_r[0]][flight_block_r] <= {read_record.mean, read_record.gain};
-      end
-      if (flight_second_r || flight_both_r) begin
-        scale_b_r[fetched_r[0]][flight_block_r] <= {read_record.mean, read_record.gain};
-      end
-      if (flight_output_r) begin
-        choice_r[fetched_r[0]][flight_block_r] <=
-            kernel_of(read_record.foreground, read_record.orientation, read_record.frequency);
-      end
+      choice_r[fetched_r[0]][flight_block_r] <=
+          kernel_of(read_record.foreground, read_record.orientation, read_record.frequency);
     end
   end
 
   // Look up records for the issue point
   assign o_strip_ready = i_busy && (fetched_r > i_issue_strip);
-  assign o_scale_a = scale_a_r[i_issue_strip[0]][i_scale_block];
-  assign o_scale_b = scale_b_r[i_issue_strip[0]][i_scale_block];
   for (genvar lookup = 0; lookup < LOOKUPS; lookup++) begin : g_lookup
     assign o_lookup_foreground[lookup] =
         choice_r[i_issue_strip[0]][i_lookup_block[lookup]].foreground;
@@ -276,10 +224,6 @@ module ngb_gabor_records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_bmap_read_valid |-> (fetch_state_r != FETCH_IDLE) || i_start || i_abort)
   else $error("ngb_gabor_records: block-map data without a request");
-
-  // Check a strip spans at most two block rows
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bmap_valid |-> (row_b - row_a) <= 1)
-  else $error("ngb_gabor_records: strip spans more than two block rows");
 `endif
 
 endmodule

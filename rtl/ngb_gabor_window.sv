@@ -7,8 +7,7 @@ module ngb_gabor_window
     input  logic                                                           i_rst_n,
     input  logic                                                           i_shift,
     input  logic signed [ FBUF_BANKS-1:0][ NORM_WIDTH-1:0]                 i_column,
-    output logic signed [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] o_window,
-    output logic                                                           o_enable
+    output logic signed [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] o_window
 );
 
   logic                                                           window_clk;
@@ -33,6 +32,5 @@ module ngb_gabor_window
   end
 
   assign o_window = window_r;
-  assign o_enable = i_shift;
 
 endmodule

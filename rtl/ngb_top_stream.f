@@ -22,7 +22,8 @@ rtl/ngb_kbank.sv
 rtl/ngb_gabor_add_level.sv
 rtl/ngb_gabor_records.sv
 rtl/ngb_gabor_issue.sv
-rtl/ngb_gabor_norm.sv
+rtl/ngb_gabor_prenorm.sv
+rtl/ngb_gabor_column.sv
 rtl/ngb_gabor_window.sv
 rtl/ngb_gabor_tree.sv
 rtl/ngb_gabor.sv

@@ -37,7 +37,8 @@ UNITS = {
     "orient": (["rtl/ngb_orient.sv", "rtl/ngb_cordic.sv"], "orient"),
     "segm": (["rtl/ngb_segm.sv", "rtl/ngb_morph.sv"], "segm"),
     "kbank": (["rtl/ngb_kbank.sv"], "kbank"),
-    "gabor": (["rtl/ngb_gabor.sv", "rtl/ngb_gabor_issue.sv", "rtl/ngb_gabor_norm.sv",
+    "gabor": (["rtl/ngb_gabor.sv", "rtl/ngb_gabor_issue.sv", "rtl/ngb_gabor_prenorm.sv",
+               "rtl/ngb_gabor_column.sv",
                "rtl/ngb_gabor_window.sv", "rtl/ngb_gabor_records.sv",
                "rtl/ngb_gabor_tree.sv", "rtl/ngb_gabor_add_level.sv"], "gabor"),
 }

@@ -168,6 +168,8 @@ void ref_run(int output_shift, int output_offset, int fill_value) {
 
 int ref_output(int y, int x) { return ref_image[y * ref_width + x]; }
 
+int ref_normalized_pixel(int y, int x) { return ref_normalized[y * ref_width + x]; }
+
 #ifdef __cplusplus
 }
 #endif

@@ -30,6 +30,10 @@ module tb_gabor;
     input int y,
     input int x
   );
+  import "DPI-C" function int ref_normalized_pixel(
+    input int y,
+    input int x
+  );
 
   localparam int SEED = 1;
   // Frame buffer from rtl/, or the behavioural tile model when 0
@@ -91,6 +95,12 @@ module tb_gabor;
   logic                                                        tile_response_valid;
   logic          [        FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] tile_data;
 
+  // Normalized words written back by gabor
+  logic                                                        gabor_write_valid;
+  logic          [         ROW_WIDTH-1:0]                      gabor_write_row;
+  logic          [    COL_WORD_WIDTH-1:0]                      gabor_write_col_word;
+  logic          [   FBUF_DATA_WIDTH-1:0]                      gabor_write_data;
+
   // Block map
   logic                                                        bmap_valid;
   bmap_request_t                                               bmap_request;
@@ -123,33 +133,37 @@ module tb_gabor;
   logic                                                        busy;
 
   ngb_gabor u_gabor (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_start          (start),
-      .i_abort          (abort),
-      .i_config         (job_config),
-      .o_busy           (busy),
-      .o_tile_valid     (tile_valid),
-      .o_tile_request   (tile_request),
-      .i_tile_valid     (tile_response_valid),
-      .i_tile_data      (tile_data),
-      .o_bmap_valid     (bmap_valid),
-      .o_bmap_request   (bmap_request),
-      .i_bmap_grant     (bmap_grant),
-      .i_bmap_read_valid(bmap_read_valid),
-      .i_bmap_read_data (bmap_read_data),
-      .o_next_valid     (next_valid),
-      .o_next_kernel    (next_kernel),
-      .o_next_transform (next_transform),
-      .i_next_ready     (next_ready),
-      .i_next_loaded    (next_loaded),
-      .o_advance        (advance),
-      .i_coefficients   (coefficients),
-      .o_pixel_valid    (pixel_valid),
-      .o_pixel          (pixel),
-      .i_credit_return  (credit_return),
-      .o_tree_enable    (tree_enable),
-      .o_norm_enable    (norm_enable)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_start              (start),
+      .i_abort              (abort),
+      .i_config             (job_config),
+      .o_busy               (busy),
+      .o_tile_valid         (tile_valid),
+      .o_tile_request       (tile_request),
+      .i_tile_valid         (tile_response_valid),
+      .i_tile_data          (tile_data),
+      .o_fbuf_write_valid   (gabor_write_valid),
+      .o_fbuf_write_row     (gabor_write_row),
+      .o_fbuf_write_col_word(gabor_write_col_word),
+      .o_fbuf_write_data    (gabor_write_data),
+      .o_bmap_valid         (bmap_valid),
+      .o_bmap_request       (bmap_request),
+      .i_bmap_grant         (bmap_grant),
+      .i_bmap_read_valid    (bmap_read_valid),
+      .i_bmap_read_data     (bmap_read_data),
+      .o_next_valid         (next_valid),
+      .o_next_kernel        (next_kernel),
+      .o_next_transform     (next_transform),
+      .i_next_ready         (next_ready),
+      .i_next_loaded        (next_loaded),
+      .o_advance            (advance),
+      .i_coefficients       (coefficients),
+      .o_pixel_valid        (pixel_valid),
+      .o_pixel              (pixel),
+      .i_credit_return      (credit_return),
+      .o_tree_enable        (tree_enable),
+      .o_norm_enable        (norm_enable)
   );
 
   ngb_kbank u_kbank (
@@ -198,10 +212,10 @@ module tb_gabor;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_height        (job_config.height),
-      .i_write_valid   (fbuf_write_valid),
-      .i_write_row     (fbuf_write_row),
-      .i_write_col_word(fbuf_write_col_word),
-      .i_write_data    (fbuf_write_data),
+      .i_write_valid   (fbuf_write_valid || gabor_write_valid),
+      .i_write_row     (fbuf_write_valid ? fbuf_write_row : gabor_write_row),
+      .i_write_col_word(fbuf_write_valid ? fbuf_write_col_word : gabor_write_col_word),
+      .i_write_data    (fbuf_write_valid ? fbuf_write_data : gabor_write_data),
       .i_tile_valid    (tile_valid),
       .i_tile_request  (tile_request),
       .o_tile_valid    (fbuf_tile_valid),
@@ -215,9 +229,15 @@ module tb_gabor;
       .o_gather_tag    (gather_tag)
   );
 
-  // Behavioural tile model, lanes one cycle after the request
+  // Behavioural tile model, lanes one cycle after the request, with the written words
   always @(posedge clk) begin
     model_tile_valid <= tile_valid;
+    if (gabor_write_valid) begin
+      for (int pixel_index = 0; pixel_index < PIXELS_PER_WORD; pixel_index++) begin
+        frame[gabor_write_row][8*gabor_write_col_word+pixel_index] =
+            gabor_write_data[8*pixel_index+:8];
+      end
+    end
     if (tile_valid) begin
       for (int lane = 0; lane < FBUF_BANKS; lane++) begin
         int row;
@@ -242,6 +262,64 @@ module tb_gabor;
       tile_errors++;
     end
   end
+
+  // Check each written word against the reference normalization, once per word
+  int   write_errors;
+  int   words_written;
+  logic word_written  [MAX_FRAME_HEIGHT][MAX_FRAME_WIDTH / PIXELS_PER_WORD];
+
+  always @(posedge clk) begin
+    if (rst_n && gabor_write_valid) begin
+      int y;
+      int word;
+      y    = int'(gabor_write_row);
+      word = int'(gabor_write_col_word);
+      words_written++;
+      if (fbuf_write_valid || tile_valid) begin
+        write_errors++;
+        $display("  write of row %0d word %0d collides with another port at cycle %0d", y, word,
+                 cycle);
+      end
+      if (word_written[y][word] === 1'b1) begin
+        write_errors++;
+        $display("  row %0d word %0d written twice", y, word);
+      end
+      word_written[y][word] = 1'b1;
+      for (int pixel_index = 0; pixel_index < PIXELS_PER_WORD; pixel_index++) begin
+        int expected;
+        expected = ref_normalized_pixel(y, PIXELS_PER_WORD * word + pixel_index) & 255;
+        if (int'(gabor_write_data[8*pixel_index+:8]) != expected) begin
+          write_errors++;
+          if (write_errors <= 8) begin
+            $display("  row %0d pixel %0d normalized to %0d, expected %0d", y,
+                     PIXELS_PER_WORD * word + pixel_index, gabor_write_data[8*pixel_index+:8],
+                     expected);
+          end
+        end
+      end
+    end
+  end
+
+  // Decide whether any foreground output reads a tile
+  function automatic bit tile_reached(job_t job, int block_row, int word);
+    int bw;
+    int bh;
+    bw = job.width / 16;
+    bh = job.height / 16;
+    for (int br = block_row - 1; br <= block_row + 1; br++) begin
+      for (int bc = 0; bc < bw; bc++) begin
+        block_record_t record;
+        if (br < 0 || br >= bh) continue;
+        record = block_record_t'(records[br*bw+bc]);
+        // Outputs of block bc read columns 16 bc - 7 to 16 bc + 22
+        if (record.foreground && 16 * bc - 7 <= PIXELS_PER_WORD * word + 7 &&
+            16 * bc + 22 >= PIXELS_PER_WORD * word) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Grant block-map reads with a chosen probability
   int   grant_percent;
@@ -415,6 +493,13 @@ module tb_gabor;
       end
     end
     write_frame(job);
+    write_errors  = 0;
+    words_written = 0;
+    for (int y = 0; y < MAX_FRAME_HEIGHT; y++) begin
+      for (int word = 0; word < MAX_FRAME_WIDTH / PIXELS_PER_WORD; word++) begin
+        word_written[y][word] = 1'b0;
+      end
+    end
     for (int br = 0; br < job.height / 16; br++) begin
       for (int bc = 0; bc < bw; bc++) begin
         block_record_t record;
@@ -448,6 +533,7 @@ module tb_gabor;
     int pass_cycles;
     int expected_cycles;
     int timing_errors;
+    int expected_words;
     bit ok;
     build_job(job);
     ref_run(job.output_shift, job.output_offset, job.fill_value);
@@ -521,6 +607,31 @@ module tb_gabor;
       tile_errors = 0;
     end
 
+    // Check exactly the tiles that foreground outputs read were normalized
+    expected_words = 0;
+    for (int br = 0; br < job.height / 16; br++) begin
+      for (int word = 0; word < job.width / PIXELS_PER_WORD; word++) begin
+        bit reached;
+        reached = tile_reached(job, br, word);
+        if (reached) expected_words += 16;
+        for (int y = 16 * br; y < 16 * br + 16; y++) begin
+          if (word_written[y][word] !== reached) begin
+            write_errors++;
+            if (write_errors <= 8) begin
+              $display("  %s: row %0d word %0d written %0b, read by a foreground output %0b",
+                       job.name, y, word, word_written[y][word], reached);
+            end
+          end
+        end
+      end
+    end
+    if (write_errors != 0) begin
+      $display("  %s: %0d write-back errors", job.name, write_errors);
+      ok = 1'b0;
+    end
+    $display("  %s: %0d words normalized and written back, %0d expected", job.name, words_written,
+             expected_words);
+
     // Check 2W + 28 cycles per strip
     strips = job.height / 2;
     strip_cycles = 2 * job.width + 28;
@@ -562,6 +673,7 @@ module tb_gabor;
   task automatic run_abort(job_t job, int abort_after);
     int idle_cycles;
     build_job(job);
+    ref_run(job.output_shift, job.output_offset, job.fill_value);
     job_config        = '0;
     job_config.width  = SIZE_WIDTH'(job.width);
     job_config.height = SIZE_WIDTH'(job.height);
@@ -584,12 +696,14 @@ module tb_gabor;
       idle_cycles++;
     end
     repeat (4) @(posedge clk);
-    if (idle_cycles <= ABORT_IDLE_CYCLES && !busy && !pixel_valid && !next_valid) begin
+    if (idle_cycles <= ABORT_IDLE_CYCLES && !busy && !pixel_valid && !next_valid &&
+        !gabor_write_valid && write_errors == 0) begin
       passed++;
       $display("PASS %s: busy low %0d cycles after abort", job.name, idle_cycles + 1);
     end else begin
       failed++;
-      $display("FAIL %s: busy still high %0d cycles after abort", job.name, idle_cycles + 1);
+      $display("FAIL %s: busy high %0d cycles after abort or %0d write-back errors", job.name,
+               idle_cycles + 1, write_errors);
     end
   endtask
 
@@ -695,8 +809,10 @@ module tb_gabor;
     run_job(job);
 
     // Abort and restart
+    job = make_job("abort_prepass_64x64", 64, 64, MASK_ALL);
+    run_abort(job, 100);
     job = make_job("abort_64x64", 64, 64, MASK_RANDOM);
-    run_abort(job, 700);
+    run_abort(job, 1400);
     job = make_job("after_abort_64x64", 64, 64, MASK_RANDOM);
     run_job(job);
 
@@ -717,6 +833,7 @@ module tb_gabor;
     job.credits = CREDITS_FAST;
     job.grant_percent = 100;
     job.check_timing = 1'b1;
+    job.check_ratio = 1'b1;
     job.output_shift = 6;
     run_job(job);
 
