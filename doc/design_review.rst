@@ -74,9 +74,9 @@ runs them (unit tests as ``unit/NAME``, top-level tests as ``top/NAME``).
    * - Normalization gated per 8-column tile gives 68.7% of pass-3 cycles on
        a print split by a background gap, against the 65% target.
      - medium
-     - Normalization is gated per column step, replicated edge columns reuse
-       the normalized edge column, and the tree is gated in the lead-in.
-     - ``top/gating_partial`` (met), ``top/gating_split`` (see the case on split prints below)
+     - The tree is gated in the lead-in. Normalization was gated per column
+       step, which the pre-pass of the case on split prints below replaces.
+     - ``top/gating_partial``, ``top/gating_split`` (see the case on split prints below)
    * - Smoothing the 35 blocks still pending at the end of pass 1 at 64
        cycles each overran the 2,000-cycle field budget.
      - medium
@@ -101,8 +101,12 @@ runs them (unit tests as ``unit/NAME``, top-level tests as ``top/NAME``).
    * - Normalization with per-column gating still needs 66.2% of pass-3
        cycles on a print whose block rows are split by background gaps.
      - medium
-     - Not fixed. Normalizing every pixel once before pass 3 and writing it back to the frame buffer was considered and not adopted in this release. The miss is listed in the known issues.
-     - ``top/gating_split`` fails as a listed known issue
+     - Pass 3 begins with a pre-pass that normalizes every tile of 16 rows by
+       8 columns that a foreground output reads, once, and writes it back to
+       the frame buffer. The strips read normalized pixels and have no
+       multipliers of their own. ``make test`` measures normalization enabled
+       in 7.6% and the tree in 54.5% of pass-3 cycles on the split print.
+     - ``top/gating_split``, ``top/gating_partial``, ``unit/gabor`` (every written word compared with the reference, and exactly the reached tiles written)
    * - The frequency bits of a background block were never written, so the
        map carried a previous job's value or random SRAM data.
      - medium

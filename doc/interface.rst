@@ -632,6 +632,12 @@ after the job. They count cycles while ``STATUS.BUSY`` is high.
 
 The job cycle count minus the fill count is the figure of the cycle target.
 
+Pass 3 begins with a normalization pre-pass. It normalizes each tile of 16
+rows by 8 columns that a foreground output reads, in about 17 cycles per tile,
+and skips the other tiles. The pass 3 count therefore grows with the
+foreground area, and the normalization enable is high only during the
+pre-pass.
+
 Kernel window
 ~~~~~~~~~~~~~
 
@@ -666,7 +672,8 @@ A job runs these phases in order. Each starts when the one before has ended.
    * - fill-in
      - frequency of failed blocks from their neighbours, final bins written
    * - pass 3
-     - normalization, Gabor filter, image writes
+     - normalization written back to the frame buffer, then Gabor filter and
+       image writes
    * - drain
      - map writes, last write responses
 

@@ -16,16 +16,14 @@ Missed targets and failing tests
    * - Item
      - What happens
      - Measured by
-   * - Normalization clock enable on a split print
-     - On ``split_256x400`` (39% background, block rows split by a background
-       gap) the normalization multipliers are enabled in 66.5% of pass-3 cycles
-       and the adder tree in 59.3%, against the 65% target. Per-column gating
-       cannot do better on this geometry, because every column within 7 pixels
-       of a foreground block must be normalized. On ``partial_256x400`` (one
-       contiguous background region) the figures are 61.8% and 57.8%, within
-       the target.
-     - ``make test``, tests ``top/gating_split`` (fails, listed) and
-       ``top/gating_partial``
+   * - Pass 3 cycle budget
+     - On the all-foreground 256 x 400 frame pass 3 takes 121,696 cycles,
+       over the pass 3 budget of 108,100 cycles that the test reports against.
+       The normalization pre-pass adds about 17 cycles for each of the 800
+       tiles. The job still meets the cycle target with 201,043 of 210,000
+       cycles from start to last write response, fill excluded. The test
+       fails only on the job target.
+     - ``make test``, test ``top/budget_256x400``
 
 Weaknesses
 ----------
@@ -50,6 +48,15 @@ Weaknesses
    * - Orientation bin edges
      - The CORDIC angle is always odd and the bin edges are even, so no block
        lands exactly on an edge. Tests cover one unit either side of an edge.
+   * - Frame buffer after a job
+     - Pass 3 writes the normalized pixels over the raw ones, so after pass 3
+       the frame buffer holds a mix of normalized and raw pixels. Nothing reads
+       it after pass 3 and every job fills it again.
+   * - Bank outputs held between reads
+     - The pre-pass takes the 16 rows of a tile from the bank outputs over 16
+       cycles after one read, so it relies on a bank keeping its read data
+       while it is not read. The RAM model and the macro's functional model
+       both do this.
    * - Gain of nearly flat blocks
      - A block whose variance rounds down to 0 gets gain 255 even when it is
        not perfectly flat. Such pixels can reach foreground outputs within 7

@@ -33,8 +33,9 @@ enhanced image and a 32-bit record per block over AXI4.
   per-block gain from a reciprocal square-root table and one Newton step.
 - Pass 2 ridge frequency from a 32-point signature sampled along the ridge
   normal through a 4-sample gather port, with neighbour fill-in.
-- Pass 3 normalization with 8 multipliers, a 113-tap folded MAC tree at one
-  output pixel per cycle, kernels loaded through 8 dihedral transforms, and
+- Pass 3 normalization with 8 multipliers in a pre-pass that writes each
+  normalized pixel back to the frame buffer once, a 113-tap folded MAC tree at
+  one output pixel per cycle, kernels loaded through 8 dihedral transforms, and
   per-stage clock gating of background blocks.
 - AXI4 write master with 16-beat bursts, 4 outstanding, and abort on SLVERR or
   DECERR.
