@@ -208,15 +208,17 @@ module tb_gabor;
   logic [GATHER_SAMPLES-1:0][PIXEL_WIDTH-1:0] gather_pixels;
   logic [GATHER_TAG_WIDTH-1:0] gather_tag;
 
+  // Keep the ports idle before the first reset edge, since the RAM model checks
+  // addresses even then
   ngb_fbuf u_fbuf (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_height        (job_config.height),
-      .i_write_valid   (fbuf_write_valid || gabor_write_valid),
+      .i_write_valid   (fbuf_write_valid || (gabor_write_valid && rst_n)),
       .i_write_row     (fbuf_write_valid ? fbuf_write_row : gabor_write_row),
       .i_write_col_word(fbuf_write_valid ? fbuf_write_col_word : gabor_write_col_word),
       .i_write_data    (fbuf_write_valid ? fbuf_write_data : gabor_write_data),
-      .i_tile_valid    (tile_valid),
+      .i_tile_valid    (tile_valid && rst_n),
       .i_tile_request  (tile_request),
       .o_tile_valid    (fbuf_tile_valid),
       .o_tile_data     (fbuf_tile_data),
