@@ -306,7 +306,8 @@ a two-flop synchronizer, so the block sees a change two or three cycles late.
 clears every register, counter, status bit, the error log, the kernels-valid
 flag and all control state, including the state of units whose clocks are
 gated, because every clock gate is held open while reset is low. The frame
-buffer, the kernel SRAM and the block map keep their contents. From the first
+buffer, the kernel SRAM and the block map keep their contents, and none of
+them is accessed while reset is low. From the first
 clock edge with ``i_rst_n`` low until reset ends, ``o_pready``, ``o_tready``,
 ``o_rready``, ``o_bready``, ``o_arvalid``, ``o_awvalid``, ``o_wvalid`` and
 ``o_irq`` are low. In the first cycle after reset every port works. An APB

@@ -50,7 +50,7 @@ module ngb_bmap
       .WIDTH(RECORD_WIDTH)
   ) u_records (
       .i_clk   (i_clk),
-      .i_enable(access),
+      .i_enable(access && i_rst_n),
       .i_write (granted.write),
       .i_addr  (granted.address),
       .i_wdata (granted.write_data),

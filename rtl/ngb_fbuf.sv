@@ -47,7 +47,7 @@ module ngb_fbuf
         .WIDTH(FBUF_DATA_WIDTH)
     ) u_bank (
         .i_clk(i_clk),
-        .i_enable(bank_enable[bank]),
+        .i_enable(bank_enable[bank] && i_rst_n),
         .i_write(bank_write[bank]),
         .i_addr(bank_address[bank]),
         .i_wdata(i_write_data),

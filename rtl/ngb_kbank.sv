@@ -210,7 +210,7 @@ module ngb_kbank
       .WIDTH(KSRAM_DATA_WIDTH)
   ) u_kernels (
       .i_clk   (i_clk),
-      .i_enable(ram_enable),
+      .i_enable(ram_enable && i_rst_n),
       .i_write (ram_write),
       .i_addr  (ram_address),
       .i_wdata (ram_write_data),
