@@ -351,6 +351,42 @@ module tb_gabor;
   int                 norm_cycles;
   logic               counting;
 
+  // Count each clock gate's edges and the cycles its enable is high.
+  // A gate may pass an edge only in a cycle whose enable is high.
+  localparam int FIXED_GATES = 6;
+  localparam int GATES = FIXED_GATES + ngb_gabor_pkg::TREE_STAGES;
+  int gate_edges  [GATES];
+  int gate_enables[GATES];
+
+  always @(posedge u_gabor.u_prenorm.u_difference_gate.o_clk) if (counting) gate_edges[0]++;
+  always @(posedge u_gabor.u_prenorm.u_product_gate.o_clk) if (counting) gate_edges[1]++;
+  always @(posedge u_gabor.u_column.u_select_gate.o_clk) if (counting) gate_edges[2]++;
+  always @(posedge u_gabor.u_column.u_delay_gate.o_clk) if (counting) gate_edges[3]++;
+  always @(posedge u_gabor.u_column.u_column_gate.o_clk) if (counting) gate_edges[4]++;
+  always @(posedge u_gabor.u_window.u_window_gate.o_clk) if (counting) gate_edges[5]++;
+
+  always @(posedge clk) begin
+    if (counting) begin
+      gate_enables[0] += int'(u_gabor.u_prenorm.u_difference_gate.i_enable);
+      gate_enables[1] += int'(u_gabor.u_prenorm.u_product_gate.i_enable);
+      gate_enables[2] += int'(u_gabor.u_column.u_select_gate.i_enable);
+      gate_enables[3] += int'(u_gabor.u_column.u_delay_gate.i_enable);
+      gate_enables[4] += int'(u_gabor.u_column.u_column_gate.i_enable);
+      gate_enables[5] += int'(u_gabor.u_window.u_window_gate.i_enable);
+    end
+  end
+
+  for (genvar stage = 0; stage < ngb_gabor_pkg::TREE_STAGES; stage++) begin : g_tree_gate
+    always @(posedge u_gabor.u_tree.g_gate[stage].u_stage_gate.o_clk) begin
+      if (counting) gate_edges[FIXED_GATES+stage]++;
+    end
+    always @(posedge clk) begin
+      if (counting) begin
+        gate_enables[FIXED_GATES+stage] += int'(u_gabor.u_tree.g_gate[stage].u_stage_gate.i_enable);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     credit_return <= 1'b0;
@@ -553,6 +589,8 @@ module tb_gabor;
     last_due    = 0;
     tree_cycles = 0;
     norm_cycles = 0;
+    gate_edges = '{default: 0};
+    gate_enables = '{default: 0};
     @(posedge clk);
     start <= 1'b1;
     counting <= 1'b1;
@@ -657,6 +695,16 @@ module tb_gabor;
     $display("  %s: tree enable %0d cycles (%0.1f%%), norm enable %0d cycles (%0.1f%%)", job.name,
              tree_cycles, 100.0 * tree_cycles / pass_cycles, norm_cycles,
              100.0 * norm_cycles / pass_cycles);
+    // Check that no clock gate passed an edge while its enable was low
+    $display("  %s: gated clock edges, pre-pass %0d, column %0d, window %0d, tree %0d", job.name,
+             gate_edges[0], gate_edges[2], gate_edges[5], gate_edges[FIXED_GATES]);
+    for (int gate = 0; gate < GATES; gate++) begin
+      if (gate_edges[gate] > gate_enables[gate]) begin
+        $display("  %s: clock gate %0d passed %0d edges, its enable was high %0d cycles", job.name,
+                 gate, gate_edges[gate], gate_enables[gate]);
+        ok = 1'b0;
+      end
+    end
     if (job.check_ratio && (tree_cycles * 100 > TREE_TARGET_PERCENT * pass_cycles ||
                             norm_cycles * 100 > TREE_TARGET_PERCENT * pass_cycles)) begin
       $display("  %s: enable ratio above %0d%%", job.name, TREE_TARGET_PERCENT);
