@@ -47,7 +47,7 @@ SLANG_LINT_FLAGS := -Wextra -Werror --error-limit=50
 VERIBLE_FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100
 FORMAT_FILES = $(wildcard rtl/*.sv syn/*.sv dv/tb/*.sv dv/unit/*/*.sv)
 
-.PHONY: help lint elab test targets synth format format-check clean
+.PHONY: help lint elab test targets mutants synth format format-check clean
 
 help:
 	@echo "Targets:"
@@ -55,6 +55,7 @@ help:
 	@echo "  elab          Yosys elaboration checks on each build"
 	@echo "  test          reference checks, unit tests, top-level tests, targets"
 	@echo "  targets       print tests and the accuracy targets alone"
+	@echo "  mutants       run the mutant table against the unit tests"
 	@echo "  synth         Yosys synthesis and OpenSTA setup check at 64 MHz"
 	@echo "  unit-NAME     one unit test from dv/unit/NAME"
 	@echo "  top-NAME      one top-level test"
@@ -99,6 +100,10 @@ check-py:
 
 check-crosscheck:
 	@python3 dv/py/ngb_crosscheck.py
+
+# Apply every row of the mutant table to a copy and run its unit test
+mutants:
+	@python3 dv/mutants/ngb_mutants.py run --jobs $$(( ($$(nproc) + 1) / 2 ))
 
 # Synthesize for IHP SG13G2 and check setup timing at 64 MHz before placement
 synth:
