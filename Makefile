@@ -45,9 +45,9 @@ SLANG_LINT_FLAGS := -Wextra -Werror --error-limit=50
 
 # Verible formatting, the tool's default style written out
 VERIBLE_FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100
-FORMAT_FILES = $(wildcard rtl/*.sv syn/*.sv dv/tb/*.sv dv/unit/*/*.sv)
+FORMAT_FILES = $(wildcard rtl/*.sv syn/*.sv dv/tb/*.sv dv/unit/*/*.sv formal/*.sv)
 
-.PHONY: help lint elab test targets mutants synth format format-check clean
+.PHONY: help lint elab test targets formal mutants synth format format-check clean
 
 help:
 	@echo "Targets:"
@@ -55,6 +55,7 @@ help:
 	@echo "  elab          Yosys elaboration checks on each build"
 	@echo "  test          reference checks, unit tests, top-level tests, targets"
 	@echo "  targets       print tests and the accuracy targets alone"
+	@echo "  formal        SymbiYosys proofs and their Verilator runs"
 	@echo "  mutants       run the mutant table against the unit tests"
 	@echo "  synth         Yosys synthesis and OpenSTA setup check at 64 MHz"
 	@echo "  unit-NAME     one unit test from dv/unit/NAME"
@@ -100,6 +101,11 @@ check-py:
 
 check-crosscheck:
 	@python3 dv/py/ngb_crosscheck.py
+
+# Prove the formal properties, then run their concurrent versions in Verilator
+formal:
+	@bash formal/run_formal.sh
+	@bash formal/run_sva.sh
 
 # Apply every row of the mutant table to a copy and run its unit test
 mutants:

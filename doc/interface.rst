@@ -700,7 +700,9 @@ byte ``FRAME_BASE + y * W + x``.
 Image
 ~~~~~
 
-The enhanced image has the same layout from ``IMAGE_BASE``.
+The enhanced image has the same layout from ``IMAGE_BASE``. The image, the map
+and, in the memory-attached build, the frame must not overlap and must not wrap
+past the top of the 32-bit address space. The block does not check this.
 
 Map
 ~~~

@@ -1,0 +1,337 @@
+Formal proofs
+=============
+
+Three units carry SymbiYosys proofs: the write master ``ngb_wdma``, the kernel
+bank ``ngb_kbank`` and the sequencer ``ngb_ctl``. Each proof wraps its unit in a
+small harness in ``formal/``. The harness plays the units around it, keeps a
+few helper registers and states every property as a one-expression assertion,
+because Yosys takes neither implications nor sequences. The same harness, read
+without ``FORMAL``, states the same properties as concurrent assertions for
+Verilator, and a short random testbench runs them.
+
+All proofs are unbounded. They use k-induction in SymbiYosys prove mode with
+the smtbmc engine. A proof that neither passes nor fails within its time limit
+counts as a failure.
+
+Running the proofs
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - ``make formal``
+     - runs ``formal/run_formal.sh``, every proof
+   * - ``formal/run_formal.sh NAME ...``
+     - runs the named proofs only
+   * - ``formal/run_sva.sh``
+     - builds each harness with its testbench in Verilator and runs it
+   * - ``formal/run_mutants.sh``
+     - runs proofs on copies of the RTL with deliberate test bugs
+
+``run_formal.sh`` prints one line per proof with the engine, mode, induction
+depth and run time, then ``N passed, N failed``. A proof ends as PASS, as FAIL
+with the failing assertion when a counterexample is found, or as FAIL marked
+UNDECIDED when the induction step fails or the time limit (``FORMAL_TIMEOUT``,
+330 s) runs out. Any failure gives a non-zero exit status, except for proofs
+that you name in ``FORMAL_KNOWN_ISSUES``, which still print FAIL. Logs and
+counterexample traces are in ``build/formal/NAME``.
+
+The tools are ``sby`` with ``yosys`` (``read_slang``), ``yosys-smtbmc`` and the
+solvers ``bitwuzla`` and ``yices-smt2``.
+
+Results
+-------
+
+Measured by ``formal/run_formal.sh``, the script behind ``make formal``, on the
+shared build machine. Times vary with the load of the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Shows
+     - Engine
+     - Induction depth
+     - Time
+     - Result
+   * - ``wdma_address``
+     - ``ngb_wdma``
+     - every address burst stays inside the image or the map, and no beat is
+       covered by two bursts
+     - smtbmc bitwuzla
+     - 3
+     - 20 s
+     - PASS
+   * - ``wdma_write``
+     - ``ngb_wdma``
+     - the chosen byte is written at most once, never outside the image and
+       the map, and always by the end of a job without error or abort
+     - smtbmc bitwuzla
+     - 3
+     - 18 s
+     - PASS
+   * - ``wdma_data_even``
+     - ``ngb_wdma``
+     - a chosen byte of an even image row is written with the byte the filter
+       gave for it, and the filter's credits never exceed the buffer
+     - smtbmc bitwuzla
+     - 2
+     - 120 s
+     - PASS
+   * - ``wdma_data_odd``
+     - ``ngb_wdma``
+     - the same for a chosen byte of an odd image row
+     - smtbmc bitwuzla
+     - 2
+     - 92 s
+     - PASS
+   * - ``wdma_data_map``
+     - ``ngb_wdma``
+     - a chosen map byte is written with the byte of its block-map record
+     - smtbmc bitwuzla
+     - 2
+     - 27 s
+     - PASS
+   * - ``kbank``
+     - ``ngb_kbank``
+     - the loader never writes the active coefficient file, and the active
+       coefficients change only after an advance
+     - smtbmc bitwuzla
+     - 4
+     - 92 s
+     - PASS
+   * - ``ctl_mem``
+     - ``ngb_ctl``
+     - the Q-channel handshake is legal, memory-attached build
+     - smtbmc yices
+     - 10
+     - 1 s
+     - PASS
+   * - ``ctl_stream``
+     - ``ngb_ctl``
+     - the same, sensor-attached build
+     - smtbmc yices
+     - 10
+     - 1 s
+     - PASS
+   * - ``ctl_csr``
+     - ``ngb_ctl``
+     - with the register block's command rule assumed, nothing runs while a
+       request is accepted, and the sequencer's own proof assertions hold
+     - smtbmc yices
+     - 10
+     - 1 s
+     - PASS
+
+Write master
+------------
+
+The harness ``ngb_formal_wdma`` fixes the frame at 64 x 64 pixels, the smallest
+size the specification allows, so the map has 16 records in 8 full beats. The
+image base, the map base and the chosen byte address are free constants. The
+chosen byte may lie in the image, in the map or anywhere else in the 4 GB
+space.
+
+The harness follows the chosen byte through a job. It finds the burst whose
+address covers the chosen beat, counts bursts and beats on the data channel to
+find the data beat that carries it, and captures the byte that the filter or
+the block map delivered for that address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - covered once
+     - no address burst covers the chosen beat while an earlier one of the same
+       job already did
+   * - inside
+     - every address burst lies in one image row or in the map
+   * - written once
+     - the chosen byte is written at most once per job
+   * - written inside
+     - a write to the chosen byte happens only when it lies in the image or the
+       map
+   * - right data
+     - the chosen byte is written with the captured byte
+   * - written by the end
+     - when busy falls after a job without error response or abort, a chosen
+       byte inside the image or the map has been written
+   * - data after address
+     - no data beat runs ahead of the address of its burst
+   * - credits
+     - the filter's credit count never exceeds the 512-byte buffer
+
+The harness drives the write master as its neighbours do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Rule
+   * - ``i_start``
+     - only while the unit is idle and the previous job has ended, never with
+       ``i_abort``
+   * - ``i_map_start``
+     - once per job, after the last image byte, not after an abort
+   * - ``i_abort``
+     - any cycle except a start cycle
+   * - ``i_pixel_valid``, ``i_pixel``
+     - bytes in the order of the unit contracts, while the filter holds at least
+       2 credits at a column start, none after an abort; data is free
+   * - block map
+     - grant free; the read data comes one cycle after a grant and is free, but
+       the chosen record returns the same value on every read
+   * - AXI slave
+     - ``i_awready``, ``i_wready``, ``i_bresp`` and ``i_bid`` free; a response
+       only for a burst whose address and last beat are through
+   * - bases
+     - 8-byte aligned, image and map share no 8-byte beat, neither wraps past
+       the top of the address space
+
+The induction closes through helper invariants in the harness. They relate the
+harness counters to the planner, the two burst queues, the row buffers, the
+credit counter and the map buffer inside the write master, and they are proved
+together with the properties. The data proof is split in three tasks, by
+whether the chosen byte lies in an even image row, an odd image row or the
+map, so that each run stays well inside its time limit.
+
+Kernel bank
+-----------
+
+The harness ``ngb_formal_kbank`` leaves every input of the kernel bank free. The
+proof reads the kernel bank with ``FORMAL`` defined, so the three assertions
+inside it are proved as well: no coefficient word is written into the active
+file, a load never targets the active file, and coefficient words arrive only
+while loading. The harness adds that ``o_coefficients`` holds its value in
+every cycle that follows a cycle without ``i_advance``, and two invariants on
+the word counters that let the induction close.
+
+The proof reads ``formal/ngb_formal_sram_sp.sv`` in place of the RAM model. It
+stores nothing and returns a free word on every cycle, because the 400 x 128
+array is too large for the solver. The property does not depend on the RAM
+content, so it holds for the real RAM as well.
+
+Sequencer
+---------
+
+The harness ``ngb_formal_ctl`` leaves every input of the sequencer free,
+including ``i_qreqn_sync``. The proof removes the assumption and assertions
+inside ``ngb_ctl`` for ``ctl_mem`` and ``ctl_stream``, so no input is
+constrained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - accept falls
+     - ``o_qacceptn`` falls only after a cycle with ``i_qreqn_sync`` low
+   * - accept rises
+     - ``o_qacceptn`` rises only after a cycle with ``i_qreqn_sync`` high
+   * - deny rises
+     - ``o_qdeny`` rises only after a cycle with ``i_qreqn_sync`` low
+   * - deny falls
+     - ``o_qdeny`` falls only after a cycle with ``i_qreqn_sync`` high
+   * - not both
+     - ``o_qacceptn`` low and ``o_qdeny`` high never come together
+   * - accept only when quiet
+     - a request is accepted only in a cycle with no job or kernel load, no
+       start or kernel-load command, no window access, no pending status and no
+       end event or error report on its way to the register block
+   * - run after reset
+     - the cycle after reset shows ``o_qacceptn`` high and ``o_qdeny`` low
+   * - quiet while accepted (``ctl_csr`` only)
+     - while ``o_qacceptn`` is low, no job or kernel load runs
+
+``ctl_csr`` assumes the register block's rule that START and KLOAD come only
+while the sequencer is idle and not stopped, and also proves the assertions
+written inside ``ngb_ctl``.
+
+Verilator runs
+--------------
+
+``formal/run_sva.sh`` builds each harness with its testbench
+(``formal/ngb_formal_*_tb.sv``) with random initial state and runs it with a
+fixed seed. Each testbench drives legal random traffic, and the harness counts
+for every property the cycles that exercise it and its failures. A property
+that is never exercised counts as failed. The write-master run also checks the
+environment rules and every helper invariant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Stimulus
+     - Checks
+   * - ``wdma``
+     - 24 jobs of 64 x 64 with random bases, a chosen byte in the image, the
+       map or just outside, random back-pressure, some aborts and write errors
+     - 26
+   * - ``kbank``
+     - 12 jobs with kernel requests and advances, kernel loads and window
+       accesses between them
+     - 4
+   * - ``ctl``
+     - 20,000 cycles of random commands, unit busy times, errors and
+       Q-channel requests
+     - 8
+
+Deliberate test bugs
+--------------------
+
+``formal/run_mutants.sh`` applies each bug below to a copy of the RTL in
+``build/formal/mutants`` and checks that the named proof no longer passes.
+These are deliberate test bugs, never part of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Proof
+     - Outcome
+   * - the loader targets the active file
+     - ``kbank``
+     - counterexample
+   * - a request is accepted in the cycle of a start command
+     - ``ctl_mem``
+     - counterexample
+   * - the denied state returns to run while the request is still low
+     - ``ctl_mem``
+     - counterexample
+   * - the image planner does not skip the other row of the strip
+     - ``wdma_address``
+     - induction fails
+   * - busy falls before the map is planned
+     - ``wdma_write``
+     - induction fails
+   * - the data channel ends each burst one beat early
+     - ``wdma_write``
+     - induction fails
+
+The write-master bugs show up only after hundreds of cycles, deeper than the
+base case, so they make the induction fail instead of giving a trace.
+
+Limits
+------
+
+- The write-master proofs cover one frame size, 64 x 64, with an even map
+  record count. The odd last map beat with strobes 0x0F is not reached.
+- The write-master harness relates each data beat to an address burst in
+  address order and asserts that no data beat comes before its address. The
+  specification allows data before its address, so a design that sends it
+  would fail that assertion although it is legal.
+- The helper invariants assume that the bursts of one image row are issued in
+  address order, which the specification leaves free.
+- The harness does not check ``o_wlast`` against the burst length. The
+  proofs show that the beat carrying the chosen byte lies inside its burst,
+  and the write-master assertions that Verilator runs check the last-beat
+  flag.
+- The kernel-bank proof abstracts the RAM, so it says nothing about the
+  coefficient values.
+- The sequencer proofs check the handshake at the sequencer's ports, after
+  the synchronizer. They do not cover the synchronizer or the register
+  block.

@@ -1,0 +1,158 @@
+// Kernel bank harness simulation
+
+// Drives the kernel bank harness with random but legal traffic: kernel loads
+// and window accesses between jobs, kernel requests and advances during pass 3.
+module ngb_formal_kbank_tb;
+  import ngb_pkg::*;
+
+  localparam int SEED = 7;
+  localparam int JOBS = 12;
+  localparam int JOB_CYCLES = 400;
+  localparam int IDLE_CYCLES = 120;
+  localparam int KERNEL_CHOICES = 3;
+
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 start;
+  logic                                 load_valid;
+  logic        [  KSRAM_ADDR_WIDTH-1:0] load_address;
+  logic        [  KSRAM_DATA_WIDTH-1:0] load_data;
+  logic                                 window_valid;
+  logic                                 window_write;
+  logic        [ WINDOW_WORD_WIDTH-1:0] window_address;
+  logic        [    APB_DATA_WIDTH-1:0] window_write_data;
+  logic        [                   3:0] window_write_strobe;
+  logic                                 next_valid;
+  logic        [KERNEL_INDEX_WIDTH-1:0] next_kernel;
+  logic        [   TRANSFORM_WIDTH-1:0] next_transform;
+  logic                                 advance;
+  int unsigned                          random_state;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ngb_formal_kbank u_harness (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_start              (start),
+      .i_load_valid         (load_valid),
+      .i_load_address       (load_address),
+      .i_load_data          (load_data),
+      .i_window_valid       (window_valid),
+      .i_window_write       (window_write),
+      .i_window_address     (window_address),
+      .i_window_write_data  (window_write_data),
+      .i_window_write_strobe(window_write_strobe),
+      .i_next_valid         (next_valid),
+      .i_next_kernel        (next_kernel),
+      .i_next_transform     (next_transform),
+      .i_advance            (advance)
+  );
+
+  // Repeatable random numbers
+  function automatic int unsigned random_below(input int unsigned limit);
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state % limit;
+  endfunction
+
+  function automatic logic [KSRAM_DATA_WIDTH-1:0] random_word();
+    return {
+      random_below(32'hFFFF_FFFF),
+      random_below(32'hFFFF_FFFF),
+      random_below(32'hFFFF_FFFF),
+      random_below(32'hFFFF_FFFF)
+    };
+  endfunction
+
+  task automatic clear_inputs();
+    start        <= 1'b0;
+    load_valid   <= 1'b0;
+    window_valid <= 1'b0;
+    next_valid   <= 1'b0;
+    advance      <= 1'b0;
+  endtask
+
+  // Load kernel words and access the window between jobs
+  task automatic run_idle();
+    for (int step = 0; step < IDLE_CYCLES; step++) begin
+      @(posedge clk);
+      clear_inputs();
+      if (random_below(4) == 0) begin
+        load_valid   <= 1'b1;
+        load_address <= KSRAM_ADDR_WIDTH'(random_below(KSRAM_DEPTH));
+        load_data    <= random_word();
+      end else if (random_below(8) == 0) begin
+        window_valid        <= 1'b1;
+        window_write        <= 1'(random_below(2));
+        window_address      <= WINDOW_WORD_WIDTH'(random_below(4 * KSRAM_DEPTH));
+        window_write_data   <= random_below(32'hFFFF_FFFF);
+        window_write_strobe <= 4'(random_below(16));
+        @(posedge clk);
+        window_valid <= 1'b0;
+        while (!u_harness.window_done) @(posedge clk);
+      end
+    end
+    @(posedge clk);
+    clear_inputs();
+  endtask
+
+  // Request kernels and advance like the filter during pass 3
+  task automatic run_job();
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    for (int step = 0; step < JOB_CYCLES; step++) begin
+      @(posedge clk);
+      advance <= 1'b0;
+      if (next_valid && u_harness.next_ready) begin
+        next_valid <= 1'b0;
+      end else if (!next_valid && u_harness.next_ready && random_below(3) == 0) begin
+        next_valid     <= 1'b1;
+        next_kernel    <= KERNEL_INDEX_WIDTH'(random_below(KERNEL_CHOICES));
+        next_transform <= TRANSFORM_WIDTH'(random_below(2));
+      end
+      if (u_harness.next_loaded && !advance && random_below(6) == 0) begin
+        advance <= 1'b1;
+      end
+    end
+    // Let a started load finish, no kernel write may meet it
+    @(posedge clk);
+    clear_inputs();
+    while (u_harness.loader_reading) @(posedge clk);
+  endtask
+
+  initial begin
+    int passed;
+    int failed;
+    random_state = SEED;
+    rst_n = 1'b0;
+    clear_inputs();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("kbank harness: %0d jobs with loads and window accesses between them", JOBS);
+    for (int job = 0; job < JOBS; job++) begin
+      run_idle();
+      run_job();
+    end
+    repeat (4) @(posedge clk);
+    passed = 0;
+    failed = 0;
+    for (int check = 0; check < u_harness.CHECKS; check++) begin
+      if (u_harness.check_failures[check] == 0 && u_harness.check_triggers[check] != 0) begin
+        passed++;
+        $display("  PASS %s (%0d cycles exercised)", u_harness.check_name[check],
+                 u_harness.check_triggers[check]);
+      end else begin
+        failed++;
+        $display("  FAIL %s (%0d failures, %0d cycles exercised)", u_harness.check_name[check],
+                 u_harness.check_failures[check], u_harness.check_triggers[check]);
+      end
+    end
+    $display("kbank harness: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1024 @@
+// Write master proof harness
+
+// The harness plays the sequencer, the filter, the block map and an AXI write
+// slave around the write master, and follows one chosen byte address through a
+// job. The chosen byte is written at most once, only inside the image or the
+// map, with the byte the filter or the block map gave for it, and a job that
+// ends without error or abort has written it. The proof reads it with FORMAL
+// defined and picks the chosen address and both bases freely. Verilator reads
+// it without FORMAL and runs the same properties as concurrent assertions.
+module ngb_formal_wdma
+  import ngb_pkg::*;
+#(
+    parameter int FRAME_WIDTH  = 64,
+    parameter int FRAME_HEIGHT = 64
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    // Sequencer
+    input logic                      i_start,
+    input logic                      i_map_start,
+    input logic                      i_abort,
+    input logic [AXI_ADDR_WIDTH-1:0] i_image_base,
+    input logic [AXI_ADDR_WIDTH-1:0] i_map_base,
+    input logic [AXI_ADDR_WIDTH-1:0] i_chosen_address,
+    // Filter
+    input logic                      i_pixel_valid,
+    input logic [   PIXEL_WIDTH-1:0] i_pixel,
+    // Block map
+    input logic                      i_bmap_grant,
+    input logic [  RECORD_WIDTH-1:0] i_bmap_read_data,
+    // AXI write slave
+    input logic                      i_awready,
+    input logic                      i_wready,
+    input logic [  AXI_ID_WIDTH-1:0] i_bid,
+    input logic [               1:0] i_bresp,
+    input logic                      i_bvalid
+);
+
+  localparam int BEAT_BYTES = AXI_DATA_WIDTH / 8;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int RECORD_BYTES = RECORD_WIDTH / 8;
+  localparam int IMAGE_BYTES = FRAME_WIDTH * FRAME_HEIGHT;
+  localparam int MAP_RECORDS = (FRAME_WIDTH / BLOCK_SIZE) * (FRAME_HEIGHT / BLOCK_SIZE);
+  localparam int MAP_BYTES = MAP_RECORDS * RECORD_BYTES;
+  localparam int MAP_BEAT_BYTES = BEAT_BYTES * ((MAP_BYTES + BEAT_BYTES - 1) / BEAT_BYTES);
+  localparam int PIXEL_COUNT_WIDTH = $clog2(IMAGE_BYTES + 1);
+  localparam int CREDIT_COUNT_WIDTH = $clog2(IMAGE_BUFFER_BYTES + 1) + 1;
+  localparam int BURST_COUNT_WIDTH = 4;
+  localparam int BEAT_INDEX_WIDTH = 4;
+  localparam int CREDITS_PER_COLUMN = 2;
+  localparam int MAX_OUTSTANDING_BURSTS = 4;
+  localparam int MAP_BUFFER_BEATS = 8;
+
+  typedef logic [AXI_ADDR_WIDTH-1:0] address_t;
+  typedef logic [BURST_COUNT_WIDTH-1:0] burst_count_t;
+
+  // Configuration, fixed for the whole run
+  address_t    image_base;
+  address_t    map_base;
+  address_t    chosen_address;
+  job_config_t job_config;
+
+`ifdef FORMAL
+  // Registers that hold their unconstrained initial value
+  address_t    free_image_base_r;
+  address_t    free_map_base_r;
+  address_t    free_chosen_address_r;
+  job_config_t free_config;
+
+  always_ff @(posedge i_clk) begin
+    free_image_base_r     <= free_image_base_r;
+    free_map_base_r       <= free_map_base_r;
+    free_chosen_address_r <= free_chosen_address_r;
+    free_config           <= free_config;
+  end
+
+  assign image_base     = free_image_base_r;
+  assign map_base       = free_map_base_r;
+  assign chosen_address = free_chosen_address_r;
+`else
+  job_config_t free_config;
+
+  assign free_config    = '0;
+  assign image_base     = i_image_base;
+  assign map_base       = i_map_base;
+  assign chosen_address = i_chosen_address;
+`endif
+
+  always_comb begin
+    job_config            = free_config;
+    job_config.width      = SIZE_WIDTH'(FRAME_WIDTH);
+    job_config.height     = SIZE_WIDTH'(FRAME_HEIGHT);
+    job_config.image_base = image_base;
+    job_config.map_base   = map_base;
+  end
+
+  // Write master
+  logic                               busy;
+  logic                               error_valid;
+  error_report_t                      error_report;
+  logic                               credit_return;
+  logic                               bmap_valid;
+  bmap_request_t                      bmap_request;
+  logic                               bmap_read_valid;
+  logic          [  AXI_ID_WIDTH-1:0] awid;
+  address_t                           awaddr;
+  logic          [ AXI_LEN_WIDTH-1:0] awlen;
+  logic          [               2:0] awsize;
+  logic          [               1:0] awburst;
+  logic          [               3:0] awcache;
+  logic          [               2:0] awprot;
+  logic                               awvalid;
+  logic          [AXI_DATA_WIDTH-1:0] wdata;
+  logic          [AXI_STRB_WIDTH-1:0] wstrb;
+  logic                               wlast;
+  logic                               wvalid;
+  logic                               bready;
+
+  ngb_wdma u_wdma (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (i_start),
+      .i_map_start      (i_map_start),
+      .i_abort          (i_abort),
+      .i_config         (job_config),
+      .o_busy           (busy),
+      .o_error_valid    (error_valid),
+      .o_error          (error_report),
+      .i_pixel_valid    (i_pixel_valid),
+      .i_pixel          (i_pixel),
+      .o_credit_return  (credit_return),
+      .o_bmap_valid     (bmap_valid),
+      .o_bmap_request   (bmap_request),
+      .i_bmap_grant     (i_bmap_grant),
+      .i_bmap_read_valid(bmap_read_valid),
+      .i_bmap_read_data (i_bmap_read_data),
+      .o_awid           (awid),
+      .o_awaddr         (awaddr),
+      .o_awlen          (awlen),
+      .o_awsize         (awsize),
+      .o_awburst        (awburst),
+      .o_awcache        (awcache),
+      .o_awprot         (awprot),
+      .o_awvalid        (awvalid),
+      .i_awready        (i_awready),
+      .o_wdata          (wdata),
+      .o_wstrb          (wstrb),
+      .o_wlast          (wlast),
+      .o_wvalid         (wvalid),
+      .i_wready         (i_wready),
+      .i_bid            (i_bid),
+      .i_bresp          (i_bresp),
+      .i_bvalid         (i_bvalid),
+      .o_bready         (bready)
+  );
+
+  // Outputs the properties do not read
+  logic unused_signals;
+  assign unused_signals = ^{error_valid, error_report, awid, awsize, awburst, awcache, awprot, i_bid,
+                            bmap_request.write, bmap_request.write_data, bmap_request.write_mask};
+
+  // Place the chosen byte
+  address_t                         chosen_beat_address;
+  logic     [       BEAT_SHIFT-1:0] chosen_lane;
+  address_t                         chosen_image_offset;
+  address_t                         chosen_map_offset;
+  logic                             chosen_in_image;
+  logic                             chosen_in_map;
+  logic     [BLOCK_INDEX_WIDTH-1:0] chosen_record;
+  logic     [                  1:0] chosen_record_lane;
+
+  assign chosen_beat_address = {chosen_address[AXI_ADDR_WIDTH-1:BEAT_SHIFT], BEAT_SHIFT'(0)};
+  assign chosen_lane = chosen_address[BEAT_SHIFT-1:0];
+  assign chosen_image_offset = chosen_address - image_base;
+  assign chosen_map_offset = chosen_address - map_base;
+  assign chosen_in_image = chosen_image_offset < address_t'(IMAGE_BYTES);
+  assign chosen_in_map = chosen_map_offset < address_t'(MAP_BYTES);
+  assign chosen_record = BLOCK_INDEX_WIDTH'(chosen_map_offset >> 2);
+  assign chosen_record_lane = chosen_map_offset[1:0];
+
+  // Track the job
+  logic job_r;
+  logic aborted_r;
+  logic failed_r;
+  logic map_started_r;
+  logic job_end;
+  logic response;
+  logic response_error;
+
+  assign response = i_bvalid && bready;
+  assign response_error = response && i_bresp[1];
+  assign job_end = job_r && !busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_r         <= 1'b0;
+      aborted_r     <= 1'b0;
+      failed_r      <= 1'b0;
+      map_started_r <= 1'b0;
+    end else if (i_start) begin
+      job_r         <= 1'b1;
+      aborted_r     <= 1'b0;
+      failed_r      <= 1'b0;
+      map_started_r <= 1'b0;
+    end else begin
+      if (job_end) begin
+        job_r <= 1'b0;
+      end
+      if (i_abort) begin
+        aborted_r <= 1'b1;
+      end
+      if (response_error) begin
+        failed_r <= 1'b1;
+      end
+      if (i_map_start) begin
+        map_started_r <= 1'b1;
+      end
+    end
+  end
+
+  // Follow the filter, its credits and the address of its next byte
+  logic     [ PIXEL_COUNT_WIDTH-1:0] pixel_count_r;
+  logic     [CREDIT_COUNT_WIDTH-1:0] credit_r;
+  address_t                          pixel_address_r;
+  logic     [         COL_WIDTH-1:0] pixel_col_r;
+  logic                              pixel_odd_r;
+  logic                              pixel_chosen;
+  logic                              filter_done;
+
+  assign filter_done  = pixel_count_r == PIXEL_COUNT_WIDTH'(IMAGE_BYTES);
+  assign pixel_chosen = i_pixel_valid && (pixel_address_r == chosen_address);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      pixel_count_r   <= '0;
+      credit_r        <= CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
+      pixel_address_r <= image_base;
+      pixel_col_r     <= '0;
+      pixel_odd_r     <= 1'b0;
+    end else begin
+      credit_r <= credit_r +
+          (credit_return ? CREDIT_COUNT_WIDTH'(CREDIT_RETURN_BYTES) : '0) -
+          ((i_pixel_valid && !pixel_odd_r) ? CREDIT_COUNT_WIDTH'(CREDITS_PER_COLUMN) : '0);
+      if (i_pixel_valid) begin
+        pixel_count_r <= pixel_count_r + 1'b1;
+        pixel_odd_r   <= !pixel_odd_r;
+        if (!pixel_odd_r) begin
+          // Go down to the odd row
+          pixel_address_r <= pixel_address_r + address_t'(FRAME_WIDTH);
+        end else if (32'(pixel_col_r) == FRAME_WIDTH - 1) begin
+          // Go to the first column of the next strip
+          pixel_address_r <= pixel_address_r + 1'b1;
+          pixel_col_r     <= '0;
+        end else begin
+          // Go up to the next column of the even row
+          pixel_address_r <= pixel_address_r - address_t'(FRAME_WIDTH) + 1'b1;
+          pixel_col_r     <= pixel_col_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Answer block map reads one cycle after the grant
+  logic                         bmap_read_valid_r;
+  logic [BLOCK_INDEX_WIDTH-1:0] bmap_read_address_r;
+  logic                         record_chosen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bmap_read_valid_r <= 1'b0;
+    end else begin
+      bmap_read_valid_r <= bmap_valid && i_bmap_grant;
+    end
+    bmap_read_address_r <= bmap_request.address;
+  end
+
+  assign bmap_read_valid = bmap_read_valid_r;
+  assign record_chosen = bmap_read_valid_r && chosen_in_map &&
+      (bmap_read_address_r == chosen_record);
+
+  // Capture the byte expected at the chosen address
+  logic                   expected_valid_r;
+  logic [PIXEL_WIDTH-1:0] expected_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      expected_valid_r <= 1'b0;
+    end else if (pixel_chosen && chosen_in_image && !expected_valid_r) begin
+      expected_valid_r <= 1'b1;
+      expected_r       <= i_pixel;
+    end else if (record_chosen && !expected_valid_r) begin
+      expected_valid_r <= 1'b1;
+      expected_r       <= i_bmap_read_data[PIXEL_WIDTH*chosen_record_lane+:PIXEL_WIDTH];
+    end
+  end
+
+  // Count bursts on the address, data and response channels
+  logic                                aw_held_r;
+  logic                                aw_new;
+  logic                                aw_covers_chosen;
+  logic         [BEAT_INDEX_WIDTH-1:0] aw_chosen_beat;
+  burst_count_t                        aw_presented_r;
+  burst_count_t                        aw_accepted_r;
+  burst_count_t                        w_bursts_r;
+  logic         [BEAT_INDEX_WIDTH-1:0] w_beat_r;
+  burst_count_t                        b_count_r;
+  burst_count_t                        responses_owed;
+  logic                                w_transfer;
+
+  assign aw_new = awvalid && !aw_held_r;
+  assign aw_covers_chosen = (chosen_beat_address - awaddr) <
+      ((address_t'(awlen) + 1'b1) << BEAT_SHIFT);
+  assign aw_chosen_beat = BEAT_INDEX_WIDTH'((chosen_beat_address - awaddr) >> BEAT_SHIFT);
+  assign w_transfer = wvalid && i_wready;
+
+  // A burst is owed a response once its address and its last beat are through
+  always_comb begin
+    if ((aw_accepted_r - w_bursts_r) < burst_count_t'(8)) begin
+      responses_owed = w_bursts_r - b_count_r;
+    end else begin
+      responses_owed = aw_accepted_r - b_count_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r      <= 1'b0;
+      aw_presented_r <= '0;
+      aw_accepted_r  <= '0;
+      w_bursts_r     <= '0;
+      w_beat_r       <= '0;
+      b_count_r      <= '0;
+    end else begin
+      aw_held_r <= awvalid && !i_awready;
+      if (aw_new) begin
+        aw_presented_r <= aw_presented_r + 1'b1;
+      end
+      if (awvalid && i_awready) begin
+        aw_accepted_r <= aw_accepted_r + 1'b1;
+      end
+      if (w_transfer) begin
+        if (wlast) begin
+          w_bursts_r <= w_bursts_r + 1'b1;
+          w_beat_r   <= '0;
+        end else begin
+          w_beat_r <= w_beat_r + 1'b1;
+        end
+      end
+      if (response) begin
+        b_count_r <= b_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Follow the burst that covers the chosen byte
+  logic                                target_valid_r;
+  burst_count_t                        target_burst_r;
+  logic         [BEAT_INDEX_WIDTH-1:0] target_beat_r;
+  logic                                target_valid;
+  burst_count_t                        target_burst;
+  logic         [BEAT_INDEX_WIDTH-1:0] target_beat;
+  logic                                covered_r;
+  logic                                written_r;
+  logic                                w_on_target;
+  logic                                chosen_write;
+  logic         [     PIXEL_WIDTH-1:0] chosen_write_data;
+
+  always_comb begin
+    target_valid = target_valid_r;
+    target_burst = target_burst_r;
+    target_beat  = target_beat_r;
+    if (!target_valid_r && aw_new && aw_covers_chosen) begin
+      target_valid = 1'b1;
+      target_burst = aw_presented_r;
+      target_beat  = aw_chosen_beat;
+    end
+  end
+
+  assign w_on_target = w_transfer && target_valid && (w_bursts_r == target_burst) &&
+      (w_beat_r == target_beat);
+  assign chosen_write = w_on_target && wstrb[chosen_lane];
+  assign chosen_write_data = wdata[PIXEL_WIDTH*chosen_lane+:PIXEL_WIDTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      target_valid_r <= 1'b0;
+      covered_r      <= 1'b0;
+      written_r      <= 1'b0;
+    end else begin
+      if (aw_new && aw_covers_chosen) begin
+        covered_r <= 1'b1;
+      end
+      target_valid_r <= target_valid && !w_on_target;
+      target_burst_r <= target_burst;
+      target_beat_r  <= target_beat;
+      if (chosen_write) begin
+        written_r <= 1'b1;
+      end
+    end
+  end
+
+  // Name each violation, one expression each
+  logic covered_twice;
+  logic written_twice;
+  logic written_outside;
+  logic written_wrong;
+  logic missing_at_end;
+  logic data_before_address;
+  logic credit_overflow;
+
+  assign covered_twice = aw_new && aw_covers_chosen && covered_r;
+  assign written_twice = chosen_write && written_r;
+  assign written_outside = chosen_write && !chosen_in_image && !chosen_in_map;
+  assign written_wrong = chosen_write && (chosen_in_image || chosen_in_map) &&
+      (!expected_valid_r || chosen_write_data != expected_r);
+  assign missing_at_end = job_end && !aborted_r && !failed_r && (chosen_in_image || chosen_in_map) &&
+      !written_r;
+  assign data_before_address = w_transfer && (w_bursts_r == aw_presented_r) && !aw_new;
+  assign credit_overflow = credit_r > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
+
+  // Environment rules, one expression each
+  logic start_legal;
+  logic map_start_legal;
+  logic abort_legal;
+  logic pixel_legal;
+  logic response_legal;
+  logic buffers_apart;
+  logic record_stable;
+
+  // The sequencer starts an idle unit, never together with an abort
+  assign start_legal = !i_start || (!busy && !job_r && !i_abort);
+  // The drain starts once, after the last byte, and never after an abort
+  assign map_start_legal = !i_map_start || (job_r && filter_done && !map_started_r && !aborted_r);
+  assign abort_legal = !i_abort || !i_start;
+  // The filter sends its bytes in order while it holds credit, and stops at an abort
+  assign pixel_legal = !i_pixel_valid ||
+      (job_r && !aborted_r && !filter_done &&
+       (pixel_odd_r || credit_r >= CREDIT_COUNT_WIDTH'(CREDITS_PER_COLUMN)));
+  // The slave answers a burst only after its address and its last beat
+  assign response_legal = !i_bvalid || (responses_owed != '0);
+  // The image and the map do not share a beat and do not wrap at 4 GB
+  assign buffers_apart = image_base[BEAT_SHIFT-1:0] == '0 && map_base[BEAT_SHIFT-1:0] == '0 &&
+      image_base <= address_t'(-IMAGE_BYTES) && map_base <= address_t'(-MAP_BEAT_BYTES) &&
+      (map_base - image_base >= address_t'(IMAGE_BYTES)) &&
+      (image_base - map_base >= address_t'(MAP_BEAT_BYTES));
+  // The block map returns the same record on every read
+  assign record_stable = !record_chosen || !expected_valid_r || !chosen_in_map ||
+      (i_bmap_read_data[PIXEL_WIDTH*chosen_record_lane+:PIXEL_WIDTH] == expected_r);
+
+  // Proof helpers. Image beats are counted per row queue, queue 0 for even rows and
+  // queue 1 for odd rows, in the order the write master plans them. A helper
+  // invariant holds on every reachable cycle and lets the induction close.
+  localparam int WIDTH_SHIFT = $clog2(FRAME_WIDTH);
+  localparam int ROW_BEATS = FRAME_WIDTH / BEAT_BYTES;
+  localparam int STRIP_ROWS = FRAME_HEIGHT / 2;
+  localparam int QUEUE_BEATS = STRIP_ROWS * ROW_BEATS;
+  localparam int MAP_TOTAL_BEATS = MAP_BEAT_BYTES / BEAT_BYTES;
+  localparam int POSITION_WIDTH = 16;
+
+  typedef logic [POSITION_WIDTH-1:0] position_t;
+
+  // Queue and position of an image beat from its offset
+  function automatic position_t beat_position(input address_t offset);
+    address_t row;
+    row = offset >> WIDTH_SHIFT;
+    return position_t'((row >> 1) * ROW_BEATS) + position_t'(offset[WIDTH_SHIFT-1:BEAT_SHIFT]);
+  endfunction
+
+  function automatic logic beat_queue(input address_t offset);
+    return offset[WIDTH_SHIFT];
+  endfunction
+
+  // Planned position of each queue and of the map
+  position_t plan_position          [2];
+  position_t presented_position     [2];
+  logic      plan_shape_ok          [2];
+  address_t  aw_image_offset;
+  logic      aw_in_image;
+  logic      aw_in_map;
+  address_t  aw_map_offset;
+  position_t aw_beats;
+  position_t map_position;
+  position_t map_presented_position;
+  logic      map_shape_ok;
+
+  assign aw_image_offset = awaddr - image_base;
+  assign aw_map_offset = awaddr - map_base;
+  assign aw_in_image = aw_image_offset < address_t'(IMAGE_BYTES);
+  assign aw_in_map = aw_map_offset < address_t'(MAP_BEAT_BYTES);
+  assign aw_beats = position_t'(awlen) + 1'b1;
+
+  always_comb begin
+    for (int queue = 0; queue < 2; queue++) begin
+      if (u_wdma.plan_done_r[queue]) begin
+        plan_position[queue] = position_t'(QUEUE_BEATS);
+        plan_shape_ok[queue] = 1'b1;
+      end else begin
+        plan_position[queue] =
+            position_t'((STRIP_ROWS - 1 - 32'(u_wdma.plan_rows_left_r[queue])) * ROW_BEATS) +
+            position_t'(ROW_BEATS - 32'(u_wdma.plan_beats_left_r[queue]));
+        plan_shape_ok[queue] = u_wdma.plan_beats_left_r[queue] != '0 &&
+            32'(u_wdma.plan_beats_left_r[queue]) <= ROW_BEATS &&
+            32'(u_wdma.plan_rows_left_r[queue]) < STRIP_ROWS &&
+            u_wdma.plan_address_r[queue] == image_base +
+            address_t'((2 * (STRIP_ROWS - 1 - 32'(u_wdma.plan_rows_left_r[queue])) + queue) *
+                       FRAME_WIDTH) +
+            address_t'((ROW_BEATS - 32'(u_wdma.plan_beats_left_r[queue])) * BEAT_BYTES);
+      end
+      presented_position[queue] = plan_position[queue] -
+          ((aw_new && aw_in_image && beat_queue(aw_image_offset) == 1'(queue)) ? aw_beats : '0);
+    end
+    if (!u_wdma.map_active_r) begin
+      map_position = '0;
+      map_shape_ok = !u_wdma.map_plan_done_r;
+    end else if (u_wdma.map_plan_done_r) begin
+      map_position = position_t'(MAP_TOTAL_BEATS);
+      map_shape_ok = 1'b1;
+    end else begin
+      map_position = position_t'(MAP_TOTAL_BEATS - 32'(u_wdma.map_beats_left_r));
+      map_shape_ok = u_wdma.map_beats_left_r != '0 &&
+          32'(u_wdma.map_beats_left_r) <= MAP_TOTAL_BEATS &&
+          32'(u_wdma.map_records_r) == MAP_RECORDS &&
+          u_wdma.map_address_r == map_base + address_t'(map_position) * BEAT_BYTES;
+    end
+    map_presented_position = map_position - ((aw_new && aw_in_map) ? aw_beats : '0);
+  end
+
+  // A new burst that leaves both the image and the map
+  logic aw_outside;
+
+  assign aw_outside = aw_new &&
+      !((aw_image_offset <= address_t'(IMAGE_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
+         aw_image_offset < address_t'(IMAGE_BYTES)) ||
+        (aw_map_offset <= address_t'(MAP_BEAT_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
+         aw_map_offset < address_t'(MAP_BEAT_BYTES)));
+
+  // Helper invariants, each true on every reachable cycle
+  logic plan_consistent;
+  logic aw_consistent;
+  logic covered_consistent;
+  logic channel_counts_consistent;
+
+  assign plan_consistent = !(u_wdma.busy_r || job_r) ||
+      (plan_shape_ok[0] && plan_shape_ok[1] && map_shape_ok && job_r &&
+       (!u_wdma.map_active_r || 32'(u_wdma.map_records_r) == MAP_RECORDS));
+
+  // The burst that holds the chosen beat is still queued for the data channel
+  burst_count_t       target_distance;
+  logic         [1:0] target_slot;
+  logic               target_consistent;
+  logic               end_consistent;
+
+  assign target_distance = target_burst_r - w_bursts_r;
+  assign target_slot = u_wdma.u_burst_fifo.read_pointer_r + 2'(target_distance);
+  assign target_consistent = (w_beat_r == u_wdma.write_beat_r) &&
+      (u_wdma.write_pending ?
+          (u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.read_pointer_r][BEAT_INDEX_WIDTH-1:0]
+           >= w_beat_r) : (w_beat_r == '0)) &&
+      (!(u_wdma.busy_r || job_r) || (
+      (w_beat_r == u_wdma.write_beat_r) &&
+      (!(chosen_in_image || chosen_in_map) || covered_r == (target_valid_r || written_r)) &&
+      !(target_valid_r && written_r) &&
+      (chosen_in_image || chosen_in_map || !written_r) &&
+      (!target_valid_r ||
+       (covered_r && 32'(target_distance) < 32'(u_wdma.write_burst_count) &&
+        (target_distance != '0 || w_beat_r <= target_beat_r) &&
+        u_wdma.u_burst_fifo.storage_r[target_slot][BEAT_INDEX_WIDTH-1:0] >= target_beat_r &&
+        u_wdma.u_burst_fifo.storage_r[target_slot][BEAT_INDEX_WIDTH+:2] ==
+        (chosen_in_image ? {1'b0, beat_queue(
+      chosen_image_offset
+  )} : 2'd2)))));
+  // A job ends with all bursts planned and answered unless it stopped on an abort or error
+  assign end_consistent =
+      (!u_wdma.busy_r || !u_wdma.stopping_r || aborted_r || failed_r) &&
+      (!job_r || u_wdma.busy_r ||
+       (u_wdma.stopping_r || (u_wdma.plan_done_r == 2'b11 && u_wdma.map_plan_done_r)));
+  // A new address is the burst just planned, within one row or the map
+  assign aw_consistent = !aw_new ||
+      (u_wdma.busy_r && awaddr[BEAT_SHIFT-1:0] == '0 && 32'(awlen) < 16 &&
+       ((aw_in_image &&
+         32'(aw_image_offset[WIDTH_SHIFT-1:BEAT_SHIFT]) + 32'(aw_beats) <= ROW_BEATS &&
+         beat_position(
+      aw_image_offset
+  ) + aw_beats == plan_position[beat_queue(
+      aw_image_offset
+  )]) || (aw_in_map && u_wdma.map_active_r &&
+          position_t'(aw_map_offset >> BEAT_SHIFT) + aw_beats == map_position)));
+  // The chosen beat was covered exactly when it lies before the presented position
+  assign covered_consistent = !(u_wdma.busy_r || job_r) ||
+      (covered_r == (chosen_in_image ?
+          (beat_position(
+      chosen_image_offset
+  ) < presented_position[beat_queue(
+      chosen_image_offset
+  )]) : ((chosen_beat_address - map_base) < address_t'(MAP_BEAT_BYTES)) ?
+      (position_t'((chosen_beat_address - map_base) >> BEAT_SHIFT) < map_presented_position) :
+      1'b0));
+  // Bursts issued, presented, accepted and answered agree with the address queue
+  assign channel_counts_consistent =
+      ((aw_presented_r + burst_count_t'(aw_new)) ==
+       (aw_accepted_r + burst_count_t'(awvalid))) &&
+      (burst_count_t'(u_wdma.outstanding_count) ==
+       (aw_presented_r + burst_count_t'(aw_new) - b_count_r)) &&
+      (32'(u_wdma.outstanding_count) <= MAX_OUTSTANDING_BURSTS) &&
+      ((aw_accepted_r - b_count_r) <= burst_count_t'(MAX_OUTSTANDING_BURSTS)) &&
+      ((w_bursts_r - b_count_r) <= burst_count_t'(MAX_OUTSTANDING_BURSTS)) &&
+      (burst_count_t'(u_wdma.write_burst_count) ==
+       (aw_presented_r + burst_count_t'(aw_new) - w_bursts_r)) &&
+      (32'(u_wdma.write_burst_count) <= MAX_OUTSTANDING_BURSTS) &&
+      ((u_wdma.u_burst_fifo.write_pointer_r - u_wdma.u_burst_fifo.read_pointer_r) ==
+       2'(u_wdma.write_burst_count)) &&
+      ((u_wdma.u_address_fifo.write_pointer_r - u_wdma.u_address_fifo.read_pointer_r) ==
+       2'(u_wdma.outstanding_count)) &&
+      (u_wdma.busy_r || (!awvalid && u_wdma.outstanding_empty && u_wdma.write_burst_empty));
+
+  // A new address matches the newest burst queued for the data channel
+  logic newest_consistent;
+
+  assign newest_consistent =
+      ((aw_presented_r - w_bursts_r) <= burst_count_t'(MAX_OUTSTANDING_BURSTS)) &&
+      (!aw_new || 32'(u_wdma.write_burst_count) != 1 || w_beat_r == '0) &&
+      (!aw_new ||
+       (u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.write_pointer_r - 1'b1] ==
+        {(aw_in_image ? {1'b0, beat_queue(
+      aw_image_offset
+  )} : 2'd2), awlen[BEAT_INDEX_WIDTH-1:0]}));
+
+  // Bytes the write master took, words it completed and beats it sent per queue
+  int taken_bytes;
+  int queue_bytes[2];
+  int completed_words[2];
+  int sent_beats[2];
+  int queued_beats[2];
+  int beats_before_target;
+  int queued_map_beats;
+  logic [1:0] chosen_source;
+  int filter_columns;
+  int chosen_index;
+  int chosen_position;
+  int fewer_sent;
+  logic chosen_queue;
+  logic buffer_consistent;
+  logic credit_consistent;
+  logic chosen_data_consistent;
+
+  always_comb begin
+    taken_bytes = 32'(u_wdma.input_strip_r) * 2 * FRAME_WIDTH + 2 * 32'(u_wdma.input_col_r) +
+        32'(u_wdma.input_odd_r);
+    queue_bytes[0] = (taken_bytes + 1) / 2;
+    queue_bytes[1] = taken_bytes / 2;
+    for (int queue = 0; queue < 2; queue++) begin
+      completed_words[queue] = queue_bytes[queue] / BEAT_BYTES;
+      sent_beats[queue] = completed_words[queue] - 32'(u_wdma.stored_words_r[queue]);
+      queued_beats[queue] = 0;
+    end
+    // Count beats still queued on the data channel, per queue, and those ahead of the chosen beat
+    chosen_queue = beat_queue(chosen_image_offset);
+    chosen_source = chosen_in_image ? {1'b0, chosen_queue} : 2'd2;
+    beats_before_target = 0;
+    queued_map_beats = 0;
+    for (int entry = 0; entry < MAX_OUTSTANDING_BURSTS; entry++) begin
+      logic [                 1:0] slot;
+      logic [                 1:0] source;
+      logic [BEAT_INDEX_WIDTH-1:0] last_beat;
+      int                          remaining;
+      slot = u_wdma.u_burst_fifo.read_pointer_r + entry[1:0];
+      {source, last_beat} = u_wdma.u_burst_fifo.storage_r[slot];
+      remaining = 32'(last_beat) + 1 - ((entry == 0) ? 32'(u_wdma.write_beat_r) : 0);
+      if (entry < 32'(u_wdma.write_burst_count)) begin
+        if (source == 2'd0) begin
+          queued_beats[0] += remaining;
+        end
+        if (source == 2'd1) begin
+          queued_beats[1] += remaining;
+        end
+        if (source == 2'd2) begin
+          queued_map_beats += remaining;
+        end
+        if (entry < 32'(target_distance) && source == chosen_source) begin
+          beats_before_target += remaining;
+        end
+      end
+    end
+    filter_columns = (32'(pixel_count_r) + 1) / 2;
+    fewer_sent = (sent_beats[0] < sent_beats[1]) ? sent_beats[0] : sent_beats[1];
+    chosen_index = 32'(chosen_image_offset >> (WIDTH_SHIFT + 1)) * 2 * FRAME_WIDTH +
+        2 * 32'(chosen_image_offset[WIDTH_SHIFT-1:0]) + 32'(chosen_image_offset[WIDTH_SHIFT]);
+    chosen_position = 32'(beat_position(chosen_image_offset));
+  end
+
+  // Queues: pointers, counts and planned beats agree with the bytes taken and beats sent
+  assign buffer_consistent = !u_wdma.busy_r || (
+      (u_wdma.stopping_r ? (taken_bytes <= 32'(pixel_count_r)) :
+                           (taken_bytes == 32'(pixel_count_r))) &&
+      (32'(u_wdma.input_col_r) < FRAME_WIDTH) && (32'(u_wdma.input_strip_r) <= STRIP_ROWS) &&
+      (pixel_odd_r == pixel_count_r[0]) &&
+      (32'(pixel_col_r) == (32'(pixel_count_r) / 2) % FRAME_WIDTH) &&
+      (pixel_address_r == image_base +
+       address_t'((32'(pixel_count_r) / (2 * FRAME_WIDTH)) * 2 * FRAME_WIDTH) +
+       address_t'(32'(pixel_odd_r) * FRAME_WIDTH) + address_t'(pixel_col_r)) &&
+      (32'(u_wdma.stored_words_r[0]) <= completed_words[0]) &&
+      (32'(u_wdma.stored_words_r[1]) <= completed_words[1]) &&
+      ((queue_bytes[0] + BEAT_BYTES - 1) / BEAT_BYTES <= sent_beats[0] + 32) &&
+      ((queue_bytes[1] + BEAT_BYTES - 1) / BEAT_BYTES <= sent_beats[1] + 32) &&
+      (32'(u_wdma.write_pointer_r[0]) == completed_words[0] % 32) &&
+      (32'(u_wdma.write_pointer_r[1]) == completed_words[1] % 32) &&
+      (32'(u_wdma.read_pointer_r[0]) == sent_beats[0] % 32) &&
+      (32'(u_wdma.read_pointer_r[1]) == sent_beats[1] % 32) &&
+      (32'(u_wdma.ready_words_r[0]) + 32'(plan_position[0]) == completed_words[0]) &&
+      (32'(u_wdma.ready_words_r[1]) + 32'(plan_position[1]) == completed_words[1]) &&
+      (sent_beats[0] + queued_beats[0] == 32'(plan_position[0])) &&
+      (sent_beats[1] + queued_beats[1] == 32'(plan_position[1])));
+
+  // Credits held by the filter, owed by the write master and freed by sent beat pairs
+  assign credit_consistent = !u_wdma.busy_r ?
+      (u_wdma.credit_pending_r == '0 && !credit_overflow) : (
+      (32'(credit_r) + 2 * filter_columns + 8 * 32'(u_wdma.credit_pending_r) ==
+       IMAGE_BUFFER_BYTES + 16 * fewer_sent) &&
+      (32'(u_wdma.beat_balance_r) == sent_beats[0] - sent_beats[1]));
+
+  // The chosen byte waits in its buffer slot from the cycle it is taken until it is sent
+  logic chosen_capture_consistent;
+  logic chosen_target_consistent;
+  logic chosen_slot_consistent;
+
+  assign chosen_capture_consistent = (expected_valid_r == (chosen_index < 32'(pixel_count_r))) &&
+      (32'(pixel_count_r) <= IMAGE_BYTES);
+  assign chosen_target_consistent = !target_valid_r ||
+      (chosen_position == sent_beats[chosen_queue] + beats_before_target + 32'(target_beat_r) -
+       ((target_distance == '0) ? 32'(w_beat_r) : 0));
+  logic [PIXEL_WIDTH-1:0] chosen_slot_byte;
+  assign chosen_slot_byte =
+      u_wdma.image_buffer_r[chosen_queue][chosen_position[4:0]][PIXEL_WIDTH*chosen_lane+:PIXEL_WIDTH];
+  assign chosen_slot_consistent = chosen_index >= taken_bytes ||
+      chosen_position < sent_beats[chosen_queue] || chosen_slot_byte == expected_r;
+  assign chosen_data_consistent = !u_wdma.busy_r || !chosen_in_image ||
+      (chosen_capture_consistent && chosen_target_consistent && chosen_slot_consistent);
+
+  // Map records requested, received, buffered and sent agree with the planned map beats
+  int chosen_map_beat;
+  logic map_consistent;
+  logic chosen_map_consistent;
+  logic [PIXEL_WIDTH-1:0] chosen_map_byte;
+
+  assign chosen_map_beat = 32'(chosen_record) / 2;
+  assign chosen_map_byte = u_wdma.map_buffer_r[chosen_map_beat[2:0]][PIXEL_WIDTH*chosen_lane+:PIXEL_WIDTH];
+
+  assign map_consistent = !u_wdma.busy_r || (
+      (u_wdma.map_active_r ||
+       (u_wdma.map_request_r == '0 && u_wdma.map_receive_r == '0 && u_wdma.map_sent_r == '0 &&
+        u_wdma.map_ready_beats_r == '0 && !bmap_read_valid_r && !u_wdma.map_plan_done_r)) &&
+      (32'(u_wdma.map_request_r) == 32'(u_wdma.map_receive_r) + 32'(bmap_read_valid_r)) &&
+      (!bmap_read_valid_r || 32'(bmap_read_address_r) == 32'(u_wdma.map_receive_r)) &&
+      (32'(u_wdma.map_request_r) <= MAP_RECORDS) &&
+      ((32'(u_wdma.map_request_r) + 1) / 2 <= 32'(u_wdma.map_sent_r) + MAP_BUFFER_BEATS) &&
+      (32'(u_wdma.map_ready_beats_r) + 32'(map_position) == 32'(u_wdma.map_receive_r) / 2) &&
+      (32'(u_wdma.map_sent_r) + queued_map_beats == 32'(map_position)));
+
+  assign chosen_map_consistent = !u_wdma.busy_r || !chosen_in_map || (
+      (expected_valid_r == (32'(chosen_record) < 32'(u_wdma.map_receive_r))) &&
+      (!target_valid_r ||
+       (chosen_map_beat == 32'(u_wdma.map_sent_r) + beats_before_target + 32'(target_beat_r) -
+        ((target_distance == '0) ? 32'(w_beat_r) : 0))) &&
+      (32'(chosen_record) >= 32'(u_wdma.map_receive_r) ||
+       chosen_map_beat < 32'(u_wdma.map_sent_r) || chosen_map_byte == expected_r));
+
+`ifdef FORMAL
+  // Start in reset
+  logic formal_initial_r = 1'b1;
+
+  always_ff @(posedge i_clk) formal_initial_r <= 1'b0;
+
+  always_comb begin
+    if (formal_initial_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  assume property (@(posedge i_clk) !i_rst_n || start_legal);
+  assume property (@(posedge i_clk) !i_rst_n || map_start_legal);
+  assume property (@(posedge i_clk) !i_rst_n || abort_legal);
+  assume property (@(posedge i_clk) !i_rst_n || pixel_legal);
+  assume property (@(posedge i_clk) !i_rst_n || response_legal);
+  assume property (@(posedge i_clk) buffers_apart);
+  assume property (@(posedge i_clk) !i_rst_n || record_stable);
+
+  // Prove each address burst stays inside and covers the chosen beat at most once
+  assert property (@(posedge i_clk) !i_rst_n || !covered_twice);
+  assert property (@(posedge i_clk) !i_rst_n || !aw_outside);
+  assert property (@(posedge i_clk) !i_rst_n || plan_consistent);
+  assert property (@(posedge i_clk) !i_rst_n || aw_consistent);
+  assert property (@(posedge i_clk) !i_rst_n || covered_consistent);
+  assert property (@(posedge i_clk) !i_rst_n || channel_counts_consistent);
+
+`ifdef NGB_FORMAL_WRITE
+  // Prove the chosen byte is written once, only inside and by the end of the job
+  assert property (@(posedge i_clk) !i_rst_n || !written_twice);
+  assert property (@(posedge i_clk) !i_rst_n || !written_outside);
+  assert property (@(posedge i_clk) !i_rst_n || !missing_at_end);
+  assert property (@(posedge i_clk) !i_rst_n || !data_before_address);
+  assert property (@(posedge i_clk) !i_rst_n || target_consistent);
+  assert property (@(posedge i_clk) !i_rst_n || end_consistent);
+  assert property (@(posedge i_clk) !i_rst_n || newest_consistent);
+`endif
+
+`ifdef NGB_FORMAL_DATA_IMAGE
+  // Split the data proof, this task follows a chosen byte of the image only
+  assume property (@(posedge i_clk) chosen_in_image);
+`endif
+`ifdef NGB_FORMAL_EVEN_ROW
+  // Split the image data proof by the row of the chosen byte, to keep each run short
+  assume property (@(posedge i_clk) !beat_queue(chosen_image_offset));
+`endif
+`ifdef NGB_FORMAL_ODD_ROW
+  assume property (@(posedge i_clk) beat_queue(chosen_image_offset));
+`endif
+`ifdef NGB_FORMAL_DATA_MAP
+  // Split the data proof, this task follows a chosen byte of the map only
+  assume property (@(posedge i_clk) chosen_in_map);
+`endif
+
+`ifdef NGB_FORMAL_DATA_IMAGE
+  // Prove a chosen image byte carries the right data and credits stay within the buffer
+  assert property (@(posedge i_clk) !i_rst_n || !written_wrong);
+  assert property (@(posedge i_clk) !i_rst_n || !credit_overflow);
+  assert property (@(posedge i_clk) !i_rst_n || buffer_consistent);
+  assert property (@(posedge i_clk) !i_rst_n || credit_consistent);
+  assert property (@(posedge i_clk) !i_rst_n || chosen_data_consistent);
+`endif
+
+`ifdef NGB_FORMAL_DATA_MAP
+  // Prove a chosen map byte carries the right data
+  assert property (@(posedge i_clk) !i_rst_n || !written_wrong);
+  assert property (@(posedge i_clk) !i_rst_n || map_consistent);
+  assert property (@(posedge i_clk) !i_rst_n || chosen_map_consistent);
+`endif
+`else
+  // The one-expression forms serve the proof only
+  logic unused_proof_signals;
+  assign unused_proof_signals = ^{covered_twice, written_twice, written_outside, written_wrong,
+                                  missing_at_end, data_before_address, aw_outside};
+
+  // Count property failures and the cycles that exercise each property
+  localparam int CHECKS = 26;
+  string       check_name    [CHECKS];
+  int unsigned check_failures[CHECKS];
+  int unsigned check_triggers[CHECKS];
+
+  initial begin
+    check_name[0]  = "chosen beat covered by one burst";
+    check_name[1]  = "chosen byte written once";
+    check_name[2]  = "no write outside image and map";
+    check_name[3]  = "chosen byte has the right data";
+    check_name[4]  = "chosen byte written by the end";
+    check_name[5]  = "data never ahead of its address";
+    check_name[6]  = "credits never above the buffer";
+    check_name[7]  = "environment: start";
+    check_name[8]  = "environment: map start";
+    check_name[9]  = "environment: abort";
+    check_name[10] = "environment: filter bytes";
+    check_name[11] = "environment: write responses";
+    check_name[12] = "environment: buffers apart";
+    check_name[13] = "environment: block map records";
+    check_name[14] = "helper: plan consistent";
+    check_name[15] = "helper: new address consistent";
+    check_name[16] = "helper: coverage consistent";
+    check_name[17] = "helper: channel counts consistent";
+    check_name[18] = "helper: chosen burst consistent";
+    check_name[19] = "helper: job end consistent";
+    check_name[20] = "helper: buffer queues consistent";
+    check_name[21] = "helper: credits consistent";
+    check_name[22] = "helper: chosen image byte consistent";
+    check_name[23] = "helper: map records consistent";
+    check_name[24] = "helper: chosen map byte consistent";
+    check_name[25] = "helper: newest burst consistent";
+    for (int check = 0; check < CHECKS; check++) begin
+      check_failures[check] = 0;
+      check_triggers[check] = 0;
+    end
+  end
+
+  // Count the cycles in which each antecedent holds
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      check_triggers[0]  <= check_triggers[0] + 32'(aw_new && aw_covers_chosen);
+      check_triggers[1]  <= check_triggers[1] + 32'(chosen_write);
+      check_triggers[2]  <= check_triggers[2] + 32'(w_transfer);
+      check_triggers[3]  <= check_triggers[3] + 32'(chosen_write);
+      check_triggers[4]  <= check_triggers[4] + 32'(job_end && !aborted_r && !failed_r);
+      check_triggers[5]  <= check_triggers[5] + 32'(w_transfer);
+      check_triggers[6]  <= check_triggers[6] + 32'(credit_return);
+      check_triggers[7]  <= check_triggers[7] + 32'(i_start);
+      check_triggers[8]  <= check_triggers[8] + 32'(i_map_start);
+      check_triggers[9]  <= check_triggers[9] + 32'(i_abort);
+      check_triggers[10] <= check_triggers[10] + 32'(i_pixel_valid);
+      check_triggers[11] <= check_triggers[11] + 32'(response);
+      check_triggers[12] <= check_triggers[12] + 32'(i_start);
+      check_triggers[13] <= check_triggers[13] + 32'(record_chosen);
+      check_triggers[14] <= check_triggers[14] + 32'(busy);
+      check_triggers[15] <= check_triggers[15] + 32'(aw_new);
+      check_triggers[16] <= check_triggers[16] + 32'(busy);
+      check_triggers[17] <= check_triggers[17] + 32'(busy);
+      check_triggers[18] <= check_triggers[18] + 32'(target_valid_r);
+      check_triggers[19] <= check_triggers[19] + 32'(job_end);
+      check_triggers[20] <= check_triggers[20] + 32'(busy);
+      check_triggers[21] <= check_triggers[21] + 32'(busy);
+      check_triggers[22] <= check_triggers[22] + 32'(busy && chosen_in_image);
+      check_triggers[23] <= check_triggers[23] + 32'(busy && u_wdma.map_active_r);
+      check_triggers[24] <= check_triggers[24] + 32'(busy && chosen_in_map);
+      check_triggers[25] <= check_triggers[25] + 32'(aw_new);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (aw_new && aw_covers_chosen) |-> !covered_r)
+  else begin
+    check_failures[0]++;
+    $display("ngb_formal_wdma: beat of %h covered by two bursts", chosen_address);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_write |-> !written_r)
+  else begin
+    check_failures[1]++;
+    $display("ngb_formal_wdma: byte %h written twice", chosen_address);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   chosen_write |-> (chosen_in_image || chosen_in_map))
+  else begin
+    check_failures[2]++;
+    $display("ngb_formal_wdma: byte %h written outside image and map", chosen_address);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (chosen_write && (chosen_in_image || chosen_in_map)) |->
+                   (expected_valid_r && chosen_write_data == expected_r))
+  else begin
+    check_failures[3]++;
+    $display("ngb_formal_wdma: byte %h written with %h, expected %h", chosen_address,
+             chosen_write_data, expected_r);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (job_end && !aborted_r && !failed_r && (chosen_in_image || chosen_in_map)) |->
+                   written_r)
+  else begin
+    check_failures[4]++;
+    $display("ngb_formal_wdma: job ended without writing byte %h", chosen_address);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   w_transfer |-> (w_bursts_r != aw_presented_r || aw_new))
+  else begin
+    check_failures[5]++;
+    $display("ngb_formal_wdma: write data before its address");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   credit_return |=> credit_r <= CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES))
+  else begin
+    check_failures[6]++;
+    $display("ngb_formal_wdma: credits above the buffer size");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> start_legal)
+  else check_failures[7]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_start |-> map_start_legal)
+  else check_failures[8]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> abort_legal)
+  else check_failures[9]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pixel_valid |-> pixel_legal)
+  else check_failures[10]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> response_legal)
+  else check_failures[11]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> buffers_apart)
+  else check_failures[12]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_chosen |-> record_stable)
+  else check_failures[13]++;
+
+  // Check the proof helpers
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) plan_consistent)
+  else check_failures[14]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_consistent)
+  else check_failures[15]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) covered_consistent)
+  else check_failures[16]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_counts_consistent)
+  else check_failures[17]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) target_consistent)
+  else check_failures[18]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_consistent)
+  else check_failures[19]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_consistent)
+  else check_failures[20]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_consistent)
+  else check_failures[21]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_data_consistent)
+  else check_failures[22]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_consistent)
+  else check_failures[23]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_map_consistent)
+  else check_failures[24]++;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) newest_consistent)
+  else check_failures[25]++;
+`endif
+
+endmodule

@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# Check that each proof fails on a copy of the design with a deliberate test bug
+
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build_dir=$root/build/formal/mutants
+time_limit=${FORMAL_TIMEOUT:-330}
+
+# Deliberate test bugs: name, proof file, task, RTL file, text, replacement
+mutants=(
+  "kbank_load_active|kbank.sby|prove|ngb_kbank.sv|load_target_r <= !active_r;|load_target_r <= active_r;"
+  "ctl_accept_with_start|ctl.sby|mem|ngb_ctl.sv|state_r == PHASE_IDLE \&\& !i_start \&\&|state_r == PHASE_IDLE \&\&"
+  "ctl_deny_released_early|ctl.sby|mem|ngb_ctl.sv|if (i_qreqn_sync) begin|if (i_qreqn_sync \|\| power_r == POWER_DENIED) begin"
+  "wdma_no_row_skip|wdma.sby|address|ngb_wdma.sv|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT) + AXI_ADDR_WIDTH'(i_config.width);|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT);"
+  "wdma_done_before_map|wdma.sby|write|ngb_wdma.sv|(plan_done_r == '1 \&\& map_plan_done_r)|(plan_done_r == '1)"
+  "wdma_early_last_beat|wdma.sby|write|ngb_wdma.sv|BURST_BEAT_WIDTH'(select_beats - 1'b1)}),|BURST_BEAT_WIDTH'(select_beats - 2'd2)}),"
+)
+
+passed=0
+failed=0
+for mutant in "${mutants[@]}"; do
+  IFS='|' read -r name file task source text replacement <<<"$mutant"
+  text=${text//\\/}
+  replacement=${replacement//\\/}
+  work=$build_dir/$name
+  rm -rf "$work"
+  mkdir -p "$work/rtl" "$work/formal"
+  cp "$root"/rtl/*.sv "$work/rtl/"
+  cp "$root"/formal/*.sv "$root"/formal/*.sby "$work/formal/"
+  if ! python3 - "$work/rtl/$source" "$text" "$replacement" <<'PYTHON'
+import sys
+path, text, replacement = sys.argv[1:4]
+source = open(path).read()
+if source.count(text) != 1:
+    sys.exit(1)
+open(path, "w").write(source.replace(text, replacement))
+PYTHON
+  then
+    echo "mutants: $name FAIL, the text to change is not found once in $source"
+    failed=$((failed + 1))
+    continue
+  fi
+  echo "mutants: $name running $file $task"
+  status=0
+  (cd "$work/formal" && timeout "$time_limit" sby -f -d "$work/proof" "$file" "$task" \
+    >"$work/proof.log" 2>&1) || status=$?
+  if grep -q "DONE (FAIL" "$work/proof.log"; then
+    echo "mutants: $name PASS, counterexample found"
+    passed=$((passed + 1))
+  elif grep -q "DONE (UNKNOWN" "$work/proof.log"; then
+    echo "mutants: $name PASS, proof no longer closes (induction fails, no base-case trace)"
+    passed=$((passed + 1))
+  elif grep -q "DONE (PASS" "$work/proof.log"; then
+    echo "mutants: $name FAIL, the proof still passes"
+    failed=$((failed + 1))
+  else
+    echo "mutants: $name FAIL, no result (status $status), see the log"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "mutants: $passed passed, $failed failed"
+[ $failed -eq 0 ]

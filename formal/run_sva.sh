@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# Run the proof harnesses in Verilator with random stimulus
+
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build_dir=$root/build/formal/sva
+seed=${SEED:-1}
+
+# Harnesses: name and the design files each needs
+harnesses=(
+  "wdma rtl/ngb_pkg.sv rtl/ngb_fifo.sv rtl/ngb_wdma.sv"
+  "kbank rtl/ngb_pkg.sv rtl/ngb_sram_sp.sv rtl/ngb_kbank.sv"
+  "ctl rtl/ngb_pkg.sv rtl/ngb_ctl.sv"
+)
+
+cd "$root"
+passed=0
+failed=0
+for harness in "${harnesses[@]}"; do
+  read -r name sources <<<"$harness"
+  work=$build_dir/$name
+  mkdir -p "$work"
+  echo "sva: $name building, log in build/formal/sva/$name/build.log"
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique \
+      --top-module "ngb_formal_${name}_tb" -Mdir "$work/obj" -o sim \
+      $sources "formal/ngb_formal_$name.sv" "formal/ngb_formal_${name}_tb.sv" \
+      >"$work/build.log" 2>&1; then
+    echo "sva: $name FAIL, build error"
+    failed=$((failed + 1))
+    continue
+  fi
+  echo "sva: $name running with seed $seed, log in build/formal/sva/$name/run.log"
+  status=0
+  timeout 600 "$work/obj/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+    >"$work/run.log" 2>&1 || status=$?
+  summary=$(grep -E "^$name harness: [0-9]+ passed, [0-9]+ failed" "$work/run.log" | tail -n 1)
+  if [ $status -ne 0 ] || [ -z "$summary" ] || grep -q "%Error" "$work/run.log"; then
+    grep -E "FAIL|%Error" "$work/run.log" | head -n 5
+    echo "sva: $name FAIL, ${summary:-no summary line}, exit status $status"
+    failed=$((failed + 1))
+  elif [[ "$summary" =~ ", 0 failed" ]]; then
+    echo "sva: $name PASS, ${summary#*: }"
+    passed=$((passed + 1))
+  else
+    grep -E "FAIL" "$work/run.log" | head -n 5
+    echo "sva: $name FAIL, ${summary#*: }"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "sva: $passed passed, $failed failed"
+[ $failed -eq 0 ]
