@@ -47,14 +47,16 @@ the algorithm are specified in `doc/interface.rst`.
 ## Running
 
 ```
-make lint test elab
+make lint test elab formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs
-the reference checks, the unit tests and the top-level suite, and `make elab`
-elaborates both builds in Yosys and checks for latches, loops and undriven or
-multiply driven nets. `make help` lists the other targets. CI runs
-`.ci/run`, which installs SciPy and then runs the same command.
+`make lint` runs Verilator `-Wall` and slang on both builds. `make test` runs
+the reference checks, the unit tests, the top-level suite and the accuracy
+targets. `make elab` elaborates both builds in Yosys and checks for latches,
+loops and undriven or multiply driven nets. `make formal` runs the SymbiYosys
+proofs and `make mutants` the mutant table. `make synth` synthesizes for IHP
+SG13G2 and checks setup timing, and `make help` lists the other targets. CI
+runs `.ci/run`, which installs SciPy and then runs the command above.
 
 ## Measured results
 
