@@ -60,7 +60,28 @@ runs `.ci/run`, which installs SciPy and then runs the command above.
 
 ## Measured results
 
-MEASURED_RESULTS
+Every figure was read from the run of the make target named beside it, on the
+committed design. The targets are the customer's.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Job start to last write response, 256 x 400 all foreground, fill excluded | at most 210,000 cycles | 201,043 cycles | `make test` (`top/budget_256x400`) |
+| Pass 1, pass 2, pass 3 of that job | about 25,600, 51,200, 108,000 | 25,612, 51,796, 121,696 | `make test` (`top/budget_256x400`) |
+| Adder-tree clock enable, 40% background print (one region) | at most 65% of pass 3 | 53.2% | `make test` (`top/gating_partial`) |
+| Normalization clock enable, same print | at most 65% of pass 3 | 7.3% | `make test` (`top/gating_partial`) |
+| Tree and normalization enables, 39% background print split by a gap | at most 65% of pass 3 | 54.5% and 7.6% | `make test` (`top/gating_split`) |
+| Coherent foreground blocks in the same or an adjacent bin as the double-precision NumPy version, 23 synthetic prints | at least 98% | 100.00% | `make targets` |
+| Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 97.18% | `make targets` |
+| Filter error against `scipy.ndimage.correlate` with unquantized kernels, foreground pixels | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.060 LSB | `make targets` |
+| Setup slack at 64 MHz, slow corner, before placement | at least 0 | +4.065 ns | `make synth` |
+| Cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 257,023 cells, 28,749 flops | `make synth` |
+
+Pass 3 runs longer than the architecture's 108,000-cycle estimate because it
+starts with a normalization pre-pass, which keeps the normalization multipliers
+off for most of pass 3. No layout was run, so the timing figure has no wire
+load or clock tree. Two prints miss the analytic orientation figure on their
+own. These and the other known weaknesses are listed in
+`doc/known_issues.rst`.
 
 ## Layout of the repository
 
@@ -72,6 +93,8 @@ MEASURED_RESULTS
 | `dv/py/` | print and kernel generators, double-precision reference, target checks |
 | `dv/tb/` | top-level testbench and tests |
 | `dv/unit/` | unit testbenches |
+| `dv/mutants/` | mutant table and its runner |
+| `formal/` | SymbiYosys harnesses and proofs |
 | `dv/tests/cases/` | generated frames and kernels |
-| `doc/` | specification, design review, known issues |
+| `doc/` | specification, design review, formal proofs, known issues |
 | `sw/` | register header |
