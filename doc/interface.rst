@@ -682,7 +682,9 @@ When a read or write error occurs, or ABORT is written, the job leaves its
 phase for the abort drain. No new AXI burst is issued, issued write bursts get
 all their data, and every outstanding response is collected. The job then ends
 with ERROR or ABORTED. What was written before is left in memory. An error that
-arrives during the abort drain only reaches the error log.
+arrives during the abort drain only reaches the error log, and an ABORT
+written during the drain that follows an error is ignored, so that job ends
+with ERROR.
 
 A job that ends with DONE has written every byte of the image and the map
 exactly once and nothing else.
@@ -736,8 +738,8 @@ The 40 canonical kernels take 6,400 bytes. Kernel ``q = 8 * o + f`` has
 canonical orientation ``o`` (0 to 4) and frequency bin ``f`` (0 to 7) and fills
 128-bit words ``10q`` to ``10q + 9``. Word ``w`` holds coefficients ``12w`` to
 ``12w + 11``, coefficient ``12w + j`` in bits ``10j + 9 : 10j`` as a two's
-complement number. Word 9 holds coefficients 108 to 112 and its upper bits are
-ignored. A word is 16 little-endian bytes at byte offset ``16 * (10q + w)``, in
+complement number. Bits 127:120 of words 0 to 8 are ignored. Word 9 holds
+coefficients 108 to 112 and its upper bits are ignored. A word is 16 little-endian bytes at byte offset ``16 * (10q + w)``, in
 memory from ``KERNEL_BASE`` and in the kernel window.
 
 AXI and stream behaviour
@@ -751,9 +753,10 @@ address order. A burst never crosses a 4 KB boundary or the end of a frame row.
 At most 4 bursts are outstanding (address accepted, last beat not yet
 received). ``o_rready`` is high whenever the read master is active. A kernel
 load reads 6,400 bytes from ``KERNEL_BASE`` under the same rules without row
-ends. When a beat returns SLVERR or DECERR, the address of its burst is logged,
-no further burst is issued, the outstanding bursts are received and discarded,
-and the job or load ends with an error. A failed kernel load leaves ``KVALID``
+ends. When a beat returns SLVERR or DECERR, the address of its burst is logged
+once, however many of its beats fail. No further burst is issued, the
+outstanding bursts are received and discarded, and the job or load ends with an
+error. A failed kernel load leaves ``KVALID``
 clear. A successful one sets it and KLOAD_DONE.
 
 Write master

@@ -244,6 +244,8 @@ package ngb_tb_pkg;
     int unsigned ar_stall_until;
     int unsigned r_stall_until;
     ngb_error_range_t error_ranges[$];
+    // Answer only the beats inside an error range with its error, not the whole burst
+    bit error_per_beat;
 
     // Regions that may be read
     bit [31:0] frame_base;
@@ -270,6 +272,7 @@ package ngb_tb_pkg;
     int unsigned ar_count;
     int unsigned beat_count;
     int unsigned error_beats;
+    int unsigned rready_low;
 
     function new(virtual ngb_tb_if vif, ngb_log log, ngb_memory memory);
       this.vif = vif;
@@ -282,11 +285,13 @@ package ngb_tb_pkg;
       stall_percent = 0;
       stall_min = 50;
       stall_max = 300;
+      error_per_beat = 1'b0;
       frame_bytes = 0;
       kernel_enable = 1'b0;
       ar_count = 0;
       beat_count = 0;
       error_beats = 0;
+      rready_low = 0;
       reset();
     endfunction
 
@@ -367,7 +372,7 @@ package ngb_tb_pkg;
         r_valid = 1'b1;
         vif.rvalid = 1'b1;
         vif.rdata = memory.read_word(address);
-        vif.rresp = bursts[0].resp;
+        vif.rresp = error_per_beat ? response_of(address, 0) : bursts[0].resp;
         vif.rlast = bursts[0].beat == bursts[0].length;
       end else begin
         vif.rvalid = 1'b0;
@@ -459,10 +464,13 @@ package ngb_tb_pkg;
         ar_waiting = 1'b0;
         ar_valid_before = 1'b0;
       end
+      // The read master is active while a burst is outstanding
+      if (bursts.size() > 0 && vif.rready !== 1'b1 && rready_low++ < 5)
+        log.fail($sformatf("RREADY low with %0d read bursts outstanding", bursts.size()));
       if (r_valid && vif.rready) begin
         r_valid = 1'b0;
         beat_count++;
-        if (bursts[0].resp != AXI_RESP_OKAY) begin
+        if (vif.rresp != AXI_RESP_OKAY) begin
           if (error_cycle < 0) begin
             error_cycle = log.cycle;
             first_error_address = bursts[0].address;
@@ -536,12 +544,14 @@ package ngb_tb_pkg;
     bit b_valid;
     int unsigned aw_stall_until;
     int unsigned w_stall_until;
+    int unsigned b_stall_until;
     int error_cycle;
     int stop_cycle;
     int unsigned late_addresses;
     int unsigned aw_count;
     int unsigned beat_count;
     int unsigned error_responses;
+    int unsigned bready_low;
     bit [31:0] first_error_address;
 
     function new(virtual ngb_tb_if vif, ngb_log log, ngb_memory memory);
@@ -559,6 +569,7 @@ package ngb_tb_pkg;
       map_records = 0;
       aw_count = 0;
       beat_count = 0;
+      bready_low = 0;
       reset();
     endfunction
 
@@ -573,6 +584,7 @@ package ngb_tb_pkg;
       b_valid = 1'b0;
       aw_stall_until = 0;
       w_stall_until = 0;
+      b_stall_until = 0;
       vif.awready = 1'b0;
       vif.wready = 1'b0;
       vif.bvalid = 1'b0;
@@ -648,7 +660,8 @@ package ngb_tb_pkg;
       vif.awready = log.cycle >= aw_stall_until && log.chance(aw_ready_percent);
       vif.wready  = log.cycle >= w_stall_until && log.chance(w_ready_percent);
       if (b_valid) return;
-      if (responses.size() > 0 && responses[0].ready_cycle <= log.cycle) begin
+      if (responses.size() > 0 && responses[0].ready_cycle <= log.cycle &&
+          log.cycle >= b_stall_until) begin
         b_valid = 1'b1;
         vif.bvalid = 1'b1;
         vif.bresp = responses[0].resp;
@@ -831,7 +844,9 @@ package ngb_tb_pkg;
         w_waiting = 1'b0;
       end
 
-      // Write response
+      // Write response, BREADY high while the write master has a burst outstanding
+      if (outstanding > 0 && vif.bready !== 1'b1 && bready_low++ < 5)
+        log.fail($sformatf("BREADY low with %0d write bursts outstanding", outstanding));
       if (b_valid && vif.bready) begin
         b_valid = 1'b0;
         if (outstanding == 0) log.fail("B response with no burst outstanding");
@@ -860,6 +875,7 @@ package ngb_tb_pkg;
     ngb_log log;
     beat_t beats[$];
     int unsigned gap_percent;
+    int unsigned gap_until;
     bit t_valid;
     int unsigned taken;
 
@@ -873,6 +889,7 @@ package ngb_tb_pkg;
 
     function void reset();
       t_valid = 1'b0;
+      gap_until = 0;
       vif.tvalid = 1'b0;
       vif.tdata = '0;
       vif.tuser = 1'b0;
@@ -912,7 +929,7 @@ package ngb_tb_pkg;
         return;
       end
       if (t_valid) return;
-      if (beats.size() > 0 && !log.chance(gap_percent)) begin
+      if (beats.size() > 0 && log.cycle >= gap_until && !log.chance(gap_percent)) begin
         t_valid = 1'b1;
         vif.tvalid = 1'b1;
         vif.tdata = beats[0].data;
@@ -1086,10 +1103,11 @@ package ngb_tb_pkg;
           mismatches++;
           if (mismatches <= 8)
             log.fail($sformatf(
-                     "%s: pixel (row %0d, col %0d) is %0d, expected %0d (block %0d)",
+                     "%s: pixel (row %0d, col %0d) at 0x%08h is %0d, expected %0d (block %0d)",
                      what,
                      i / width,
                      i % width,
+                     job.image_base + i,
                      seen,
                      image[i],
                      (i / width / 16) * (width / 16) + (i % width) / 16
@@ -1104,9 +1122,10 @@ package ngb_tb_pkg;
           mismatches++;
           if (mismatches <= 16)
             log.fail($sformatf(
-                     "%s: record %0d is %08h, expected %08h (orientation %0d/%0d frequency %0d/%0d foreground %0d/%0d coherence %0d/%0d mean %0d/%0d gain %0d/%0d)",
+                     "%s: record %0d at 0x%08h is %08h, expected %08h (orientation %0d/%0d frequency %0d/%0d foreground %0d/%0d coherence %0d/%0d mean %0d/%0d gain %0d/%0d)",
                      what,
                      b,
+                     job.map_base + 4 * b,
                      seen,
                      records[b],
                      seen[3:0],

@@ -2,6 +2,7 @@
 package ngb_tb_tests_pkg;
   import ngb_pkg::*;
   import ngb_tb_pkg::*;
+  import ngb_tb_random_pkg::*;
 
   class ngb_tests;
     virtual ngb_tb_if vif;
@@ -67,6 +68,9 @@ package ngb_tb_tests_pkg;
         "stream_tuser_mid": test_stream_malformed("tuser_mid");
         "window_busy": test_window_busy();
         "window_idle": test_window_idle();
+        "random_jobs", "random_jobs_stream", "random_frames_stream", "random_errors",
+            "random_errors_stream", "random_seeds":
+        run_random();
         default: begin
           string name;
           if (test_name.len() > 6 && test_name.substr(0, 5) == "print_") begin
@@ -79,6 +83,19 @@ package ngb_tb_tests_pkg;
       endcase
       env.wait_cycles(10);
       env.finish();
+    endtask
+
+    // Random tests, in their own class
+    task automatic run_random();
+      ngb_random_tests random_tests = new(vif, env, case_directory);
+      case (test_name)
+        "random_jobs": random_tests.test_random_jobs(12);
+        "random_jobs_stream": random_tests.test_random_jobs(6);
+        "random_errors": random_tests.test_random_errors(14);
+        "random_frames_stream": random_tests.test_random_frames_stream(6);
+        "random_errors_stream": random_tests.test_random_errors(8);
+        default: random_tests.test_random_seeds();
+      endcase
     endtask
 
     // Reset and load the kernels

@@ -1,16 +1,22 @@
 #!/usr/bin/env bash
 # Build and run the top-level tests
 #
-# usage: dv/tb/run_top.sh [-j N] [--list] [NAME...]
+# usage: dv/tb/run_top.sh [-j N] [--list] [NAME[@SEED]...]
 #
 # With no NAME every test runs. Each build (ngb_top_mem, ngb_top_stream) is
-# compiled once into build/top_mem or build/top_stream and reused while no
-# source is newer than it. Each test runs with a fixed seed (SEED, default 1)
-# and writes its log to build/top_*/NAME/run.log.
+# compiled once into BUILD_DIR/top_mem or BUILD_DIR/top_stream (BUILD_DIR
+# defaults to build) and reused while no source is newer than it.
 #
-# With one NAME the exit status is 0 exactly when that test passed. With more
-# than one, a failing test listed in dv/tb/known_issues.txt is reported as a
-# known issue and does not fail the run.
+# Each test runs with fixed seeds. The seed drives the random initial state
+# (+verilator+seed) and the testbench's own random numbers (+SEED). A test
+# runs once with seed 1 as NAME, unless the seed table below lists its seeds,
+# and then once per seed as NAME@SEED. NAME@SEED runs one seed, and SEED=N
+# runs every named test with seed N instead. Logs go to
+# BUILD_DIR/top_*/RUN/run.log, RUN being NAME or NAME@SEED.
+#
+# With one run the exit status is 0 exactly when it passed. With more than
+# one, a failing run listed in dv/tb/known_issues.txt (as NAME or NAME@SEED)
+# is reported as a known issue and does not fail the suite.
 
 set -uo pipefail
 
@@ -25,18 +31,19 @@ while [ $# -gt 0 ]; do
     -j) jobs=$2; shift 2 ;;
     -j*) jobs=${1#-j}; shift ;;
     --list) list_only=1; shift ;;
-    -h|--help) sed -n '2,13p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,18p' "$0"; exit 0 ;;
     *) names+=("$1"); shift ;;
   esac
 done
 
-seed=${SEED:-1}
+seed_override=${SEED:-}
+build_root=${BUILD_DIR:-build}
 timeout_seconds=${TOP_TIMEOUT:-900}
 file_list_dir=${NGB_FILE_LIST_DIR:-rtl}
 case_dir=dv/tests/cases
 known_file=dv/tb/known_issues.txt
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
-  dv/tb/ngb_tb_tests.sv dv/tb/tb_top.sv)
+  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_tests.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
@@ -47,6 +54,18 @@ mem_tests=(regs_reset shadow config_errors kernel_load kernel_load_error fill_re
 stream_tests=(stream_job stream_before_tuser stream_tlast_missing stream_tlast_early
   stream_tuser_mid window_busy window_idle)
 
+# Random tests, each with its fixed seeds
+mem_tests+=(random_jobs random_errors random_seeds)
+stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream)
+declare -A seed_table=(
+  [random_jobs]="1 2"
+  [random_jobs_stream]="1"
+  [random_frames_stream]="1"
+  [random_errors_stream]="1"
+  [random_errors]="1 2"
+  [random_seeds]="1 2 3"
+)
+
 # Add one print test per synthetic print case
 for json in "$case_dir"/*.json; do
   if grep -q '"generator":"dv/py/ngb_prints.py"' "$json"; then
@@ -55,28 +74,50 @@ for json in "$case_dir"/*.json; do
 done
 
 all_tests=("${mem_tests[@]}" "${stream_tests[@]}")
+
+# Expand a test name into its runs, NAME@SEED
+runs_of() {
+  local name=$1 seed
+  if [[ $name == *@* ]]; then
+    echo "$name"
+  elif [ -n "$seed_override" ]; then
+    echo "$name@$seed_override"
+  elif [ -n "${seed_table[$name]:-}" ]; then
+    for seed in ${seed_table[$name]}; do echo "$name@$seed"; done
+  else
+    echo "$name"
+  fi
+}
+
 if [ "$list_only" -eq 1 ]; then
-  printf '%s\n' "${all_tests[@]}"
+  for name in "${all_tests[@]}"; do runs_of "$name"; done
   exit 0
 fi
 if [ ${#names[@]} -eq 0 ]; then
   names=("${all_tests[@]}")
 fi
 
-build_of() {
-  case $1 in
-    stream_*|window_*) echo top_stream ;;
-    *) echo top_mem ;;
-  esac
-}
-
-# Check every name before building
+# Check every name and seed before building
+runs=()
 for name in "${names[@]}"; do
-  if ! printf '%s\n' "${all_tests[@]}" | grep -qx "$name"; then
+  base=${name%@*}
+  if ! printf '%s\n' "${all_tests[@]}" | grep -qx "$base"; then
     echo "top $name: FAIL, unknown test"
     exit 1
   fi
+  if [[ $name == *@* ]] && ! [[ ${name#*@} =~ ^[0-9]+$ ]]; then
+    echo "top $name: FAIL, the seed is not a number"
+    exit 1
+  fi
+  mapfile -t -O ${#runs[@]} runs < <(runs_of "$name")
 done
+
+build_of() {
+  case $1 in
+    stream_*|window_*|random_*_stream*) echo top_stream ;;
+    *) echo top_mem ;;
+  esac
+}
 
 # Build one top if a source is newer than its binary
 build() {
@@ -87,7 +128,7 @@ build() {
   else
     top=ngb_top_mem
   fi
-  local build_dir=build/$build
+  local build_dir=$build_root/$build
   local file_list=$file_list_dir/$top.f
   local binary=$build_dir/obj/sim
   mkdir -p "$build_dir"
@@ -97,19 +138,14 @@ build() {
   fi
   local sources=("$file_list" "${tb_sources[@]}" "${c_sources[@]}" dv/model/ngb_model.h "$0")
   mapfile -t -O ${#sources[@]} sources < <(grep -v '^\s*\(#\|//\|$\|-\)' "$file_list")
-  # Rebuild when the file list or a source changed
+  # Rebuild when the file list or the content of a source changed. The content is
+  # hashed before the build, so an edit made while Verilator runs is seen next time.
   local command_file=$build_dir/sources.txt
   local listing
-  listing=$(printf '%s\n' "${define[@]}" "${sources[@]}")
+  listing=$(printf '%s\n' "${define[@]}" "${sources[@]}"; md5sum "${sources[@]}" 2>&1)
   if [ -x "$binary" ] && [ "$listing" = "$(cat "$command_file" 2>/dev/null)" ]; then
-    local stale=0 source
-    for source in "${sources[@]}"; do
-      if [ ! -e "$source" ] || [ "$source" -nt "$binary" ]; then stale=1; break; fi
-    done
-    if [ "$stale" -eq 0 ]; then
-      echo "top: $build is up to date"
-      return 0
-    fi
+    echo "top: $build is up to date"
+    return 0
   fi
   echo "top: building $build, log in $build_dir/build.log"
   local start=$SECONDS
@@ -128,15 +164,17 @@ build() {
   echo "top: built $build in $((SECONDS - start)) s"
 }
 
-# Run one test and write its verdict to a result file
+# Run one test with one seed and write its verdict to a result file
 run_test() {
-  local name=$1 build
+  local run=$1 build
+  local name=${run%@*} seed=1
+  [[ $run == *@* ]] && seed=${run#*@}
   build=$(build_of "$name")
-  local test_dir=build/$build/$name
+  local test_dir=$build_root/$build/$run
   rm -rf "$test_dir"
   mkdir -p "$test_dir"
   local start=$SECONDS status=0
-  timeout "$timeout_seconds" "build/$build/obj/sim" +verilator+rand+reset+2 \
+  timeout "$timeout_seconds" "$build_root/$build/obj/sim" +verilator+rand+reset+2 \
     "+verilator+seed+$seed" "+SEED=$seed" "+TEST=$name" "+CASES=$case_dir" \
     "+DUMP=$test_dir" >"$test_dir/run.log" 2>&1 || status=$?
   local elapsed=$((SECONDS - start)) verdict reason=""
@@ -159,7 +197,7 @@ run_test() {
 
 # Build what the named tests need
 suite_start=$SECONDS
-needed=$(for name in "${names[@]}"; do build_of "$name"; done | sort -u)
+needed=$(for run in "${runs[@]}"; do build_of "$run"; done | sort -u)
 broken=""
 for build in $needed; do
   build "$build" || broken="$broken $build"
@@ -169,7 +207,7 @@ done
 report() {
   local name=$1 build test_dir verdict elapsed reason
   build=$(build_of "$name")
-  test_dir=build/$build/$name
+  test_dir=$build_root/$build/$name
   IFS='|' read -r verdict elapsed reason <"$test_dir/result"
   if [ "$verdict" = PASS ]; then
     echo "top $name: PASS (${elapsed} s)"
@@ -177,12 +215,11 @@ report() {
     echo "top $name: FAIL, $reason (${elapsed} s, log $test_dir/run.log)"
   fi
 }
-pending=()
-for name in "${names[@]}"; do
+for name in "${runs[@]}"; do
   build=$(build_of "$name")
   if [[ " $broken " == *" $build "* ]]; then
-    mkdir -p "build/$build/$name"
-    echo "FAIL|0|$build does not build" >"build/$build/$name/result"
+    mkdir -p "$build_root/$build/$name"
+    echo "FAIL|0|$build does not build" >"$build_root/$build/$name/result"
     report "$name"
     continue
   fi
@@ -197,18 +234,20 @@ passed=0
 failed=0
 known=0
 failed_names=""
-for name in "${names[@]}"; do
-  result=build/$(build_of "$name")/$name/result
+for name in "${runs[@]}"; do
+  result=$build_root/$(build_of "$name")/$name/result
   verdict=FAIL
   [ -f "$result" ] && verdict=$(cut -d'|' -f1 "$result")
+  # A known issue names the test or one of its seeds
+  pattern="^($name|${name%@*})(\s|$)"
   listed=0
-  if [ -f "$known_file" ] && grep -qE "^$name(\s|$)" "$known_file"; then listed=1; fi
+  if [ -f "$known_file" ] && grep -qE "$pattern" "$known_file"; then listed=1; fi
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     [ "$listed" -eq 1 ] && echo "top $name: passes but is listed as a known issue"
   elif [ "$listed" -eq 1 ]; then
     known=$((known + 1))
-    echo "top $name: failed, known issue: $(grep -E "^$name(\s|$)" "$known_file" | head -n 1 | cut -s -d' ' -f2-)"
+    echo "top $name: failed, known issue: $(grep -E "$pattern" "$known_file" | head -n 1 | cut -s -d' ' -f2-)"
   else
     failed=$((failed + 1))
     failed_names="$failed_names $name"
@@ -217,8 +256,8 @@ done
 [ -z "$failed_names" ] || echo "top: failed:$failed_names"
 [ "$known" -eq 0 ] || echo "top: $known known issues failed as listed"
 echo "top: suite time $((SECONDS - suite_start)) s"
-# One test: its own result decides, as the Makefile expects
-if [ ${#names[@]} -eq 1 ]; then
+# One run: its own result decides, as the Makefile expects
+if [ ${#runs[@]} -eq 1 ]; then
   echo "$passed passed, $((failed + known)) failed"
   [ "$passed" -eq 1 ]
   exit
