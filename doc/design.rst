@@ -1,0 +1,192 @@
+Ningbo-GFB design
+=================
+
+This guide describes how the units of the engine work together. You need it
+when you change a unit. What the block does at its ports is in the interface
+specification, and that document decides where the two differ.
+
+Partition
+---------
+
+Both tops hold one ``ngb_engine`` and a front end. ``ngb_top_mem`` uses
+``ngb_fill_axi`` and ``ngb_top_stream`` uses ``ngb_fill_stream``, behind the
+same engine-side ports. The tops hold every handshake output low while reset is
+low. The engine holds the register block, the sequencer, the two-flop
+synchronizer of the Q-channel request, one clock gate per unit and the units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``ngb_csr``
+     - APB registers, shadow copy, interrupt, error log, counters, kernel window
+   * - ``ngb_ctl``
+     - phase sequencer, abort drain, clock enables, Q-channel
+   * - ``ngb_fill_axi``, ``ngb_fill_stream``
+     - frame into the frame buffer, kernels into the kernel SRAM
+   * - ``ngb_fbuf``
+     - 16 banks of 800 x 64 bits with a write, a tile and a gather port
+   * - ``ngb_bmap``
+     - 400 block records in one RAM, one client port per unit
+   * - ``ngb_grad``
+     - pass 1 Sobel and block sums at 4 pixels per cycle
+   * - ``ngb_orient``
+     - block vectors, coherence, 5 x 5 smoothing and CORDIC binning
+   * - ``ngb_segm``
+     - mean, variance, gain, raw mask, close and open
+   * - ``ngb_freq``
+     - pass 2 signatures, peak rule and fill-in
+   * - ``ngb_kbank``
+     - kernel SRAM, dihedral loader, active and shadow coefficient files
+   * - ``ngb_gabor``
+     - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes
+   * - ``ngb_wdma``
+     - image and map writes over AXI4
+
+Unit control
+------------
+
+Every unit follows the same convention.
+
+- ``i_start`` is a one-cycle pulse in the first cycle of the unit's phase. The
+  configuration is the shadow copy, which stays stable for the whole job.
+- ``o_busy`` is a flop. It rises the cycle after ``i_start`` and falls when the
+  unit has finished everything, including granted block-map writes and, for
+  the AXI units, every response. The sequencer ignores it in the start cycle.
+- ``i_abort`` is a one-cycle pulse. A unit without AXI returns to idle within
+  two cycles. The read master stops issuing and drains, and the write master
+  completes the data of issued bursts and collects their responses.
+- ``o_error_valid`` with ``o_error`` reports one error per failing burst. After
+  an error the unit stops issuing and drains by itself, and the sequencer
+  aborts the others.
+
+Every unit except the register block and the sequencer runs on a gated clock.
+The sequencer enables a unit while its phase is active, while it reports busy,
+and during reset, when every gate is held open so that the synchronous reset
+reaches all state. A unit must therefore leave every output that the
+sequencer reads at its idle value whenever busy is low, because its clock may
+stop in the next cycle. ``ngb_gabor`` has clock gates of its own for the
+pre-pass multipliers, the column registers, the window and each tree stage,
+and they are held open during reset as well.
+
+Phases and shared resources
+---------------------------
+
+The phase decides which unit owns each shared port, so no two phases compete
+for a memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Frame-buffer port
+     - Block-map clients, by priority
+     - Ends when
+   * - fill
+     - fill unit on the write port
+     - none
+     - the fill unit is not busy
+   * - pass 1
+     - grad on the tile port
+     - orient, then segm
+     - grad is not busy
+   * - field
+     - none
+     - orient, then segm
+     - orient and segm are not busy
+   * - pass 2
+     - freq on the gather port
+     - freq
+     - freq raises ``o_fill_in``
+   * - fill-in
+     - none
+     - freq
+     - freq is not busy
+   * - pass 3
+     - gabor on the tile port and the write port
+     - gabor
+     - gabor is not busy
+   * - drain
+     - none
+     - wdma
+     - wdma is not busy
+   * - kernel load
+     - fill unit on the kernel bank's load port
+     - none
+     - the fill unit is not busy
+
+Ports between units
+-------------------
+
+Frame buffer. A word written for row ``y`` and word ``w`` goes to bank ``y mod
+16``, address ``(y / 16) * 32 + w``. A tile request names a signed first row
+and a word, and the 16 lanes come back exactly one cycle later, lane ``i``
+holding row ``clamp(first + i, 0, H - 1)``. A gather request carries 4 clamped
+samples and a tag. Samples on distinct banks are read in one cycle, samples
+that share a bank are serialized, and two samples on one word count as one
+read. Responses return in request order, two cycles after acceptance when
+there is no conflict.
+
+Block map. A client holds its request until the grant, which is combinational
+from valid, phase and priority. Read data comes one cycle after the grant.
+Orient writes the bin and coherence of a block in one masked write, segm
+writes mean and gain as each block arrives and the final foreground bits after
+pass 1, and freq writes the frequency bits of every block in the fill-in.
+
+Pass 1 streams. Grad hands the five sums of each block to orient and segm
+together, with valid and ready, in raster block order. Orient hands each
+block's coherence to segm as soon as it is known, before smoothing.
+
+Kernel selection. Gabor sends the kernel and transform of the next foreground
+block to the kernel bank ahead of time. The bank loads the shadow file through
+the transform in 11 cycles, or skips the load when kernel and transform equal
+the active ones and the active tag is valid. Gabor pulses ``o_advance`` when
+the first output of the block reaches the multipliers, and the files swap. The
+loader never writes the active file.
+
+Output bytes. Gabor sends one byte per cycle at most, for each strip the bytes
+of rows ``2s`` and ``2s + 1`` column by column. It issues a column only when
+its credit counter allows. The counter starts at 512 bytes, each column costs
+2, and each credit pulse from wdma returns 8. Wdma keeps one 256-byte queue
+per row and returns credits in pairs, once a beat of each row has left, so
+neither row's queue can overflow.
+
+Pass 3
+------
+
+Pass 3 first normalizes, in a pre-pass, every tile of 16 rows by 8 columns
+that a foreground output reaches. It reads the tile through the tile port,
+normalizes its 128 pixels with the 8 multipliers in 16 cycles and writes the 16
+words back through the write port, never reading and writing in the same
+cycle. Other tiles are skipped in one cycle. The strips then read normalized
+pixels: one tile every 16 cycles, one column into the 16 x 15 window every 2
+cycles, and outputs ``(r, c)`` and ``(r + 1, c)`` in the two cycles of the
+pair. The 112 symmetric pairs are pre-added, multiplied with the active
+coefficients and summed with the centre product in the adder tree. A
+foreground bit travels with every output, each tree stage's gate opens only
+for the bit entering it, and background outputs take the fill value through a
+bypass of the same latency.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cycles at 256 x 400, all foreground
+   * - pass 1
+     - W x H / 4 plus a short pipeline tail
+   * - field
+     - at most 48 cycles per pending block, about 940 in all
+   * - pass 2
+     - 128 cycles per foreground block plus gather conflicts
+   * - fill-in
+     - about 500
+   * - pass 3
+     - about 17 cycles per normalized tile, then 2W + 28 per strip
+   * - drain
+     - map writes and the last responses, about 500
+
+The measured figures are in the README.

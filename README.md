@@ -42,7 +42,8 @@ enhanced image and a 32-bit record per block over AXI4.
 - AMBA LPI Q-channel for power-down between captures.
 
 The register header for software is `sw/ngb_regs.h`. The ports, registers and
-the algorithm are specified in `doc/interface.rst`.
+the algorithm are specified in `doc/interface.rst`, and `doc/design.rst`
+describes how the units work together.
 
 ## Running
 
