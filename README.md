@@ -77,9 +77,9 @@ committed design. The targets are the customer's.
 | Setup slack at 64 MHz, slow corner, before placement | at least 0 | +4.065 ns | `make synth` |
 | Cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 257,023 cells, 28,749 flops | `make synth` |
 
-Pass 3 runs longer than the architecture's 108,000-cycle estimate because it
-starts with a normalization pre-pass, which keeps the normalization multipliers
-off for most of pass 3. No layout was run, so the timing figure has no wire
+Pass 3 runs longer than the customer's estimate of about 108,000 cycles
+because it starts with a normalization pre-pass, which keeps the normalization
+multipliers off for most of pass 3. No layout was run, so the timing figure has no wire
 load or clock tree. Two prints miss the analytic orientation figure on their
 own. These and the other known weaknesses are listed in
 `doc/known_issues.rst`.
