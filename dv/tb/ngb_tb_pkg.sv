@@ -126,6 +126,32 @@ package ngb_tb_pkg;
   endclass
 
   // Sparse memory of 64-bit words
+  // Check one burst address against the rules both AXI channels share
+  function automatic void check_burst_rules(ngb_log log, string channel, bit [31:0] address,
+                                            int unsigned length, logic [2:0] size,
+                                            logic [1:0] burst, logic [3:0] id, logic [3:0] cache,
+                                            logic [2:0] prot, int unsigned outstanding);
+    bit [31:0] last = address + 8 * (length + 1) - 1;
+    if (size != AXI_SIZE_8_BYTES)
+      log.fail($sformatf("%s 0x%08h: %sSIZE %0d, expected 3", channel, address, channel, size));
+    if (burst != AXI_BURST_INCR)
+      log.fail($sformatf("%s 0x%08h: %sBURST %0d, expected INCR", channel, address, channel, burst
+               ));
+    if (id != 0)
+      log.fail($sformatf("%s 0x%08h: %sID %0d, expected 0", channel, address, channel, id));
+    if (cache != AXI_CACHE_MODIFIABLE || prot != 0)
+      log.fail($sformatf(
+               "%s 0x%08h: %sCACHE %0h %sPROT %0h", channel, address, channel, cache, channel, prot
+               ));
+    if (length > 15)
+      log.fail($sformatf("%s 0x%08h: %sLEN %0d over 15", channel, address, channel, length));
+    if (address[2:0] != 0) log.fail($sformatf("%s 0x%08h: not 8-byte aligned", channel, address));
+    if (address[31:12] != last[31:12])
+      log.fail($sformatf("%s 0x%08h len %0d crosses a 4 KB boundary", channel, address, length));
+    if (outstanding >= 4)
+      log.fail($sformatf("%s 0x%08h: a fifth burst outstanding", channel, address));
+  endfunction
+
   class ngb_memory;
     bit [63:0] words[bit [28:0]];
 
@@ -385,18 +411,8 @@ package ngb_tb_pkg;
     // Check a burst address against the read rules
     function void check_address(bit [31:0] address, int unsigned length);
       bit [31:0] last = address + 8 * (length + 1) - 1;
-      if (vif.arsize != AXI_SIZE_8_BYTES)
-        log.fail($sformatf("AR 0x%08h: ARSIZE %0d, expected 3", address, vif.arsize));
-      if (vif.arburst != AXI_BURST_INCR)
-        log.fail($sformatf("AR 0x%08h: ARBURST %0d, expected INCR", address, vif.arburst));
-      if (vif.arid != 0) log.fail($sformatf("AR 0x%08h: ARID %0d, expected 0", address, vif.arid));
-      if (vif.arcache != AXI_CACHE_MODIFIABLE || vif.arprot != 0)
-        log.fail($sformatf("AR 0x%08h: ARCACHE %0h ARPROT %0h", address, vif.arcache, vif.arprot));
-      if (length > 15) log.fail($sformatf("AR 0x%08h: ARLEN %0d over 15", address, length));
-      if (address[2:0] != 0) log.fail($sformatf("AR 0x%08h: not 8-byte aligned", address));
-      if (address[31:12] != last[31:12])
-        log.fail($sformatf("AR 0x%08h len %0d crosses a 4 KB boundary", address, length));
-      if (bursts.size() >= 4) log.fail($sformatf("AR 0x%08h: a fifth burst outstanding", address));
+      check_burst_rules(log, "AR", address, length, vif.arsize, vif.arburst, vif.arid, vif.arcache,
+                        vif.arprot, bursts.size());
       if (frame_bytes > 0 && address >= frame_base && address < frame_base + frame_bytes) begin
         if (last >= frame_base + frame_bytes)
           log.fail($sformatf("AR 0x%08h len %0d runs past the frame", address, length));
@@ -674,18 +690,8 @@ package ngb_tb_pkg;
     // Check a burst address against the write rules
     function void check_address(bit [31:0] address, int unsigned length);
       bit [31:0] last = address + 8 * (length + 1) - 1;
-      if (vif.awsize != AXI_SIZE_8_BYTES)
-        log.fail($sformatf("AW 0x%08h: AWSIZE %0d, expected 3", address, vif.awsize));
-      if (vif.awburst != AXI_BURST_INCR)
-        log.fail($sformatf("AW 0x%08h: AWBURST %0d, expected INCR", address, vif.awburst));
-      if (vif.awid != 0) log.fail($sformatf("AW 0x%08h: AWID %0d, expected 0", address, vif.awid));
-      if (vif.awcache != AXI_CACHE_MODIFIABLE || vif.awprot != 0)
-        log.fail($sformatf("AW 0x%08h: AWCACHE %0h AWPROT %0h", address, vif.awcache, vif.awprot));
-      if (length > 15) log.fail($sformatf("AW 0x%08h: AWLEN %0d over 15", address, length));
-      if (address[2:0] != 0) log.fail($sformatf("AW 0x%08h: not 8-byte aligned", address));
-      if (address[31:12] != last[31:12])
-        log.fail($sformatf("AW 0x%08h len %0d crosses a 4 KB boundary", address, length));
-      if (outstanding >= 4) log.fail($sformatf("AW 0x%08h: a fifth burst outstanding", address));
+      check_burst_rules(log, "AW", address, length, vif.awsize, vif.awburst, vif.awid, vif.awcache,
+                        vif.awprot, outstanding);
       if (in_image(address)) begin
         if (last >= image_base + image_bytes)
           log.fail($sformatf("AW 0x%08h len %0d runs past the image", address, length));
