@@ -589,6 +589,12 @@ an error arrives in the cycle of that write, the error is stored.
      - FRAME
      - 0
      - the sensor stream sent a malformed frame
+   * - 8
+     - PROTOCOL
+     - burst address, or 0
+     - a frame or kernel read burst ended with ``i_rlast`` on another beat
+       than its last, or an R beat arrived with no burst outstanding (address
+       0)
 
 The checks at START run in the order SIZE, ALIGN, KERNELS, and the first that
 fails is the cause. The used base addresses are ``FRAME_BASE`` (memory-attached
@@ -758,6 +764,20 @@ once, however many of its beats fail. No further burst is issued, the
 outstanding bursts are received and discarded, and the job or load ends with an
 error. A failed kernel load leaves ``KVALID``
 clear. A successful one sets it and KLOAD_DONE.
+
+The read master counts the beats of every burst against its ``o_arlen``. A
+burst ends at its last beat by count or at the first beat with ``i_rlast``,
+whichever comes first. If the two differ, because ``i_rlast`` is set on an
+earlier beat or missing on the last one, the burst has a protocol error. A beat
+that arrives while the read master is active but no burst is outstanding is a
+protocol error too, and is discarded. A protocol error is logged once with
+cause PROTOCOL and the address of its burst (0 for a beat with no burst
+outstanding). If a beat has both a protocol error and an error response, the
+cause is PROTOCOL. Beats of the failing burst up to the one that showed the
+error are written to their own addresses, and nothing is written after it. The
+master then issues no further burst, receives and discards the outstanding
+bursts by the same rule, and the job or kernel load ends with ERROR. A kernel
+load that fails this way leaves ``KVALID`` clear.
 
 Write master
 ~~~~~~~~~~~~
