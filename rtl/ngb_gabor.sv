@@ -1,7 +1,10 @@
 // Pass 3 Gabor filter
 module ngb_gabor
   import ngb_pkg::*;
-(
+#(
+    // Symmetric pairs in the multiply and add tree, fewer only for a layout trial
+    parameter int TREE_PAIRS = ngb_gabor_pkg::FULL_PAIRS
+) (
     input  logic                                                        i_clk,
     input  logic                                                        i_rst_n,
     input  logic                                                        i_start,
@@ -47,41 +50,57 @@ module ngb_gabor
   import ngb_gabor_pkg::*;
 
   // Normalization pre-pass
-  logic                                                                 prenorm_busy;
-  logic                                                                 prenorm_done;
-  logic                                                                 prenorm_tile_valid;
-  tile_request_t                                                        prenorm_tile_request;
-  logic                                                                 prenorm_bmap_valid;
-  bmap_request_t                                                        prenorm_bmap_request;
+  logic prenorm_busy;
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] prenorm_rows_done;
+  logic prenorm_tile_valid;
+  tile_request_t prenorm_tile_request;
+  logic prenorm_bmap_valid;
+  bmap_request_t prenorm_bmap_request;
+  logic prenorm_bmap_grant;
 
   // Strips
-  logic                                                                 strips_start;
-  logic                                                                 strips_busy;
-  logic                                                                 strips_tile_valid;
-  tile_request_t                                                        strips_tile_request;
-  logic                                                                 records_bmap_valid;
-  bmap_request_t                                                        records_bmap_request;
+  logic strips_busy;
+  logic strips_tile_valid;
+  tile_request_t strips_tile_request;
+  logic strips_response_r;
+  logic records_bmap_valid;
+  bmap_request_t records_bmap_request;
+  logic records_bmap_grant;
 
-  // Record lookups
-  logic                                                                 strip_ready;
-  logic          [STRIP_WIDTH-1:0]                                      issue_strip;
-  logic          [    LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0]                 lookup_block;
-  logic          [    LOOKUPS-1:0]                                      lookup_foreground;
-  logic                                                                 request_sent;
+  // Block-map client choice, held while a request waits
+  logic bmap_select_prenorm;
+  logic bmap_waiting_r;
+  logic bmap_waiting_prenorm_r;
+  logic bmap_read_prenorm_r;
+
+  // Record lookups and the normalized-row gate
+  logic records_strip_ready;
+  logic strip_ready;
+  logic strip_normalized;
+  // Only the block part of the row is used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ROW_WIDTH:0] strip_last_row;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] strip_block_row;
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] blocks_high;
+  logic [STRIP_WIDTH-1:0] issue_strip;
+  logic [LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] lookup_block;
+  logic [LOOKUPS-1:0] lookup_foreground;
+  logic request_sent;
 
   // Pipeline
-  column_slot_t                                                         slot;
-  logic                                                                 shift;
-  logic                                                                 tree_valid;
-  logic                                                                 tree_foreground;
-  logic                                                                 tree_second;
-  logic                                                                 tree_last;
-  logic                                                                 pipeline_empty;
-  logic signed   [ FBUF_BANKS-1:0][     NORM_WIDTH-1:0]                 column;
-  logic signed   [WINDOW_ROWS-1:0][    WINDOW_COLS-1:0][NORM_WIDTH-1:0] window;
-  logic                                                                 pixel_last;
+  column_slot_t slot;
+  logic shift;
+  logic tree_valid;
+  logic tree_foreground;
+  logic tree_second;
+  logic tree_last;
+  logic pipeline_empty;
+  logic signed [FBUF_BANKS-1:0][NORM_WIDTH-1:0] column;
+  logic signed [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] window;
+  logic pixel_last;
 
-  // Normalize every pixel a foreground output reads, once
+  // Normalize every pixel a foreground output reads, once, beside the strips
   ngb_gabor_prenorm u_prenorm (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -90,7 +109,8 @@ module ngb_gabor
       .i_width          (i_config.width),
       .i_height         (i_config.height),
       .o_busy           (prenorm_busy),
-      .o_done           (prenorm_done),
+      .o_rows_done      (prenorm_rows_done),
+      .i_strips_reading (strips_tile_valid),
       .o_tile_valid     (prenorm_tile_valid),
       .o_tile_request   (prenorm_tile_request),
       .i_tile_valid     (i_tile_valid),
@@ -101,38 +121,79 @@ module ngb_gabor
       .o_write_data     (o_fbuf_write_data),
       .o_bmap_valid     (prenorm_bmap_valid),
       .o_bmap_request   (prenorm_bmap_request),
-      .i_bmap_grant     (i_bmap_grant),
-      .i_bmap_read_valid(i_bmap_read_valid && prenorm_busy),
+      .i_bmap_grant     (prenorm_bmap_grant),
+      .i_bmap_read_valid(i_bmap_read_valid && bmap_read_prenorm_r),
       .i_bmap_read_data (i_bmap_read_data),
       .o_enable         (o_norm_enable)
   );
 
-  // Share the tile port and the block map, the pre-pass first
-  assign o_tile_valid   = prenorm_tile_valid || strips_tile_valid;
-  assign o_tile_request = prenorm_busy ? prenorm_tile_request : strips_tile_request;
-  assign o_bmap_valid   = prenorm_bmap_valid || records_bmap_valid;
-  assign o_bmap_request = prenorm_busy ? prenorm_bmap_request : records_bmap_request;
-  assign o_busy         = prenorm_busy || prenorm_done || strips_busy;
+  // Share the tile port, the strips first
+  assign o_tile_valid   = strips_tile_valid || prenorm_tile_valid;
+  assign o_tile_request = strips_tile_valid ? strips_tile_request : prenorm_tile_request;
+  assign o_busy         = prenorm_busy || strips_busy;
 
-  // Start the strips when the pre-pass is done
-  assign strips_start   = prenorm_done && !i_abort;
+  // Route tile data to the strips only for their own reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      strips_response_r <= 1'b0;
+    end else begin
+      strips_response_r <= strips_tile_valid;
+    end
+  end
+
+  // Share the block map, the pre-pass first until block row 0 is written back
+  always_comb begin
+    if (bmap_waiting_r) begin
+      bmap_select_prenorm = bmap_waiting_prenorm_r;
+    end else if (prenorm_rows_done == '0) begin
+      bmap_select_prenorm = prenorm_bmap_valid;
+    end else begin
+      bmap_select_prenorm = !records_bmap_valid;
+    end
+  end
+
+  assign o_bmap_valid = prenorm_bmap_valid || records_bmap_valid;
+  assign o_bmap_request = bmap_select_prenorm ? prenorm_bmap_request : records_bmap_request;
+  assign prenorm_bmap_grant = i_bmap_grant && bmap_select_prenorm;
+  assign records_bmap_grant = i_bmap_grant && !bmap_select_prenorm;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      bmap_waiting_r         <= 1'b0;
+      bmap_waiting_prenorm_r <= 1'b0;
+      bmap_read_prenorm_r    <= 1'b0;
+    end else begin
+      bmap_waiting_r         <= o_bmap_valid && !i_bmap_grant;
+      bmap_waiting_prenorm_r <= bmap_select_prenorm;
+      bmap_read_prenorm_r    <= prenorm_bmap_grant;
+    end
+  end
+
+  // Hold each strip until the block row of its lowest row is written back
+  assign blocks_high = BLOCK_ROW_COUNT_WIDTH'(i_config.height[SIZE_WIDTH-1:BLOCK_SHIFT]);
+  assign strip_last_row = (ROW_WIDTH + 1)'({issue_strip, 1'b0}) +
+      (ROW_WIDTH + 1)'(KERNEL_RADIUS + 1);
+  assign strip_block_row = BLOCK_ROW_COUNT_WIDTH'(strip_last_row[ROW_WIDTH:BLOCK_SHIFT]);
+  assign strip_normalized = (prenorm_rows_done == blocks_high) ||
+      (prenorm_rows_done > strip_block_row);
+  assign strip_ready = records_strip_ready && strip_normalized;
 
   ngb_gabor_records u_records (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_start            (strips_start),
+      .i_start            (i_start),
       .i_abort            (i_abort),
       .i_busy             (strips_busy),
       .i_width            (i_config.width),
       .i_height           (i_config.height),
       .i_issue_strip      (issue_strip),
-      .o_strip_ready      (strip_ready),
+      .o_strip_ready      (records_strip_ready),
       .i_lookup_block     (lookup_block),
       .o_lookup_foreground(lookup_foreground),
       .o_bmap_valid       (records_bmap_valid),
       .o_bmap_request     (records_bmap_request),
-      .i_bmap_grant       (i_bmap_grant && !prenorm_busy),
-      .i_bmap_read_valid  (i_bmap_read_valid && !prenorm_busy),
+      .i_bmap_grant       (records_bmap_grant),
+      .i_bmap_read_valid  (i_bmap_read_valid && !bmap_read_prenorm_r),
       .i_bmap_read_data   (i_bmap_read_data),
       .o_next_valid       (o_next_valid),
       .o_next_kernel      (o_next_kernel),
@@ -144,7 +205,7 @@ module ngb_gabor
   ngb_gabor_issue u_issue (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_start            (strips_start),
+      .i_start            (i_start),
       .i_abort            (i_abort),
       .i_width            (i_config.width),
       .i_height           (i_config.height),
@@ -172,7 +233,7 @@ module ngb_gabor
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_abort),
-      .i_tile_valid(i_tile_valid && !prenorm_busy),
+      .i_tile_valid(i_tile_valid && strips_response_r),
       .i_tile_data (i_tile_data),
       .i_slot      (slot),
       .o_column    (column)
@@ -186,7 +247,9 @@ module ngb_gabor
       .o_window(window)
   );
 
-  ngb_gabor_tree u_tree (
+  ngb_gabor_tree #(
+      .PAIRS(TREE_PAIRS)
+  ) u_tree (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_abort),
@@ -228,20 +291,104 @@ module ngb_gabor
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pixel_valid |-> o_busy)
   else $error("ngb_gabor: byte while not busy");
 
-  // Check the pre-pass and the strips never overlap
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   prenorm_busy |-> !strips_busy && !records_bmap_valid && !strips_tile_valid)
-  else $error("ngb_gabor: strips active during the pre-pass");
+  // Find the last block row that a strip tile reads
+  logic signed [TILE_ROW_WIDTH:0] strips_tile_last_row;
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] strips_tile_block_row;
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] strips_read_rows_r;
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] write_block_row;
 
-  // Check frame-buffer writes only during the pre-pass
+  always_comb begin
+    strips_tile_last_row = (TILE_ROW_WIDTH + 1)'(strips_tile_request.first_row) +
+        (TILE_ROW_WIDTH + 1)'(FBUF_BANKS - 1);
+    if (strips_tile_last_row > (TILE_ROW_WIDTH + 1)'(i_config.height) - 1'b1) begin
+      strips_tile_last_row = (TILE_ROW_WIDTH + 1)'(i_config.height) - 1'b1;
+    end
+    strips_tile_block_row = BLOCK_ROW_COUNT_WIDTH'(strips_tile_last_row >>> BLOCK_SHIFT);
+  end
+
+  assign write_block_row = BLOCK_ROW_COUNT_WIDTH'(o_fbuf_write_row[ROW_WIDTH-1:BLOCK_SHIFT]);
+
+  // Count block rows that the strips have read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      strips_read_rows_r <= '0;
+    end else if (strips_tile_valid && (strips_tile_block_row >= strips_read_rows_r)) begin
+      strips_read_rows_r <= strips_tile_block_row + 1'b1;
+    end
+  end
+
+  // Check every strip tile reads written-back block rows only
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   strips_tile_valid |-> strips_tile_block_row < prenorm_rows_done)
+  else
+    $error("ngb_gabor: strip reads block row %0d before it is written back", strips_tile_block_row);
+
+  // Check no write-back to a block row that a strip has read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_fbuf_write_valid |-> write_block_row >= strips_read_rows_r)
+  else $error("ngb_gabor: write-back to row %0d after a strip read it", o_fbuf_write_row);
+
+  // Check one bank access per cycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {strips_tile_valid, prenorm_tile_valid, o_fbuf_write_valid}
+  ))
+  else $error("ngb_gabor: two frame-buffer accesses in one cycle");
+
+  // Check frame-buffer writes only from the pre-pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fbuf_write_valid |-> prenorm_busy)
   else $error("ngb_gabor: frame-buffer write outside the pre-pass");
+
+  // Check the pre-pass gets the data of its granted reads
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   bmap_read_prenorm_r |-> i_bmap_read_valid)
+  else $error("ngb_gabor: block-map read data missing for the pre-pass");
 
   // Check tile requests stay in range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_tile_valid |-> (32'(o_tile_request.col_word) * PIXELS_PER_WORD <
                                      32'(i_config.width)))
   else $error("ngb_gabor: tile column word out of range");
+`endif
+
+`ifdef FORMAL
+  // Proof helpers, one expression each. Yosys reads this file with SYNTHESIS
+  // defined, so the helpers above are repeated here.
+  logic signed [TILE_ROW_WIDTH:0] formal_tile_last_row;
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] formal_tile_block_row;
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] formal_write_block_row;
+  logic [BLOCK_ROW_COUNT_WIDTH-1:0] formal_read_rows_r;
+  logic strip_read_early;
+  logic write_after_read;
+
+  always_comb begin
+    formal_tile_last_row = (TILE_ROW_WIDTH + 1)'(strips_tile_request.first_row) +
+        (TILE_ROW_WIDTH + 1)'(FBUF_BANKS - 1);
+    if (formal_tile_last_row > (TILE_ROW_WIDTH + 1)'(i_config.height) - 1'b1) begin
+      formal_tile_last_row = (TILE_ROW_WIDTH + 1)'(i_config.height) - 1'b1;
+    end
+    formal_tile_block_row = BLOCK_ROW_COUNT_WIDTH'(formal_tile_last_row >>> BLOCK_SHIFT);
+  end
+
+  assign formal_write_block_row = BLOCK_ROW_COUNT_WIDTH'(o_fbuf_write_row[ROW_WIDTH-1:BLOCK_SHIFT]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      formal_read_rows_r <= '0;
+    end else if (strips_tile_valid && (formal_tile_block_row >= formal_read_rows_r)) begin
+      formal_read_rows_r <= formal_tile_block_row + 1'b1;
+    end
+  end
+
+  assign strip_read_early = i_rst_n && strips_tile_valid &&
+      (formal_tile_block_row >= prenorm_rows_done);
+  assign write_after_read = i_rst_n && o_fbuf_write_valid &&
+      (formal_write_block_row < formal_read_rows_r);
+
+  // Prove strips read written-back block rows only
+  assert property (@(posedge i_clk) !strip_read_early);
+
+  // Prove no write-back after a strip read the block row
+  assert property (@(posedge i_clk) !write_after_read);
 `endif
 
 endmodule

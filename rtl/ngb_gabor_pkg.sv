@@ -14,18 +14,21 @@ package ngb_gabor_pkg;
   localparam int NORM_SHIFT = 5;
   localparam int NORM_ROUND = 2 ** (NORM_SHIFT - 1);
   localparam int PIXEL_INDEX_WIDTH = $clog2(PIXELS_PER_WORD);
+  localparam int BLOCK_SHIFT = $clog2(BLOCK_SIZE);
 
   // Multiply and add tree
   localparam int PAIR_WIDTH = NORM_WIDTH + 1;
   localparam int PRODUCT_WIDTH = PAIR_WIDTH + COEF_WIDTH;
   localparam int ACC_WIDTH = 26;
   localparam int TREE_STAGES = 5;
+  localparam int FULL_PAIRS = COEF_COUNT - 1;
 
   // Sequencing
   localparam int STEP_WIDTH = 9;
   localparam int STRIP_WIDTH = 8;
   localparam int BLOCK_COL_WIDTH = BLOCK_X_WIDTH;
   localparam int BLOCK_ROW_WIDTH = BLOCK_Y_WIDTH;
+  localparam int BLOCK_ROW_COUNT_WIDTH = BLOCK_ROW_WIDTH + 1;
   localparam int CREDIT_WIDTH = $clog2(IMAGE_BUFFER_BYTES + 1);
   localparam int BYTES_PER_STEP = 2;
   localparam int LOOKUPS = 3;

@@ -3,38 +3,40 @@ module ngb_gabor_prenorm
   import ngb_pkg::*;
   import ngb_gabor_pkg::*;
 (
-    input  logic                                                     i_clk,
-    input  logic                                                     i_rst_n,
-    input  logic                                                     i_start,
-    input  logic                                                     i_abort,
+    input  logic                                                           i_clk,
+    input  logic                                                           i_rst_n,
+    input  logic                                                           i_start,
+    input  logic                                                           i_abort,
     // Only the word count of the width and the block count of the height are used
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          [     SIZE_WIDTH-1:0]                      i_width,
-    input  logic          [     SIZE_WIDTH-1:0]                      i_height,
+    input  logic          [           SIZE_WIDTH-1:0]                      i_width,
+    input  logic          [           SIZE_WIDTH-1:0]                      i_height,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                                     o_busy,
-    output logic                                                     o_done,
-    // Tile port
-    output logic                                                     o_tile_valid,
-    output tile_request_t                                            o_tile_request,
-    input  logic                                                     i_tile_valid,
-    input  logic          [     FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] i_tile_data,
+    output logic                                                           o_busy,
+    // Block rows written back, in order
+    output logic          [BLOCK_ROW_COUNT_WIDTH-1:0]                      o_rows_done,
+    // Tile port, shared with the strips, which read first
+    input  logic                                                           i_strips_reading,
+    output logic                                                           o_tile_valid,
+    output tile_request_t                                                  o_tile_request,
+    input  logic                                                           i_tile_valid,
+    input  logic          [           FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] i_tile_data,
     // Frame-buffer write port
-    output logic                                                     o_write_valid,
-    output logic          [      ROW_WIDTH-1:0]                      o_write_row,
-    output logic          [ COL_WORD_WIDTH-1:0]                      o_write_col_word,
-    output logic          [FBUF_DATA_WIDTH-1:0]                      o_write_data,
+    output logic                                                           o_write_valid,
+    output logic          [            ROW_WIDTH-1:0]                      o_write_row,
+    output logic          [       COL_WORD_WIDTH-1:0]                      o_write_col_word,
+    output logic          [      FBUF_DATA_WIDTH-1:0]                      o_write_data,
     // Block map reads
-    output logic                                                     o_bmap_valid,
-    output bmap_request_t                                            o_bmap_request,
-    input  logic                                                     i_bmap_grant,
-    input  logic                                                     i_bmap_read_valid,
-    input  logic          [   RECORD_WIDTH-1:0]                      i_bmap_read_data,
+    output logic                                                           o_bmap_valid,
+    output bmap_request_t                                                  o_bmap_request,
+    input  logic                                                           i_bmap_grant,
+    input  logic                                                           i_bmap_read_valid,
+    input  logic          [         RECORD_WIDTH-1:0]                      i_bmap_read_data,
     // Multiplier clock enable, for the counters
-    output logic                                                     o_enable
+    output logic                                                           o_enable
 );
 
-  localparam int ROW_COUNT_WIDTH = BLOCK_ROW_WIDTH + 1;
+  localparam int ROW_COUNT_WIDTH = BLOCK_ROW_COUNT_WIDTH;
   localparam int COL_COUNT_WIDTH = BLOCK_COL_WIDTH + 1;
   localparam int WORD_COUNT_WIDTH = COL_WORD_WIDTH + 1;
   localparam int TILE_ROW_INDEX_WIDTH = $clog2(FBUF_BANKS);
@@ -52,8 +54,9 @@ module ngb_gabor_prenorm
 
   // Run state
   logic busy_r;
-  logic done_r;
   logic walking_r;
+  logic [ROW_COUNT_WIDTH-1:0] rows_done_r;
+  logic [ROW_COUNT_WIDTH-1:0] rows_done_nxt;
 
   // Record fetch
   logic [ROW_COUNT_WIDTH-1:0] fetch_row_r;
@@ -85,17 +88,23 @@ module ngb_gabor_prenorm
   logic walk_step;
   logic read_go;
 
-  // Tile being normalized
-  logic tile_valid_r;
+  // Tile read, response and buffer
+  logic request_r;
+  logic response_r;
+  logic read_accept;
   tile_request_t tile_request_r;
   block_scale_t tile_scale_r;
   logic [BLOCK_ROW_WIDTH-1:0] tile_row_r;
   logic [COL_WORD_WIDTH-1:0] tile_word_r;
+  logic buffer_enable;
+  logic buffer_clk;
+  logic [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] buffer_r;
   logic data_active_r;
   logic [TILE_ROW_INDEX_WIDTH-1:0] data_row_r;
 
-  // Pipeline, held in the cycle of a tile read
+  // Pipeline, held in every cycle that reads a tile
   logic advance;
+  logic take;
   logic difference_enable;
   logic product_enable;
   logic difference_clk;
@@ -112,8 +121,8 @@ module ngb_gabor_prenorm
   logic [ROW_WIDTH-1:0] product_row_r;
   logic [COL_WORD_WIDTH-1:0] product_word_r;
 
-  assign blocks_wide = i_width[SIZE_WIDTH-1:BLOCK_COL_WIDTH];
-  assign blocks_high = ROW_COUNT_WIDTH'(i_height[SIZE_WIDTH-1:BLOCK_COL_WIDTH]);
+  assign blocks_wide = i_width[SIZE_WIDTH-1:BLOCK_SHIFT];
+  assign blocks_high = ROW_COUNT_WIDTH'(i_height[SIZE_WIDTH-1:BLOCK_SHIFT]);
   assign words_wide = i_width[SIZE_WIDTH-1:PIXEL_INDEX_WIDTH];
 
   //---------------------------------------------------------------------------
@@ -220,26 +229,24 @@ module ngb_gabor_prenorm
   assign rows_ready = (fetched_rows_r == blocks_high) ||
       (fetched_rows_r >= ROW_COUNT_WIDTH'(walk_row_r) + ROW_COUNT_WIDTH'(2));
 
-  // Read a tile once the previous one has left the bank outputs
-  assign port_free = !tile_valid_r && (!data_active_r || (data_row_r == '1));
+  // Read a tile once the buffer has handed on its last row
+  assign port_free = !request_r && !response_r &&
+      (!data_active_r || ((data_row_r == '1) && advance));
   assign walk_step = walking_r && rows_ready && (!reached || port_free);
   assign read_go = walk_step && reached;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       busy_r      <= 1'b0;
-      done_r      <= 1'b0;
       walking_r   <= 1'b0;
       walk_row_r  <= '0;
       walk_word_r <= '0;
     end else if (i_start) begin
       busy_r      <= 1'b1;
-      done_r      <= 1'b0;
       walking_r   <= 1'b1;
       walk_row_r  <= '0;
       walk_word_r <= '0;
     end else begin
-      done_r <= 1'b0;
       if (walk_step) begin
         if (walk_last) begin
           walking_r <= 1'b0;
@@ -250,23 +257,58 @@ module ngb_gabor_prenorm
           walk_word_r <= walk_word_r + 1'b1;
         end
       end
-      if (busy_r && !walking_r && !tile_valid_r && !data_active_r && !difference_valid_r &&
-          !product_valid_r) begin
+      if (busy_r && !walking_r && !request_r && !response_r && !data_active_r &&
+          !difference_valid_r && !product_valid_r) begin
         busy_r <= 1'b0;
-        done_r <= 1'b1;
       end
     end
   end
 
   assign o_busy = busy_r;
-  assign o_done = done_r;
 
-  // Request the tile and keep its block scale
+  //---------------------------------------------------------------------------
+  // Block rows written back
+  //---------------------------------------------------------------------------
+
+  // Take the block row of the oldest word in flight, the pipeline keeps order
+  always_comb begin
+    if (product_valid_r) begin
+      rows_done_nxt = ROW_COUNT_WIDTH'(product_row_r[ROW_WIDTH-1:BLOCK_SHIFT]);
+    end else if (difference_valid_r) begin
+      rows_done_nxt = ROW_COUNT_WIDTH'(difference_row_r[ROW_WIDTH-1:BLOCK_SHIFT]);
+    end else if (request_r || response_r || data_active_r) begin
+      rows_done_nxt = ROW_COUNT_WIDTH'(tile_row_r);
+    end else if (walking_r) begin
+      rows_done_nxt = ROW_COUNT_WIDTH'(walk_row_r);
+    end else begin
+      rows_done_nxt = blocks_high;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || i_abort) begin
-      tile_valid_r <= 1'b0;
+      rows_done_r <= '0;
+    end else if (busy_r) begin
+      rows_done_r <= rows_done_nxt;
+    end
+  end
+
+  assign o_rows_done = rows_done_r;
+
+  //---------------------------------------------------------------------------
+  // Tile read, once per tile, in a cycle the strips leave free
+  //---------------------------------------------------------------------------
+
+  // Retry the request while the strips read
+  assign read_accept = request_r && !i_strips_reading;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      request_r  <= 1'b0;
+      response_r <= 1'b0;
     end else begin
-      tile_valid_r <= read_go;
+      request_r  <= read_go || (request_r && i_strips_reading);
+      response_r <= read_accept;
     end
   end
 
@@ -280,18 +322,32 @@ module ngb_gabor_prenorm
     end
   end
 
-  assign o_tile_valid   = tile_valid_r;
+  assign o_tile_valid   = read_accept;
   assign o_tile_request = tile_request_r;
 
-  // Take one row of the tile per cycle from the held bank outputs
+  // Keep the 16 rows, since the strips read the banks before they are used
+  assign buffer_enable  = response_r;
+
+  ngb_clock_gate u_buffer_gate (
+      .i_clk        (i_clk),
+      .i_enable     (buffer_enable || !i_rst_n),
+      .i_test_enable(1'b0),
+      .o_clk        (buffer_clk)
+  );
+
+  always_ff @(posedge buffer_clk) begin
+    buffer_r <= i_tile_data;
+  end
+
+  // Hand on one row of the buffer per free bank cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || i_abort) begin
       data_active_r <= 1'b0;
       data_row_r    <= '0;
-    end else if (tile_valid_r) begin
+    end else if (response_r) begin
       data_active_r <= 1'b1;
       data_row_r    <= '0;
-    end else if (data_active_r) begin
+    end else if (take) begin
       data_active_r <= (data_row_r != '1);
       data_row_r    <= data_row_r + 1'b1;
     end
@@ -302,8 +358,9 @@ module ngb_gabor_prenorm
   //---------------------------------------------------------------------------
 
   // A tile read uses every bank, so the write waits and the pipeline holds
-  assign advance = !tile_valid_r;
-  assign difference_enable = data_active_r;
+  assign advance = !i_strips_reading && !request_r;
+  assign take = data_active_r && advance;
+  assign difference_enable = take;
   assign product_enable = advance && difference_valid_r;
   assign o_enable = difference_enable || product_enable;
 
@@ -312,7 +369,7 @@ module ngb_gabor_prenorm
       difference_valid_r <= 1'b0;
       product_valid_r    <= 1'b0;
     end else if (advance) begin
-      difference_valid_r <= difference_enable;
+      difference_valid_r <= take;
       product_valid_r    <= difference_valid_r;
     end
   end
@@ -335,7 +392,7 @@ module ngb_gabor_prenorm
   always_comb begin
     for (int pixel = 0; pixel < PIXELS_PER_WORD; pixel++) begin
       logic [PIXEL_WIDTH-1:0] value;
-      value = i_tile_data[data_row_r][PIXEL_WIDTH*pixel+:PIXEL_WIDTH];
+      value = buffer_r[data_row_r][PIXEL_WIDTH*pixel+:PIXEL_WIDTH];
       difference[pixel] = $signed({1'b0, value}) - $signed({1'b0, tile_scale_r.mean});
     end
   end
@@ -379,22 +436,50 @@ module ngb_gabor_prenorm
   assign o_write_data     = product_data_r;
 
 `ifndef SYNTHESIS
-  // Check tile data arrives one cycle after the request
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_tile_valid |=> i_tile_valid)
+  // Check tile data arrives one cycle after the accepted request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) response_r |-> i_tile_valid)
   else $error("ngb_gabor_prenorm: tile data missing after the request");
+
+  // Check no read or write in a cycle the strips read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_strips_reading |-> !o_tile_valid && !o_write_valid)
+  else $error("ngb_gabor_prenorm: bank access in a strip read cycle");
 
   // Check no read and write in one cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_tile_valid && o_write_valid))
   else $error("ngb_gabor_prenorm: tile read and write in one cycle");
 
-  // Check no read while rows are still taken from the bank outputs
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tile_valid |-> !data_active_r)
-  else $error("ngb_gabor_prenorm: tile read while the previous tile is in use");
+  // Check a read that waits goes in the next cycle, since strips never read twice in a row
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   request_r && i_strips_reading |=> read_accept)
+  else $error("ngb_gabor_prenorm: tile read waited two cycles");
+
+  // Check a tile never lands on rows still to be used
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) response_r |-> !data_active_r)
+  else $error("ngb_gabor_prenorm: tile arrives while the buffer is in use");
+
+  // Check one tile in flight at a time
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_go |-> !request_r && !response_r)
+  else $error("ngb_gabor_prenorm: second tile requested before the first arrived");
 
   // Check pipeline never frozen with data inside
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    difference_valid_r && advance |-> product_enable)
   else $error("ngb_gabor_prenorm: product stage closed on a valid word");
+
+  // Check block rows finish in order and never count back
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   busy_r |-> rows_done_nxt >= rows_done_r && rows_done_nxt <= blocks_high)
+  else
+    $error(
+        "ngb_gabor_prenorm: written-back row count went from %0d to %0d", rows_done_r, rows_done_nxt
+    );
+
+  // Check each write belongs to a block row not yet counted as written back
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   o_write_valid |-> ROW_COUNT_WIDTH'(o_write_row[ROW_WIDTH-1:BLOCK_SHIFT]) >=
+                   rows_done_r)
+  else $error("ngb_gabor_prenorm: write to row %0d after its block row was counted", o_write_row);
 
   // Check the walk uses fetched records only
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) walk_step |-> !$isunknown(

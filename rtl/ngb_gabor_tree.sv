@@ -2,7 +2,10 @@
 module ngb_gabor_tree
   import ngb_pkg::*;
   import ngb_gabor_pkg::*;
-(
+#(
+    // Symmetric pairs built, from pair 0, for a reduced layout trial
+    parameter int PAIRS = FULL_PAIRS
+) (
     input  logic                                                           i_clk,
     input  logic                                                           i_rst_n,
     input  logic                                                           i_flush,
@@ -15,7 +18,10 @@ module ngb_gabor_tree
     input  logic                                                           i_second,
     input  logic                                                           i_last,
     input  logic signed [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] i_window,
+    // A reduced tree leaves the coefficients of the missing pairs unused
+    // verilator lint_off UNUSEDSIGNAL
     input  logic signed [ COEF_COUNT-1:0][ COEF_WIDTH-1:0]                 i_coefficients,
+    // verilator lint_on UNUSEDSIGNAL
     // Output bytes
     output logic                                                           o_pixel_valid,
     output logic        [PIXEL_WIDTH-1:0]                                  o_pixel,
@@ -26,7 +32,8 @@ module ngb_gabor_tree
 
   localparam int CENTER = COEF_COUNT - 1;
   localparam int MIRROR_SUM = 2 * CENTER;
-  localparam int SUMS_1 = (COEF_COUNT + 1) / 2;
+  localparam int TERMS = PAIRS + 1;
+  localparam int SUMS_1 = (TERMS + 1) / 2;
   localparam int SUMS_2A = (SUMS_1 + 1) / 2;
   localparam int SUMS_2 = (SUMS_2A + 1) / 2;
   localparam int SUMS_3A = (SUMS_2 + 1) / 2;
@@ -47,9 +54,9 @@ module ngb_gabor_tree
   logic        [TREE_STAGES-1:0]                    stage_last_r;
 
   // Stage registers
-  logic signed [ COEF_COUNT-1:0][   PAIR_WIDTH-1:0] pair;
-  logic signed [ COEF_COUNT-1:0][   PAIR_WIDTH-1:0] pair_r;
-  logic signed [ COEF_COUNT-1:0][PRODUCT_WIDTH-1:0] product;
+  logic signed [      TERMS-1:0][   PAIR_WIDTH-1:0] pair;
+  logic signed [      TERMS-1:0][   PAIR_WIDTH-1:0] pair_r;
+  logic signed [      TERMS-1:0][PRODUCT_WIDTH-1:0] product;
   logic signed [     SUMS_1-1:0][      WIDTH_1-1:0] sum_1;
   logic signed [     SUMS_1-1:0][      WIDTH_1-1:0] sum_1_r;
   logic signed [    SUMS_2A-1:0][        WIDTH_1:0] sum_2a;
@@ -97,8 +104,13 @@ module ngb_gabor_tree
     end
   end
 
+  // Check the pair count, since the tree has seven adder levels
+  if (PAIRS < 1 || PAIRS > FULL_PAIRS) begin : g_pairs_check
+    $fatal(1, "ngb_gabor_tree: PAIRS must be 1 to %0d", FULL_PAIRS);
+  end
+
   // Pre-add symmetric pairs, rows 0 to 14 or 1 to 15
-  for (genvar index = 0; index < CENTER; index++) begin : g_pair
+  for (genvar index = 0; index < PAIRS; index++) begin : g_pair
     localparam int ROW = index / KERNEL_TAPS;
     localparam int COL = index % KERNEL_TAPS;
     localparam int MIRROR_ROW = (MIRROR_SUM - index) / KERNEL_TAPS;
@@ -111,7 +123,7 @@ module ngb_gabor_tree
     assign pair[index] = PAIR_WIDTH'(tap) + PAIR_WIDTH'(mirror);
   end
 
-  assign pair[CENTER] = PAIR_WIDTH'($signed(
+  assign pair[PAIRS] = PAIR_WIDTH'($signed(
       i_second ? i_window[KERNEL_RADIUS+1][KERNEL_RADIUS] : i_window[KERNEL_RADIUS][KERNEL_RADIUS]
   ));
 
@@ -120,7 +132,7 @@ module ngb_gabor_tree
   end
 
   // Multiply with the active coefficients and add one level
-  for (genvar index = 0; index < COEF_COUNT; index++) begin : g_product
+  for (genvar index = 0; index < PAIRS; index++) begin : g_product
     assign product[index] = PRODUCT_WIDTH'($signed(
         pair_r[index]
     )) * PRODUCT_WIDTH'($signed(
@@ -128,8 +140,14 @@ module ngb_gabor_tree
     ));
   end
 
+  assign product[PAIRS] = PRODUCT_WIDTH'($signed(
+      pair_r[PAIRS]
+  )) * PRODUCT_WIDTH'($signed(
+      i_coefficients[CENTER]
+  ));
+
   ngb_gabor_add_level #(
-      .COUNT(COEF_COUNT),
+      .COUNT(TERMS),
       .WIDTH(PRODUCT_WIDTH)
   ) u_level_1 (
       .i_terms(product),
@@ -197,7 +215,7 @@ module ngb_gabor_tree
       .o_sums (sum_4)
   );
 
-  // The sum of 113 products fits the accumulator
+  // The sum of at most 113 products fits the accumulator
   always_ff @(posedge stage_clk[4]) begin
     acc_r <= $signed(sum_4[0]);
   end

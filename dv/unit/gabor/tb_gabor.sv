@@ -42,6 +42,9 @@ module tb_gabor;
   localparam int ABORT_IDLE_CYCLES = 2;
   localparam int KERNEL_LANES = KSRAM_DATA_WIDTH / 32;
   localparam int TREE_TARGET_PERCENT = 65;
+  // Pass 3 cycle target of the requirements on an all-foreground 256 x 400 frame, within 2%
+  localparam int PASS3_TARGET_CYCLES = 108_000;
+  localparam int PASS3_TOLERANCE_PERCENT = 2;
   localparam string KERNEL_FILE = "dv/tests/cases/kernels.hex";
 
   typedef enum int {
@@ -52,6 +55,7 @@ module tb_gabor;
     MASK_STAIRCASE,
     MASK_PARTIAL,
     MASK_SPLIT,
+    MASK_BANDS,
     MASK_BINS
   } mask_e;
 
@@ -75,6 +79,9 @@ module tb_gabor;
     int           fill_value;
     bit           check_timing;
     bit           check_ratio;
+    bit           check_budget;
+    bit           check_overlap;
+    bit           check_credit_overlap;
   } job_t;
 
   // Clock and reset
@@ -253,8 +260,21 @@ module tb_gabor;
     end
   end
 
+  // Scramble the bank outputs in every cycle that follows no read, as a RAM
+  // whose output is not held would, so that gabor must keep what it needs
+  logic [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] scrambled_data;
+  int                                         scrambled_cycles;
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < FBUF_BANKS; lane++) begin
+      scrambled_data[lane] <= {$urandom, $urandom};
+    end
+    if (counting && !tile_response_valid) scrambled_cycles++;
+  end
+
   assign tile_response_valid = USE_FBUF ? fbuf_tile_valid : model_tile_valid;
-  assign tile_data = USE_FBUF ? fbuf_tile_data : model_tile_data;
+  assign tile_data = !tile_response_valid ? scrambled_data :
+      USE_FBUF ? fbuf_tile_data : model_tile_data;
 
   // Check the frame buffer against the model
   always @(posedge clk) begin
@@ -298,6 +318,56 @@ module tb_gabor;
                      expected);
           end
         end
+      end
+    end
+  end
+
+  // Check the order of write-backs and strip reads. A strip tile starts on an
+  // odd row and a pre-pass tile on a multiple of 16.
+  bit reach               [MAX_FRAME_HEIGHT / 16][MAX_FRAME_WIDTH / PIXELS_PER_WORD];
+  int order_errors;
+  int strips_read_rows;
+  int overlap_writes;
+  int credit_stall_writes;
+  int strips_started;
+
+  always @(posedge clk) begin
+    if (rst_n && counting && tile_valid && tile_request.first_row[0]) begin
+      int last_row;
+      int last_block_row;
+      last_row = int'(tile_request.first_row) + 15;
+      if (last_row > int'(job_config.height) - 1) last_row = int'(job_config.height) - 1;
+      last_block_row = last_row / 16;
+      if (last_block_row + 1 > strips_read_rows) strips_read_rows = last_block_row + 1;
+      strips_started = 1;
+      // Check every tile of the block rows read is written back
+      if (tile_request.col_word == '0) begin
+        for (int br = 0; br <= last_block_row; br++) begin
+          for (int word = 0; word < int'(job_config.width) / PIXELS_PER_WORD; word++) begin
+            if (!reach[br][word]) continue;
+            for (int y = 16 * br; y < 16 * br + 16; y++) begin
+              if (word_written[y][word] !== 1'b1) begin
+                order_errors++;
+                if (order_errors <= 4) begin
+                  $display("  strip of first row %0d reads row %0d word %0d before its write-back",
+                           tile_request.first_row, y, word);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    if (rst_n && counting && gabor_write_valid) begin
+      if (int'(gabor_write_row) / 16 < strips_read_rows) begin
+        order_errors++;
+        if (order_errors <= 4) begin
+          $display("  row %0d written back after a strip read its block row", gabor_write_row);
+        end
+      end
+      if (strips_started != 0) overlap_writes++;
+      if (u_gabor.u_issue.state_r == u_gabor.u_issue.ISSUE_RUN && !u_gabor.u_issue.credits_ok) begin
+        credit_stall_writes++;
       end
     end
   end
@@ -353,7 +423,7 @@ module tb_gabor;
 
   // Count each clock gate's edges and the cycles its enable is high.
   // A gate may pass an edge only in a cycle whose enable is high.
-  localparam int FIXED_GATES = 6;
+  localparam int FIXED_GATES = 7;
   localparam int GATES = FIXED_GATES + ngb_gabor_pkg::TREE_STAGES;
   int gate_edges  [GATES];
   int gate_enables[GATES];
@@ -364,6 +434,7 @@ module tb_gabor;
   always @(posedge u_gabor.u_column.u_delay_gate.o_clk) if (counting) gate_edges[3]++;
   always @(posedge u_gabor.u_column.u_column_gate.o_clk) if (counting) gate_edges[4]++;
   always @(posedge u_gabor.u_window.u_window_gate.o_clk) if (counting) gate_edges[5]++;
+  always @(posedge u_gabor.u_prenorm.u_buffer_gate.o_clk) if (counting) gate_edges[6]++;
 
   always @(posedge clk) begin
     if (counting) begin
@@ -373,6 +444,7 @@ module tb_gabor;
       gate_enables[3] += int'(u_gabor.u_column.u_delay_gate.i_enable);
       gate_enables[4] += int'(u_gabor.u_column.u_column_gate.i_enable);
       gate_enables[5] += int'(u_gabor.u_window.u_window_gate.i_enable);
+      gate_enables[6] += int'(u_gabor.u_prenorm.u_buffer_gate.i_enable);
     end
   end
 
@@ -498,6 +570,8 @@ module tb_gabor;
       MASK_RANDOM:    return $urandom_range(1) == 1;
       MASK_CHECKER:   return ((br + bc) % 2) == 0;
       MASK_STAIRCASE: return (bc >= br / 2) && (bc <= br / 2 + 3) || (bc + br / 3 == bw - 1);
+      // Two background block rows, then two foreground ones
+      MASK_BANDS:     return (br / 2) % 2 == 1;
       MASK_PARTIAL: begin
         // Left columns background, 40% of blocks
         cut = background_target / bh;
@@ -562,6 +636,22 @@ module tb_gabor;
     end
   endtask
 
+  // Clear the order and overlap counts and find the tiles that must be written back
+  task automatic clear_order_checks(job_t job);
+    for (int br = 0; br < MAX_FRAME_HEIGHT / 16; br++) begin
+      for (int word = 0; word < MAX_FRAME_WIDTH / PIXELS_PER_WORD; word++) begin
+        reach[br][word] = (br < job.height / 16 && word < job.width / PIXELS_PER_WORD) ?
+            tile_reached(job, br, word) : 1'b0;
+      end
+    end
+    order_errors        = 0;
+    strips_read_rows    = 0;
+    overlap_writes      = 0;
+    credit_stall_writes = 0;
+    strips_started      = 0;
+    scrambled_cycles    = 0;
+  endtask
+
   // Run one job and compare every byte
   task automatic run_job(job_t job);
     int mismatches;
@@ -591,6 +681,7 @@ module tb_gabor;
     norm_cycles = 0;
     gate_edges = '{default: 0};
     gate_enables = '{default: 0};
+    clear_order_checks(job);
     @(posedge clk);
     start <= 1'b1;
     counting <= 1'b1;
@@ -672,6 +763,23 @@ module tb_gabor;
     $display("  %s: %0d words normalized and written back, %0d expected", job.name, words_written,
              expected_words);
 
+    // Check write-backs against strip reads and report the overlap
+    $display("  %s: %0d words written back while strips ran, %0d while they waited for credits",
+             job.name, overlap_writes, credit_stall_writes);
+    $display("  %s: bank outputs scrambled in %0d cycles", job.name, scrambled_cycles);
+    if (order_errors != 0) begin
+      $display("  %s: %0d strip reads or write-backs out of order", job.name, order_errors);
+      ok = 1'b0;
+    end
+    if (job.check_overlap && overlap_writes == 0) begin
+      $display("  %s: no write-back overlapped the strips", job.name);
+      ok = 1'b0;
+    end
+    if (job.check_credit_overlap && credit_stall_writes == 0) begin
+      $display("  %s: no write-back while the strips waited for credits", job.name);
+      ok = 1'b0;
+    end
+
     // Check 2W + 28 cycles per strip
     strips = job.height / 2;
     strip_cycles = 2 * job.width + 28;
@@ -696,13 +804,26 @@ module tb_gabor;
              tree_cycles, 100.0 * tree_cycles / pass_cycles, norm_cycles,
              100.0 * norm_cycles / pass_cycles);
     // Check that no clock gate passed an edge while its enable was low
-    $display("  %s: gated clock edges, pre-pass %0d, column %0d, window %0d, tree %0d", job.name,
-             gate_edges[0], gate_edges[2], gate_edges[5], gate_edges[FIXED_GATES]);
+    $display("  %s: gated clock edges, pre-pass %0d, buffer %0d, column %0d, window %0d, tree %0d",
+             job.name, gate_edges[0], gate_edges[6], gate_edges[2], gate_edges[5],
+             gate_edges[FIXED_GATES]);
     for (int gate = 0; gate < GATES; gate++) begin
       if (gate_edges[gate] > gate_enables[gate]) begin
         $display("  %s: clock gate %0d passed %0d edges, its enable was high %0d cycles", job.name,
                  gate, gate_edges[gate], gate_enables[gate]);
         ok = 1'b0;
+      end
+    end
+    if (job.check_budget) begin
+      int limit;
+      limit = PASS3_TARGET_CYCLES + PASS3_TARGET_CYCLES * PASS3_TOLERANCE_PERCENT / 100;
+      if (pass_cycles > limit) begin
+        $display("  %s: %0d pass-3 cycles, over %0d (%0d within %0d%%)", job.name, pass_cycles,
+                 limit, PASS3_TARGET_CYCLES, PASS3_TOLERANCE_PERCENT);
+        ok = 1'b0;
+      end else begin
+        $display("  %s: %0d pass-3 cycles, within %0d (%0d within %0d%%)", job.name, pass_cycles,
+                 limit, PASS3_TARGET_CYCLES, PASS3_TOLERANCE_PERCENT);
       end
     end
     if (job.check_ratio && (tree_cycles * 100 > TREE_TARGET_PERCENT * pass_cycles ||
@@ -719,9 +840,14 @@ module tb_gabor;
     end
   endtask
 
-  // Abort a job midway and check busy falls
-  task automatic run_abort(job_t job, int abort_after);
+  // Abort or reset a job midway and check busy falls. With wait_overlap the
+  // stop comes once the strips run and the pre-pass has written back beside them.
+  task automatic run_abort(job_t job, int abort_after, bit wait_overlap = 1'b0,
+                           bit use_reset = 1'b0);
     int idle_cycles;
+    int wait_cycles;
+    bit prenorm_busy_at_stop;
+    string what;
     build_job(job);
     ref_run(job.output_shift, job.output_offset, job.fill_value);
     job_config        = '0;
@@ -732,46 +858,72 @@ module tb_gabor;
     bytes_received    = 0;
     credit_due.delete();
     last_due = 0;
+    clear_order_checks(job);
+    what = use_reset ? "reset" : "abort";
     @(posedge clk);
     start <= 1'b1;
+    counting <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
+    wait_cycles = 0;
+    while (wait_overlap && overlap_writes == 0 && wait_cycles < WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
     repeat (abort_after) @(posedge clk);
-    abort <= 1'b1;
-    @(posedge clk);
-    abort <= 1'b0;
+    prenorm_busy_at_stop = u_gabor.prenorm_busy;
+    if (wait_overlap) begin
+      $display("  %s: %s with the pre-pass %0s and %0d words written back beside the strips",
+               job.name, what, prenorm_busy_at_stop ? "busy" : "done", overlap_writes);
+    end
+    if (use_reset) begin
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+    end
     idle_cycles = 0;
     while (busy && idle_cycles < 10) begin
       @(posedge clk);
       idle_cycles++;
     end
+    counting <= 1'b0;
     repeat (4) @(posedge clk);
     if (idle_cycles <= ABORT_IDLE_CYCLES && !busy && !pixel_valid && !next_valid &&
-        !gabor_write_valid && write_errors == 0) begin
+        !gabor_write_valid && write_errors == 0 && order_errors == 0 &&
+        (!wait_overlap || (overlap_writes != 0 && prenorm_busy_at_stop))) begin
       passed++;
-      $display("PASS %s: busy low %0d cycles after abort", job.name, idle_cycles + 1);
+      $display("PASS %s: busy low %0d cycles after %s", job.name, idle_cycles + 1, what);
     end else begin
       failed++;
-      $display("FAIL %s: busy high %0d cycles after abort or %0d write-back errors", job.name,
-               idle_cycles + 1, write_errors);
+      $display("FAIL %s: busy high %0d cycles after %s, %0d write-back errors, %0d order errors",
+               job.name, idle_cycles + 1, what, write_errors, order_errors);
     end
+    // Reload the kernels, since reset clears the active tag
+    if (use_reset) load_kernels();
   endtask
 
   function automatic job_t make_job(string name, int width, int height, mask_e mask);
     job_t job;
-    job.name          = name;
-    job.width         = width;
-    job.height        = height;
-    job.mask          = mask;
-    job.bins_offset   = 0;
-    job.ridges        = 1'b0;
-    job.credits       = CREDITS_RANDOM;
-    job.grant_percent = 70;
-    job.output_shift  = 8;
-    job.output_offset = 128;
-    job.fill_value    = 37;
-    job.check_timing  = 1'b0;
-    job.check_ratio   = 1'b0;
+    job.name                 = name;
+    job.width                = width;
+    job.height               = height;
+    job.mask                 = mask;
+    job.bins_offset          = 0;
+    job.ridges               = 1'b0;
+    job.credits              = CREDITS_RANDOM;
+    job.grant_percent        = 70;
+    job.output_shift         = 8;
+    job.output_offset        = 128;
+    job.fill_value           = 37;
+    job.check_timing         = 1'b0;
+    job.check_ratio          = 1'b0;
+    job.check_budget         = 1'b0;
+    job.check_overlap        = 1'b0;
+    job.check_credit_overlap = 1'b0;
     return job;
   endfunction
 
@@ -810,6 +962,24 @@ module tb_gabor;
     job.credits = CREDITS_FAST;
     job.grant_percent = 100;
     job.check_timing = 1'b1;
+    job.check_overlap = 1'b1;
+    run_job(job);
+
+    // First and last block rows meet the overlap
+    job = make_job("corners_80x80", 80, 80, MASK_ALL);
+    job.credits = CREDITS_FAST;
+    job.grant_percent = 100;
+    job.check_timing = 1'b1;
+    job.check_overlap = 1'b1;
+    run_job(job);
+    job = make_job("tall_64x400", 64, 400, MASK_ALL);
+    job.check_overlap = 1'b1;
+    run_job(job);
+    job = make_job("wide_256x64", 256, 64, MASK_ALL);
+    job.credits = CREDITS_FAST;
+    job.grant_percent = 100;
+    job.check_timing = 1'b1;
+    job.check_overlap = 1'b1;
     run_job(job);
 
     job = make_job("corners_80x112_shift0", 80, 112, MASK_ALL);
@@ -835,6 +1005,9 @@ module tb_gabor;
     job = make_job("random_mask_160x64", 160, 64, MASK_RANDOM);
     job.output_shift = 31;
     run_job(job);
+    job = make_job("bands_128x160", 128, 160, MASK_BANDS);
+    job.check_overlap = 1'b1;
+    run_job(job);
     job = make_job("background_64x64", 64, 64, MASK_NONE);
     job.check_timing = 1'b1;
     job.credits = CREDITS_FAST;
@@ -845,6 +1018,11 @@ module tb_gabor;
     job = make_job("starved_64x96", 64, 96, MASK_CHECKER);
     job.credits = CREDITS_STARVED;
     job.grant_percent = 30;
+    run_job(job);
+    job = make_job("starved_256x64", 256, 64, MASK_ALL);
+    job.credits = CREDITS_STARVED;
+    job.check_overlap = 1'b1;
+    job.check_credit_overlap = 1'b1;
     run_job(job);
 
     // Kernel reload between two jobs with the same records
@@ -866,16 +1044,38 @@ module tb_gabor;
     job = make_job("after_abort_64x64", 64, 64, MASK_RANDOM);
     run_job(job);
 
+    // Abort and reset while the pre-pass and the strips overlap
+    job = make_job("abort_overlap_256x128", 256, 128, MASK_ALL);
+    run_abort(job, 37, 1'b1);
+    job = make_job("after_overlap_abort_128x64", 128, 64, MASK_RANDOM);
+    job.check_overlap = 1'b1;
+    run_job(job);
+    job = make_job("reset_overlap_256x128", 256, 128, MASK_CHECKER);
+    run_abort(job, 11, 1'b1, 1'b1);
+    job = make_job("after_overlap_reset_128x64", 128, 64, MASK_RANDOM);
+    job.check_overlap = 1'b1;
+    run_job(job);
+
     // Shipped kernels on ridges, full size, enable ratios
     $display("loading %s", KERNEL_FILE);
     file_kernels();
     load_kernels();
+    job = make_job("budget_256x400", 256, 400, MASK_ALL);
+    job.ridges = 1'b1;
+    job.credits = CREDITS_FAST;
+    job.grant_percent = 100;
+    job.check_timing = 1'b1;
+    job.check_budget = 1'b1;
+    job.check_overlap = 1'b1;
+    job.output_shift = 6;
+    run_job(job);
     job = make_job("partial_256x400", 256, 400, MASK_PARTIAL);
     job.ridges = 1'b1;
     job.credits = CREDITS_FAST;
     job.grant_percent = 100;
     job.check_timing = 1'b1;
     job.check_ratio = 1'b1;
+    job.check_overlap = 1'b1;
     job.output_shift = 6;
     run_job(job);
     job = make_job("split_256x400", 256, 400, MASK_SPLIT);
@@ -884,6 +1084,7 @@ module tb_gabor;
     job.grant_percent = 100;
     job.check_timing = 1'b1;
     job.check_ratio = 1'b1;
+    job.check_overlap = 1'b1;
     job.output_shift = 6;
     run_job(job);
 
