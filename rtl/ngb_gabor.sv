@@ -169,7 +169,7 @@ module ngb_gabor
     end
   end
 
-  // Hold each strip until the block row of its lowest row is written back
+  // Hold each strip until the block row of its last row is written back
   assign blocks_high = BLOCK_ROW_COUNT_WIDTH'(i_config.height[SIZE_WIDTH-1:BLOCK_SHIFT]);
   assign strip_last_row = (ROW_WIDTH + 1)'({issue_strip, 1'b0}) +
       (ROW_WIDTH + 1)'(KERNEL_RADIUS + 1);
