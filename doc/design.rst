@@ -67,8 +67,8 @@ and during reset, when every gate is held open so that the synchronous reset
 reaches all state. A unit must therefore leave every output that the
 sequencer reads at its idle value whenever busy is low, because its clock may
 stop in the next cycle. ``ngb_gabor`` has clock gates of its own for the
-pre-pass multipliers, the column registers, the window and each tree stage,
-and they are held open during reset as well.
+pre-pass tile buffer and multipliers, the column registers, the window and
+each tree stage, and they are held open during reset as well.
 
 Phases and shared resources
 ---------------------------
@@ -155,18 +155,73 @@ neither row's queue can overflow.
 Pass 3
 ------
 
-Pass 3 first normalizes, in a pre-pass, every tile of 16 rows by 8 columns
-that a foreground output reaches. It reads the tile through the tile port,
-normalizes its 128 pixels with the 8 multipliers in 16 cycles and writes the 16
-words back through the write port, never reading and writing in the same
-cycle. Other tiles are skipped in one cycle. The strips then read normalized
-pixels: one tile every 16 cycles, one column into the 16 x 15 window every 2
-cycles, and outputs ``(r, c)`` and ``(r + 1, c)`` in the two cycles of the
-pair. The 112 symmetric pairs are pre-added, multiplied with the active
-coefficients and summed with the centre product in the adder tree. A
-foreground bit travels with every output, each tree stage's gate opens only
-for the bit entering it, and background outputs take the fill value through a
-bypass of the same latency.
+Pass 3 normalizes every tile of 16 rows by 8 columns that a foreground output
+reaches, writes it back to the frame buffer, and filters the normalized pixels
+in strips of two output rows. The normalization pre-pass and the strips run side
+by side on the tile port and the write port, and the strips always go first.
+
+Pre-pass. The pre-pass walks the tiles in raster order and decides one tile
+per cycle. It skips a tile that no foreground output reads. For a reached tile
+it reads all 16 rows in one tile read and keeps them in a tile buffer, because
+the strips read the banks before the rows are used. It then normalizes one row
+of 8 pixels per cycle with the 8 multipliers and writes the word back. A tile
+costs one read and 16 writes, about 18 cycles. In every cycle that reads a
+tile, for a strip or for the pre-pass, the pre-pass pipeline holds and writes
+nothing. A pre-pass read that meets a strip read waits one cycle, and the next
+cycle is free because a strip never reads in two cycles in a row. The pre-pass
+fetches foreground bit, mean and gain one block row ahead of its walk.
+
+Order. Strip ``s`` filters output rows ``2s`` and ``2s + 1`` and reads rows
+``2s - 7`` to ``2s + 8``, clamped to the frame. It reads its first tile only
+when every tile of the block row that holds row ``min(2s + 8, H - 1)`` has been
+written back. The pre-pass counts the block rows written back from the oldest
+word in its pipeline, which keeps raster order, and the issue point holds each
+step until that count passes the block row of the strip's last row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block row
+     - Normalized
+     - First read by
+   * - 0
+     - before the first strip
+     - strip 0
+   * - 1
+     - beside strips 0 to 3
+     - strip 4
+   * - ``b`` from 2
+     - beside the strips, as far ahead as free bank cycles allow
+     - strip ``8b - 4``
+
+Block row 1 has the least slack. It has 4 strips of at least 156 cycles to
+normalize its 8 to 32 tiles, and the strips leave about 15 bank cycles in 16
+free. In steady state the pre-pass runs several block rows ahead and never
+stalls a strip. When the issue point waits for write credits, the pre-pass goes
+on.
+
+``ngb_gabor`` asserts both sides of the order. A strip tile reads only block
+rows counted as written back, and no word is written back to a block row that
+a strip has read. With ``FORMAL`` defined the same two properties are also
+one-expression assertions for Yosys. No proof harness runs them yet.
+
+Block map. The pre-pass and the strips' record fetch share gabor's block-map
+port. The pre-pass goes first until block row 0 is written back, and the strips
+after that. A client that waits for a grant keeps the port until it gets it.
+
+Strips. The strips read one tile every 16 cycles, shift one column into the
+16 x 15 window every 2 cycles, and compute outputs ``(r, c)`` and ``(r + 1,
+c)`` in the two cycles of the pair. The 112 symmetric pairs are pre-added,
+multiplied with the active coefficients and summed with the centre product in
+the adder tree. A foreground bit travels with every output, each tree stage's
+gate opens only for the bit entering it, and background outputs take the fill
+value through a bypass of the same latency.
+
+Reduced tree. ``ngb_gabor_tree`` takes the parameter ``PAIRS``, 112 by default,
+and ``ngb_gabor`` passes its own ``TREE_PAIRS`` down. A value from 1 to 111
+builds pairs 0 to ``PAIRS - 1`` and the centre only, with the same 5 stages,
+so that a layout trial can build a smaller tree from the same RTL. Such a
+tree does not compute the filter of the specification.
 
 Budgets
 -------
@@ -185,7 +240,8 @@ Budgets
    * - fill-in
      - about 500
    * - pass 3
-     - about 17 cycles per normalized tile, then 2W + 28 per strip
+     - about 18 cycles per normalized tile of block row 0, then 2W + 28 per
+       strip
    * - drain
      - map writes and the last responses, about 500
 

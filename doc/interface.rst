@@ -640,10 +640,18 @@ after the job. They count cycles while ``STATUS.BUSY`` is high.
 The job cycle count minus the fill count is the figure of the cycle target.
 
 Pass 3 begins with a normalization pre-pass. It normalizes each tile of 16
-rows by 8 columns that a foreground output reads, in about 17 cycles per tile,
-and skips the other tiles. The pass 3 count therefore grows with the
-foreground area, and the normalization enable is high only during the
-pre-pass.
+rows by 8 columns that a foreground output reads, in about 18 cycles per tile,
+writes it back to the frame buffer, and skips the other tiles. Only block row 0
+is normalized before the first strip. The later block rows are normalized in
+the frame-buffer cycles that the strips leave free. With the write channel
+always ready the pass 3 count is therefore 2W + 28 cycles per strip plus the
+time of block row 0 and a short tail. The normalization enable is high only
+while the pre-pass works, before and during the strips.
+
+Strip ``s`` computes output rows ``2s`` and ``2s + 1`` from rows ``2s - 7`` to
+``2s + 8``, clamped to the frame. Every tile of the block row that holds row
+``min(2s + 8, H - 1)``, and of every block row above it, is written back before
+strip ``s`` reads its first tile.
 
 Kernel window
 ~~~~~~~~~~~~~
@@ -679,8 +687,9 @@ A job runs these phases in order. Each starts when the one before has ended.
    * - fill-in
      - frequency of failed blocks from their neighbours, final bins written
    * - pass 3
-     - normalization written back to the frame buffer, then Gabor filter and
-       image writes
+     - normalization of block row 0 written back to the frame buffer, then
+       Gabor filter and image writes, with the later block rows normalized
+       beside the strips
    * - drain
      - map writes, last write responses
 

@@ -9,21 +9,7 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 50 20
-
-   * - Item
-     - What happens
-     - Measured by
-   * - Pass 3 cycle budget
-     - On the all-foreground 256 x 400 frame pass 3 takes 121,696 cycles,
-       over the pass 3 budget of 108,100 cycles that the test reports against.
-       The normalization pre-pass adds about 17 cycles for each of the 800
-       tiles. The job still meets the cycle target with 201,043 of 210,000
-       cycles from start to last write response, fill excluded. The test
-       fails only on the job target.
-     - ``make test``, test ``top/budget_256x400``
+None at present.
 
 Weaknesses
 ----------
@@ -52,11 +38,6 @@ Weaknesses
      - Pass 3 writes the normalized pixels over the raw ones, so after pass 3
        the frame buffer holds a mix of normalized and raw pixels. Nothing reads
        it after pass 3 and every job fills it again.
-   * - Bank outputs held between reads
-     - The pre-pass takes the 16 rows of a tile from the bank outputs over 16
-       cycles after one read, so it relies on a bank keeping its read data
-       while it is not read. The RAM model and the macro's functional model
-       both do this.
    * - Gain of nearly flat blocks
      - A block whose variance rounds down to 0 gets gain 255 even when it is
        not perfectly flat. Such pixels can reach foreground outputs within 7
