@@ -59,7 +59,11 @@ Every unit follows the same convention.
   completes the data of issued bursts and collects their responses.
 - ``o_error_valid`` with ``o_error`` reports one error per failing burst. After
   an error the unit stops issuing and drains by itself, and the sequencer
-  aborts the others.
+  aborts the others. The read master keeps the address and length of each
+  issued burst in a four-entry FIFO and counts the beats of the head burst,
+  so it ends a burst at its last beat or at RLAST, whichever comes first. It
+  reports only the first protocol error of a job or kernel load, and it drops
+  ``o_rready`` in its last busy cycle so that no beat is taken unreported.
 
 Every unit except the register block and the sequencer runs on a gated clock.
 The sequencer enables a unit while its phase is active, while it reports busy,

@@ -61,9 +61,18 @@ Weaknesses
      - A block whose variance rounds down to 0 gets gain 255 even when it is
        not perfectly flat. Such pixels can reach foreground outputs within 7
        pixels of the block. This follows the specification.
-   * - Read data beat count
-     - The read master trusts RLAST and does not compare the beat count of a
-       burst with its ARLEN.
+   * - Read bursts cut short by RLAST
+     - A slave that sets RLAST early and still sends the rest of the burst
+       leaves beats that the read master counts against later bursts. Once no
+       burst is outstanding the master ends and lowers ``o_rready``, so beats
+       still held by the slave arrive in the next job or kernel load as beats
+       with no burst outstanding and fail it with cause PROTOCOL. The unit test
+       covers only a slave that stops at its early RLAST.
+   * - Kernel word at a protocol error
+     - A kernel word takes two beats. When the protocol error is on the first
+       beat of a word, that beat is not written, because the kernel SRAM is
+       written one whole word at a time. The load fails and ``KVALID`` stays
+       clear.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is

@@ -51,8 +51,16 @@ module ngb_fill_axi
   localparam int BEAT_COUNT_WIDTH = 10;
   localparam int KERNEL_BEATS = KSRAM_DEPTH * KSRAM_DATA_WIDTH / AXI_DATA_WIDTH;
   localparam int FIFO_COUNT_WIDTH = $clog2(MAX_OUTSTANDING + 1);
+  localparam int BURST_INDEX_WIDTH = $clog2(MAX_BURST_BEATS);
 
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
+  typedef logic [BURST_INDEX_WIDTH-1:0] burst_index_t;
+
+  // Issued burst, kept until its last beat
+  typedef struct packed {
+    logic [AXI_ADDR_WIDTH-1:0] address;
+    burst_index_t              last_beat;
+  } burst_t;
 
   // Control state
   logic                                 busy_r;
@@ -60,6 +68,7 @@ module ngb_fill_axi
   logic                                 stopping_r;
   logic                                 issue_done_r;
   logic                                 burst_failed_r;
+  logic                                 protocol_failed_r;
   // Address issue state
   logic          [  AXI_ADDR_WIDTH-1:0] issue_address_r;
   beats_t                               issue_beats_left_r;
@@ -71,6 +80,7 @@ module ngb_fill_axi
   logic          [       ROW_WIDTH-1:0] receive_row_r;
   logic          [  COL_WORD_WIDTH-1:0] receive_word_r;
   beats_t                               receive_beat_r;
+  burst_index_t                         burst_beat_r;
   logic          [  AXI_DATA_WIDTH-1:0] kernel_low_r;
   // Output registers
   logic                                 fbuf_write_valid_r;
@@ -90,11 +100,22 @@ module ngb_fill_axi
   logic                                 address_slot_free;
   logic                                 issue;
   logic                                 beat;
+  logic                                 head_accepted;
+  logic                                 burst_beat;
+  logic                                 stray_beat;
+  logic                                 count_last;
+  logic                                 burst_end;
+  logic                                 protocol_error;
   logic                                 beat_error;
-  logic                                 beat_last;
+  logic                                 read_error;
+  logic                                 report_protocol;
+  logic                                 report_read;
   logic                                 stop_now;
   logic                                 write_allowed;
   logic                                 drained;
+  logic                                 finishing;
+  burst_t                               issue_burst;
+  burst_t                               head_burst;
   logic          [  AXI_ADDR_WIDTH-1:0] burst_address;
   logic          [FIFO_COUNT_WIDTH-1:0] burst_count;
   logic                                 burst_fifo_full;
@@ -113,52 +134,86 @@ module ngb_fill_axi
     end
   end
 
+  // Match beats to the head burst once its address is accepted
+  assign head_accepted = !burst_fifo_empty && !(burst_count == FIFO_COUNT_WIDTH'(1) && arvalid_r);
+  assign address_slot_free = !arvalid_r || i_arready;
+  assign drained = burst_fifo_empty && !arvalid_r;
+  assign finishing = (issue_done_r || stopping_r) && drained;
+
   // Decode read beats
-  assign o_rready = busy_r;
-  assign beat = i_rvalid && busy_r;
+  // Drop ready in the last busy cycle, because a beat taken then could not be reported.
+  assign o_rready = busy_r && !finishing;
+  assign beat = i_rvalid && o_rready;
+  assign burst_beat = beat && head_accepted;
+  assign stray_beat = beat && !head_accepted;
+  assign burst_address = head_burst.address;
+
+  // End a burst by count or by RLAST, whichever comes first
+  assign count_last = burst_beat_r == head_burst.last_beat;
+  assign burst_end = burst_beat && (count_last || i_rlast);
+  assign protocol_error = stray_beat || (burst_beat && count_last != i_rlast);
   assign beat_error = beat && i_rresp[1];
-  assign beat_last = beat && i_rlast;
-  assign stop_now = beat_error || i_abort;
-  assign write_allowed = beat && !beat_error && !stopping_r && !i_abort;
+  assign read_error = burst_beat && i_rresp[1] && !protocol_error;
+
+  // Report the first protocol error of the job and the first read error of each burst
+  assign report_protocol = protocol_error && !protocol_failed_r;
+  assign report_read = read_error && !burst_failed_r;
+
+  // Stop at any error, writing a protocol error beat but no error response
+  assign stop_now = protocol_error || beat_error || i_abort;
+  assign write_allowed = burst_beat && !beat_error && !stopping_r && !i_abort;
 
   // Issue a burst when a slot is free
-  assign address_slot_free = !arvalid_r || i_arready;
   assign issue = busy_r && !stopping_r && !stop_now && !issue_done_r && address_slot_free &&
-      (!burst_fifo_full || beat_last);
+      (!burst_fifo_full || burst_end);
 
-  // Keep the address of every issued burst
+  // Keep the address and length of every issued burst
+  assign issue_burst.address = issue_address_r;
+  assign issue_burst.last_beat = BURST_INDEX_WIDTH'(burst_beats - 1'b1);
+
   ngb_fifo #(
-      .WIDTH(AXI_ADDR_WIDTH),
+      .WIDTH($bits(burst_t)),
       .DEPTH(MAX_OUTSTANDING)
   ) u_burst_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (issue),
-      .i_push_data(issue_address_r),
-      .i_pop      (beat_last),
-      .o_head     (burst_address),
+      .i_push_data(issue_burst),
+      .i_pop      (burst_end),
+      .o_head     (head_burst),
       .o_count    (burst_count),
       .o_empty    (burst_fifo_empty),
       .o_full     (burst_fifo_full)
   );
 
-  assign drained = burst_fifo_empty && !arvalid_r;
+  // Count the beats of the head burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy_r) begin
+      burst_beat_r <= '0;
+    end else if (burst_end) begin
+      burst_beat_r <= '0;
+    end else if (burst_beat) begin
+      burst_beat_r <= burst_beat_r + 1'b1;
+    end
+  end
 
   // Sequence the job
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r         <= 1'b0;
-      kernel_mode_r  <= 1'b0;
-      stopping_r     <= 1'b0;
-      issue_done_r   <= 1'b0;
-      burst_failed_r <= 1'b0;
+      busy_r            <= 1'b0;
+      kernel_mode_r     <= 1'b0;
+      stopping_r        <= 1'b0;
+      issue_done_r      <= 1'b0;
+      burst_failed_r    <= 1'b0;
+      protocol_failed_r <= 1'b0;
     end else if (!busy_r) begin
       if (i_start || i_kload_start) begin
-        busy_r         <= 1'b1;
-        kernel_mode_r  <= i_kload_start;
-        stopping_r     <= 1'b0;
-        issue_done_r   <= 1'b0;
-        burst_failed_r <= 1'b0;
+        busy_r            <= 1'b1;
+        kernel_mode_r     <= i_kload_start;
+        stopping_r        <= 1'b0;
+        issue_done_r      <= 1'b0;
+        burst_failed_r    <= 1'b0;
+        protocol_failed_r <= 1'b0;
       end
     end else begin
       if (stop_now) begin
@@ -167,13 +222,16 @@ module ngb_fill_axi
       if (issue && burst_beats == issue_beats_left_r && issue_rows_left_r == '0) begin
         issue_done_r <= 1'b1;
       end
-      if (beat_last) begin
+      if (burst_end) begin
         burst_failed_r <= 1'b0;
-      end else if (beat_error) begin
+      end else if (read_error) begin
         burst_failed_r <= 1'b1;
       end
+      if (protocol_error) begin
+        protocol_failed_r <= 1'b1;
+      end
       // Finish once every burst is back
-      if ((issue_done_r || stopping_r) && drained) begin
+      if (finishing) begin
         busy_r <= 1'b0;
       end
     end
@@ -235,7 +293,7 @@ module ngb_fill_axi
       receive_row_r  <= '0;
       receive_word_r <= '0;
       receive_beat_r <= '0;
-    end else if (beat) begin
+    end else if (burst_beat) begin
       receive_beat_r <= receive_beat_r + 1'b1;
       if (beats_t'(receive_word_r) == row_beats - 1'b1) begin
         receive_word_r <= '0;
@@ -258,7 +316,7 @@ module ngb_fill_axi
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat) begin
+    if (burst_beat) begin
       fbuf_write_row_r       <= receive_row_r;
       fbuf_write_col_word_r  <= receive_word_r;
       fbuf_write_data_r      <= i_rdata;
@@ -278,17 +336,20 @@ module ngb_fill_axi
   assign o_kernel_write_address = kernel_write_address_r;
   assign o_kernel_write_data    = kernel_write_data_r;
 
-  // Report the first failing beat of each burst
+  // Report a protocol error before a read error
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_valid_r <= 1'b0;
     end else begin
-      error_valid_r <= beat_error && !burst_failed_r;
+      error_valid_r <= report_protocol || report_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_error && !burst_failed_r) begin
+    if (report_protocol) begin
+      error_r.cause   <= CAUSE_PROTOCOL;
+      error_r.address <= stray_beat ? '0 : burst_address;
+    end else if (report_read) begin
       error_r.cause   <= kernel_mode_r ? CAUSE_KERNEL_READ : CAUSE_READ;
       error_r.address <= burst_address;
     end
@@ -331,11 +392,42 @@ module ngb_fill_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(burst_count) <= MAX_OUTSTANDING)
   else $error("ngb_fill_axi: too many bursts outstanding");
 
-  // Check read data only for an issued burst
+  // Check beat count within the head burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   beat |-> (burst_count != '0 && !(burst_count == FIFO_COUNT_WIDTH'(1) &&
-                                                    arvalid_r)))
-  else $error("ngb_fill_axi: read data without an accepted burst");
+                   burst_fifo_empty ? burst_beat_r == '0 : burst_beat_r <= head_burst.last_beat)
+  else $error("ngb_fill_axi: beat count past the burst length");
+
+  // Check a burst ends at its last beat by count or at RLAST
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   burst_beat |-> (burst_end == (count_last || i_rlast)))
+  else $error("ngb_fill_axi: burst end differs from count and RLAST");
+
+  // Check count advances on a beat inside a burst
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (burst_beat && !burst_end) |=> burst_beat_r == $past(
+      burst_beat_r
+  ) + 1'b1)
+  else $error("ngb_fill_axi: beat count did not advance");
+
+  // Check a count mismatch is reported with its burst
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (burst_beat && count_last != i_rlast && !protocol_failed_r) |=>
+                   (o_error_valid && o_error.cause == CAUSE_PROTOCOL &&
+                    o_error.address == $past(
+      burst_address
+  )))
+  else $error("ngb_fill_axi: RLAST mismatch not reported");
+
+  // Check a beat with no burst outstanding is reported with address 0
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (stray_beat && !protocol_failed_r) |=>
+                   (o_error_valid && o_error.cause == CAUSE_PROTOCOL && o_error.address == '0))
+  else $error("ngb_fill_axi: beat without a burst not reported");
+
+  // Check no write after a protocol error or of a beat without a burst
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (protocol_failed_r || stray_beat) |-> !write_allowed)
+  else $error("ngb_fill_axi: write after a protocol error");
 
   // Check no new address after error or abort
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stopping_r || stop_now) |-> !issue)

@@ -109,7 +109,8 @@ package ngb_pkg;
     CAUSE_READ        = 4'd4,
     CAUSE_KERNEL_READ = 4'd5,
     CAUSE_WRITE       = 4'd6,
-    CAUSE_FRAME       = 4'd7
+    CAUSE_FRAME       = 4'd7,
+    CAUSE_PROTOCOL    = 4'd8
   } cause_e;
 
   // Gated units

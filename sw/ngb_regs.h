@@ -78,6 +78,7 @@
 #define NGB_CAUSE_KERNEL_READ 5u
 #define NGB_CAUSE_WRITE       6u
 #define NGB_CAUSE_FRAME       7u
+#define NGB_CAUSE_PROTOCOL    8u
 
 /* Job register field masks */
 #define NGB_WIDTH_MASK         0x1FFu

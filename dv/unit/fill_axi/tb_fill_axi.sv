@@ -111,10 +111,31 @@ module tb_fill_axi;
   logic [AXI_ADDR_WIDTH-1:0] error_address[$];
   logic [1:0] error_response[$];
 
+  // Protocol faults of the slave, one per job
+  typedef enum {
+    FAULT_NONE,
+    FAULT_EARLY_LAST,
+    FAULT_MISSING_LAST,
+    FAULT_STRAY
+  } fault_e;
+
+  fault_e fault_kind;
+  logic [AXI_ADDR_WIDTH-1:0] fault_address;
+  logic [1:0] fault_response;
+  int unsigned stray_after_bursts;
+  logic fault_applied;
+  logic [AXI_ADDR_WIDTH-1:0] fault_burst_address;
+  int unsigned fault_beat;
+  logic stray_pending;
+  logic stray_presented;
+  int unsigned beats_before_stray;
+
   // Accepted bursts waiting for data
   typedef struct {
     logic [AXI_ADDR_WIDTH-1:0] address;
     int unsigned beats;
+    int unsigned send_beats;
+    int last_beat;
     longint unsigned ready_cycle;
     int error_beat;
     logic [1:0] response;
@@ -142,7 +163,7 @@ module tb_fill_axi;
     end
   endtask
 
-  // Read slave with random backpressure, latency and error injection
+  // Read slave with random backpressure, latency, error and protocol fault injection
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -150,8 +171,9 @@ module tb_fill_axi;
       rvalid  <= 1'b0;
       rlast   <= 1'b0;
       bursts.delete();
-      beat_index  = 0;
+      beat_index = 0;
       outstanding = 0;
+      stray_presented = 1'b0;
       arvalid_q <= 1'b0;
     end else begin
       // Check address stability
@@ -165,10 +187,13 @@ module tb_fill_axi;
       araddr_q  <= araddr;
       arlen_q   <= arlen;
       // Take the data beat
-      if (rvalid && rready) begin
+      if (rvalid && rready && stray_presented) begin
+        stray_presented = 1'b0;
+        stray_pending   = 1'b0;
+      end else if (rvalid && rready) begin
         beats_received++;
         beat_index++;
-        if (beat_index == bursts[0].beats) begin
+        if (beat_index == bursts[0].send_beats) begin
           void'(bursts.pop_front());
           beat_index = 0;
           outstanding--;
@@ -195,6 +220,8 @@ module tb_fill_axi;
         expected_address = araddr + (32'(arlen) + 1) * 8;
         burst.address = araddr;
         burst.beats = 32'(arlen) + 1;
+        burst.send_beats = burst.beats;
+        burst.last_beat = int'(burst.beats) - 1;
         burst.ready_cycle = cycle + 64'(random_range(max_latency, min_latency));
         burst.error_beat = -1;
         burst.response = 2'b00;
@@ -205,6 +232,23 @@ module tb_fill_axi;
             burst.response   = error_response[entry];
           end
         end
+        // Break RLAST of the burst that holds the fault address
+        offset = int'(fault_address - araddr);
+        if (fault_kind inside {FAULT_EARLY_LAST, FAULT_MISSING_LAST} && !fault_applied &&
+            offset >= 0 && offset < int'(burst.beats) * 8) begin
+          fault_applied = 1'b1;
+          fault_burst_address = araddr;
+          if (fault_kind == FAULT_EARLY_LAST) begin
+            fault_beat = 32'(offset / 8);
+            burst.send_beats = fault_beat + 1;
+            burst.last_beat = int'(fault_beat);
+            burst.error_beat = int'(fault_beat);
+            burst.response = fault_response;
+          end else begin
+            fault_beat = burst.beats - 1;
+            burst.last_beat = -1;
+          end
+        end
         bursts.push_back(burst);
         outstanding++;
         if (outstanding > max_outstanding_seen) begin
@@ -212,17 +256,29 @@ module tb_fill_axi;
         end
         if (outstanding > 4) protocol_error("more than 4 bursts outstanding");
       end
-      arready <= (random_range(99, 0) < arready_percent);
+      // Hold addresses back until the stray beat has been taken
+      if (fault_kind == FAULT_STRAY && ar_count >= stray_after_bursts && !fault_applied) begin
+        stray_pending = 1'b1;
+      end
+      arready <= !stray_pending && (random_range(99, 0) < arready_percent);
       // Present the next beat, holding it until taken
       if (!(rvalid && !rready)) begin
-        if (bursts.size() != 0 && cycle >= bursts[0].ready_cycle && random_range(
+        if (stray_pending && bursts.size() == 0) begin
+          fault_applied = 1'b1;
+          stray_presented = 1'b1;
+          beats_before_stray = beats_received;
+          rvalid <= 1'b1;
+          rdata  <= 64'hDEAD_BEEF_0BAD_F00D;
+          rlast  <= 1'b1;
+          rresp  <= fault_response;
+        end else if (bursts.size() != 0 && cycle >= bursts[0].ready_cycle && random_range(
                 99, 0
             ) < rvalid_percent) begin
           logic [AXI_ADDR_WIDTH-1:0] beat_address;
           beat_address = bursts[0].address + 32'(beat_index) * 8;
           rvalid <= 1'b1;
           rdata  <= memory_beat(beat_address);
-          rlast  <= (beat_index + 1 == bursts[0].beats);
+          rlast  <= (int'(beat_index) == bursts[0].last_beat);
           rresp  <= (int'(beat_index) == bursts[0].error_beat) ? bursts[0].response : 2'b00;
         end else begin
           rvalid <= 1'b0;
@@ -336,6 +392,15 @@ module tb_fill_axi;
     stop_seen = 1'b0;
     error_address.delete();
     error_response.delete();
+    fault_kind = FAULT_NONE;
+    fault_address = '0;
+    fault_response = 2'b00;
+    stray_after_bursts = 0;
+    fault_applied = 1'b0;
+    fault_burst_address = '0;
+    fault_beat = 0;
+    stray_pending = 1'b0;
+    beats_before_stray = 0;
   endtask
 
   task automatic set_slave(input int unsigned ready, input int unsigned valid,
@@ -495,6 +560,89 @@ module tb_fill_axi;
           ));
   endtask
 
+  // Count words written at the first beats of the frame or kernel area, and beyond them
+  function automatic int written_words(input logic kernel, input int width, input int height,
+                                       input int beats, input logic beyond);
+    int count = 0;
+    if (kernel) begin
+      for (int word = 0; word < KSRAM_DEPTH; word++) begin
+        if ((word < beats / 2) != beyond) begin
+          count += int'(kernel_written[word]);
+        end
+      end
+    end else begin
+      for (int row = 0; row < height; row++) begin
+        for (int word = 0; word < width / 8; word++) begin
+          if ((row * width / 8 + word < beats) != beyond) begin
+            count += int'(fbuf_written[row][word]);
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Break RLAST or send a beat with no burst outstanding, then check the log, writes and drain
+  task automatic test_protocol(input string name, input logic kernel, input int width,
+                               input int height, input logic [AXI_ADDR_WIDTH-1:0] base,
+                               input fault_e kind, input int unsigned fault_position,
+                               input logic [1:0] response);
+    longint unsigned cycles;
+    logic timed_out;
+    logic ok;
+    int written_beats;
+    int expected_words;
+    int written_inside;
+    int written_beyond;
+    logic [AXI_ADDR_WIDTH-1:0] expected_report;
+    clear_scoreboards();
+    fault_kind = kind;
+    fault_response = response;
+    if (kind == FAULT_STRAY) begin
+      stray_after_bursts = fault_position;
+    end else begin
+      fault_address = base + fault_position;
+    end
+    run_job(kernel, width, height, base, -1, cycles, timed_out);
+    // Beats up to the faulty one are written, none after it
+    if (kind == FAULT_STRAY) begin
+      written_beats   = int'(beats_before_stray);
+      expected_report = '0;
+    end else begin
+      written_beats   = int'((fault_burst_address - base) / 8 + fault_beat) + 1;
+      expected_report = fault_burst_address;
+      if (response[1]) begin
+        written_beats--;
+      end
+    end
+    expected_words = kernel ? written_beats / 2 : written_beats;
+    written_inside = written_words(kernel, width, height, written_beats, 1'b0);
+    written_beyond = written_words(kernel, width, height, written_beats, 1'b1);
+    ok = !timed_out && fault_applied && outstanding == 0 && !stray_pending && ar_after_stop <= 1;
+    ok &= reports.size() == 1;
+    if (reports.size() >= 1) begin
+      ok &= reports[0].cause == CAUSE_PROTOCOL && reports[0].address == expected_report;
+    end
+    ok &= written_inside == expected_words && written_beyond == 0;
+    ok &= (kernel ? kernel_writes : fbuf_writes) == expected_words;
+    judge(name, ok, $sformatf(
+          {
+            "%0d reports, first cause %0d address %h (expected %h), %0d bursts, ",
+            "%0d issued after stop, %0d of %0d words written, %0d beyond, %0d cycles"
+          },
+          reports.size(),
+          (reports.size() != 0) ? reports[0].cause : CAUSE_NONE,
+          (reports.size() != 0) ? reports[0].address : '0,
+          expected_report,
+          ar_count,
+          ar_after_stop,
+          written_inside,
+          expected_words,
+          written_beyond,
+          cycles
+          ));
+  endtask
+
   // Abort while bursts are in flight
   task automatic test_abort(input string name, input int abort_cycle);
     longint unsigned cycles;
@@ -591,6 +739,34 @@ module tb_fill_axi;
     set_slave(100, 100, 8, 8);
     test_error("frame_slverr_ready", 1'b0, 256, 400, 32'h0007_0000, '{40000}, 2'b10);
     test_frame("frame_after_error", 64, 64, 32'h0000_0000);
+
+    $display("Protocol errors");
+    set_slave(70, 80, 1, 20);
+    test_protocol("frame_early_last", 1'b0, 128, 128, 32'h0002_0000, FAULT_EARLY_LAST, 5008, 2'b00);
+    test_protocol("frame_early_last_first_beat", 1'b0, 256, 64, 32'h0003_0000, FAULT_EARLY_LAST,
+                  4096, 2'b00);
+    test_protocol("frame_early_last_slverr", 1'b0, 64, 64, 32'h0004_0000, FAULT_EARLY_LAST, 1064,
+                  2'b10);
+    test_protocol("frame_missing_last", 1'b0, 256, 64, 32'h0005_0000, FAULT_MISSING_LAST, 6000,
+                  2'b00);
+    test_protocol("frame_missing_last_one_beat", 1'b0, 64, 64, 32'h0000_0FF8, FAULT_MISSING_LAST, 0,
+                  2'b00);
+    test_protocol("frame_stray_at_start", 1'b0, 64, 64, 32'h0006_0000, FAULT_STRAY, 0, 2'b00);
+    test_protocol("frame_stray_between_bursts", 1'b0, 128, 128, 32'h0007_0000, FAULT_STRAY, 9,
+                  2'b00);
+    test_protocol("frame_stray_decerr", 1'b0, 80, 80, 32'h0008_0000, FAULT_STRAY, 3, 2'b11);
+    test_frame("frame_after_protocol_error", 64, 64, 32'h0000_0000);
+    test_protocol("kernel_early_last", 1'b1, 64, 64, 32'h0009_0100, FAULT_EARLY_LAST, 3216, 2'b00);
+    test_protocol("kernel_missing_last", 1'b1, 64, 64, 32'h000A_0FF0, FAULT_MISSING_LAST, 2056,
+                  2'b00);
+    test_protocol("kernel_stray", 1'b1, 64, 64, 32'h000B_0000, FAULT_STRAY, 12, 2'b00);
+    test_kernel("kernel_after_protocol_error", 32'h0000_0000);
+    set_slave(100, 100, 8, 8);
+    test_protocol("frame_early_last_ready", 1'b0, 256, 400, 32'h000C_0000, FAULT_EARLY_LAST, 40008,
+                  2'b00);
+    test_protocol("frame_missing_last_ready", 1'b0, 256, 400, 32'h000D_0000, FAULT_MISSING_LAST,
+                  40008, 2'b00);
+    test_frame("frame_ready_after_protocol_error", 256, 400, 32'h000E_0000);
 
     $display("Abort");
     set_slave(60, 70, 1, 12);
