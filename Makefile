@@ -108,8 +108,11 @@ formal:
 	@bash formal/run_sva.sh
 
 # Apply every row of the mutant table to a copy and run its unit test
+# Run the mutant table, by default on half the cores
+MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+
 mutants:
-	@python3 dv/mutants/ngb_mutants.py run --jobs $$(( ($$(nproc) + 1) / 2 ))
+	@python3 dv/mutants/ngb_mutants.py run --jobs $(MUTANT_JOBS)
 
 # Synthesize for IHP SG13G2 and check setup timing at 64 MHz before placement
 synth:
