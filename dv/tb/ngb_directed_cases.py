@@ -99,6 +99,26 @@ def all_foreground(width, height, seed):
     return finish(values, rng, 3.0)
 
 
+def bands(width, height, seed, pattern):
+    """Block rows of stripes (F) or flat background (B), one letter per block row."""
+    rng = np.random.default_rng(seed)
+    rows, cols = grid(width, height)
+    values = np.full((height, width), float(BACKGROUND_LEVEL))
+    for block_row, kind in enumerate(pattern):
+        if kind != "F":
+            continue
+        area = (slice(BLOCK * block_row, BLOCK * (block_row + 1)), slice(0, width))
+        theta = 15.0 * block_row % 180.0
+        period = 6.0 + (block_row % 5) * 1.5
+        values[area] = 128.0 + stripes(rows[area], cols[area], theta, period, 95.0)
+    return finish(values, rng, 2.0)
+
+
+def banded(pattern):
+    """Bind a block-row pattern to the band generator."""
+    return lambda width, height, seed: bands(width, height, seed, pattern)
+
+
 CASES = {
     "mixed_64x64": (mixed, 64, 64, 114, "random stripe patches and flat background"),
     "mixed_80x80": (mixed, 80, 80, 102, "random stripe patches, odd block count"),
@@ -109,6 +129,14 @@ CASES = {
                       "textured 2 x 2 block clusters in the four corners"),
     "staircase_128x128": (staircase, 128, 128, 106, "diagonal foreground bands with staircase edges"),
     "allfg_256x400": (all_foreground, 256, 400, 107, "all-foreground stripes for the cycle budget"),
+    "bands_64x400": (banded("BBBFFFBBBFFFFBBBFFFBBBFFF"), 64, 400, 108,
+                     "bands of background and foreground block rows, both transitions"),
+    "rowsfb_256x64": (banded("FFBB"), 256, 64, 109,
+                      "two foreground block rows over two background ones"),
+    "rowsbf_256x64": (banded("BBFF"), 256, 64, 110,
+                      "two background block rows over two foreground ones"),
+    "bandsfb_256x128": (banded("FFFBBBFF"), 256, 128, 111,
+                        "foreground block rows first, a background band, foreground again"),
 }
 
 
