@@ -46,6 +46,9 @@ package ngb_tb_pkg;
   localparam bit [31:0] STATUS_STOPPED = 32'h8;
   localparam int ID_VALUE = 32'h4E47_4231;
 
+  // Error cause of a read burst protocol error, named here because the design package may lack it
+  localparam bit [3:0] ERROR_CAUSE_PROTOCOL = 4'd8;
+
   localparam int KERNEL_BYTES = 6400;
   localparam int MAX_PIXELS = MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT;
 
@@ -65,6 +68,14 @@ package ngb_tb_pkg;
     bit [31:0]   map_base;
     bit [31:0]   kernel_base;
   } ngb_job_t;
+
+  // Read burst protocol faults of the read slave
+  typedef enum int {
+    READ_FAULT_NONE,
+    READ_FAULT_EARLY_LAST,
+    READ_FAULT_MISSING_LAST,
+    READ_FAULT_STRAY_BEAT
+  } read_fault_e;
 
   // Error response over an address range
   typedef struct {
@@ -253,11 +264,25 @@ package ngb_tb_pkg;
       int unsigned beat;
       int unsigned ready_cycle;
       bit [1:0] resp;
+      bit fault;
+      int unsigned fault_beat;
     } burst_t;
 
     virtual ngb_tb_if vif;
     ngb_log log;
     ngb_memory memory;
+
+    // Protocol fault: the first burst that reaches fault_address gets it
+    read_fault_e fault_mode;
+    bit [31:0] fault_address;
+    int unsigned fault_offset;
+    bit fault_with_slverr;
+    bit fault_armed;
+    int fault_cycle;
+    bit [31:0] fault_burst_address;
+    bit stray_pending;
+    bit stray_valid;
+    int unsigned stray_wait;
 
     // Backpressure knobs
     int unsigned ar_ready_percent;
@@ -299,6 +324,7 @@ package ngb_tb_pkg;
     int unsigned beat_count;
     int unsigned error_beats;
     int unsigned rready_low;
+    int unsigned late_addresses;
 
     function new(virtual ngb_tb_if vif, ngb_log log, ngb_memory memory);
       this.vif = vif;
@@ -318,11 +344,44 @@ package ngb_tb_pkg;
       beat_count = 0;
       error_beats = 0;
       rready_low = 0;
+      clear_fault();
       reset();
+    endfunction
+
+    // Arm one protocol fault: early RLAST on beat offset (or the burst's last but one), RLAST
+    // missing on the last beat, or a stray beat once the burst has ended and none is outstanding
+    function void arm_fault(read_fault_e mode, bit [31:0] address, int unsigned offset,
+                            bit with_slverr);
+      fault_mode = mode;
+      fault_address = address;
+      fault_offset = offset;
+      fault_with_slverr = with_slverr;
+      fault_armed = mode != READ_FAULT_NONE;
+      fault_cycle = -1;
+      fault_burst_address = 0;
+      stray_pending = 1'b0;
+      stray_valid = 1'b0;
+      stray_wait = 0;
+    endfunction
+
+    function void clear_fault();
+      arm_fault(READ_FAULT_NONE, 0, 0, 1'b0);
+    endfunction
+
+    // Record the beat that shows a protocol fault
+    function void note_fault(bit [31:0] burst_address);
+      fault_cycle = log.cycle;
+      fault_burst_address = burst_address;
+      if (error_cycle < 0) begin
+        error_cycle = log.cycle;
+        first_error_address = burst_address;
+      end
     endfunction
 
     function void reset();
       bursts.delete();
+      stray_pending = 1'b0;
+      stray_valid = 1'b0;
       ar_stall_until = 0;
       r_stall_until = 0;
       ar_waiting = 1'b0;
@@ -339,13 +398,14 @@ package ngb_tb_pkg;
     endfunction
 
     function void set_frame(bit [31:0] base, int unsigned width, int unsigned height);
-      frame_base  = base;
+      frame_base = base;
       frame_width = width;
       frame_bytes = width * height;
-      frame_next  = base;
-      frame_read  = new[frame_bytes];
+      frame_next = base;
+      frame_read = new[frame_bytes];
       error_cycle = -1;
-      stop_cycle  = -1;
+      stop_cycle = -1;
+      late_addresses = 0;
     endfunction
 
     function void set_kernels(bit [31:0] base);
@@ -354,7 +414,8 @@ package ngb_tb_pkg;
       kernel_next   = base;
       foreach (kernel_read[i]) kernel_read[i] = 1'b0;
       error_cycle = -1;
-      stop_cycle  = -1;
+      stop_cycle = -1;
+      late_addresses = 0;
     endfunction
 
     function int unsigned unread_frame_bytes();
@@ -389,17 +450,39 @@ package ngb_tb_pkg;
       if (log.cycle >= r_stall_until && log.chance(stall_percent) && log.chance(10))
         r_stall_until = log.cycle + log.between(stall_min, stall_max);
       vif.arready = log.cycle >= ar_stall_until && log.chance(ar_ready_percent);
+      // Hold AR while a stray beat waits, so that no burst is outstanding when it arrives
+      if (stray_pending) vif.arready = 1'b0;
       if (r_valid) return;
+      if (stray_pending && bursts.size() == 0) begin
+        stray_wait++;
+        if (stray_wait == 5000)
+          log.fail(
+              "stray R beat not placed in 5000 cycles: RREADY stayed low with no burst outstanding");
+        if (vif.rready === 1'b1) begin
+          r_valid = 1'b1;
+          stray_valid = 1'b1;
+          vif.rvalid = 1'b1;
+          vif.rdata = {$urandom, $urandom};
+          vif.rresp = fault_with_slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          vif.rlast = log.chance(50);
+          return;
+        end
+      end
       if (bursts.size() > 0 && bursts[0].ready_cycle <= log.cycle &&
           log.cycle >= r_stall_until && !log.chance(
               r_gap_percent
           )) begin
         bit [31:0] address = bursts[0].address + 8 * bursts[0].beat;
+        bit faulty = bursts[0].fault && bursts[0].beat == bursts[0].fault_beat;
         r_valid = 1'b1;
         vif.rvalid = 1'b1;
         vif.rdata = memory.read_word(address);
         vif.rresp = error_per_beat ? response_of(address, 0) : bursts[0].resp;
         vif.rlast = bursts[0].beat == bursts[0].length;
+        if (faulty && fault_mode == READ_FAULT_EARLY_LAST) vif.rlast = 1'b1;
+        if (faulty && fault_mode == READ_FAULT_MISSING_LAST) vif.rlast = 1'b0;
+        if (faulty && fault_mode != READ_FAULT_STRAY_BEAT && fault_with_slverr)
+          vif.rresp = AXI_RESP_SLVERR;
       end else begin
         vif.rvalid = 1'b0;
         vif.rdata  = {$urandom, $urandom};
@@ -448,23 +531,40 @@ package ngb_tb_pkg;
         if (vif.arready) begin
           burst_t burst;
           check_address(vif.araddr, vif.arlen);
-          if (error_cycle >= 0 && ar_rise_cycle > error_cycle + 1)
-            log.fail($sformatf(
-                     "AR 0x%08h issued %0d cycles after the error response",
-                     vif.araddr,
-                     ar_rise_cycle - error_cycle
-                     ));
-          if (stop_cycle >= 0 && ar_rise_cycle > stop_cycle)
-            log.fail($sformatf(
-                     "AR 0x%08h issued %0d cycles after the abort",
-                     vif.araddr,
-                     ar_rise_cycle - stop_cycle
-                     ));
+          // Report the first two late addresses of a job or load and count the rest
+          if (error_cycle >= 0 && ar_rise_cycle > error_cycle + 1) begin
+            if (late_addresses < 2)
+              log.fail($sformatf(
+                       "AR 0x%08h issued %0d cycles after the error",
+                       vif.araddr,
+                       ar_rise_cycle - error_cycle
+                       ));
+            late_addresses++;
+          end
+          if (stop_cycle >= 0 && ar_rise_cycle > stop_cycle) begin
+            if (late_addresses < 2)
+              log.fail($sformatf(
+                       "AR 0x%08h issued %0d cycles after the abort",
+                       vif.araddr,
+                       ar_rise_cycle - stop_cycle
+                       ));
+            late_addresses++;
+          end
           burst.address = vif.araddr;
           burst.length = vif.arlen;
           burst.beat = 0;
           burst.ready_cycle = log.cycle + log.between(latency_min, latency_max);
           burst.resp = response_of(vif.araddr, vif.arlen);
+          burst.fault = 1'b0;
+          burst.fault_beat = vif.arlen;
+          // Give the armed fault to the first burst that reaches its address
+          if (fault_armed && vif.araddr + 8 * vif.arlen + 7 >= fault_address &&
+              (fault_mode != READ_FAULT_EARLY_LAST || vif.arlen > 0)) begin
+            burst.fault = 1'b1;
+            fault_armed = 1'b0;
+            if (fault_mode == READ_FAULT_EARLY_LAST)
+              burst.fault_beat = fault_offset < vif.arlen ? fault_offset : vif.arlen - 1;
+          end
           bursts.push_back(burst);
           ar_count++;
           ar_waiting = 1'b0;
@@ -483,7 +583,16 @@ package ngb_tb_pkg;
       // The read master is active while a burst is outstanding
       if (bursts.size() > 0 && vif.rready !== 1'b1 && rready_low++ < 5)
         log.fail($sformatf("RREADY low with %0d read bursts outstanding", bursts.size()));
-      if (r_valid && vif.rready) begin
+      if (r_valid && vif.rready && stray_valid) begin
+        // A beat with no burst outstanding
+        r_valid = 1'b0;
+        stray_valid = 1'b0;
+        stray_pending = 1'b0;
+        beat_count++;
+        note_fault(0);
+      end else if (r_valid && vif.rready) begin
+        bit faulty = bursts[0].fault && bursts[0].beat == bursts[0].fault_beat;
+        bit ends = bursts[0].beat == bursts[0].length;
         r_valid = 1'b0;
         beat_count++;
         if (vif.rresp != AXI_RESP_OKAY) begin
@@ -493,7 +602,11 @@ package ngb_tb_pkg;
           end
           error_beats++;
         end
-        if (bursts[0].beat == bursts[0].length) void'(bursts.pop_front());
+        if (faulty && fault_mode == READ_FAULT_STRAY_BEAT) stray_pending = 1'b1;
+        else if (faulty) note_fault(bursts[0].address);
+        // An early RLAST ends the burst here
+        if (faulty && fault_mode == READ_FAULT_EARLY_LAST) ends = 1'b1;
+        if (ends) void'(bursts.pop_front());
         else bursts[0].beat++;
       end
     endfunction
@@ -1200,6 +1313,8 @@ package ngb_tb_pkg;
     int unsigned w_valid_cycles;
     int unsigned qactive_cycles;
     bit stopped;
+    // Leave every input pin to the test, the bus models paused
+    bit hold_pins;
 
     function new(virtual ngb_tb_if vif, int unsigned seed);
       this.vif = vif;
@@ -1215,6 +1330,7 @@ package ngb_tb_pkg;
       reset_before = 1'b1;
       reset_edges = 0;
       stopped = 1'b0;
+      hold_pins = 1'b0;
       apb.idle();
       vif.rst_n = 1'b0;
       vif.qreqn = 1'b1;
@@ -1237,13 +1353,45 @@ package ngb_tb_pkg;
                  ));
     endfunction
 
+    // Drive every input pin to a random value, QREQn too when asked
+    function void scramble_inputs(bit qreqn_random);
+      bit [31:0] bits = log.next();
+      vif.psel = bits[0];
+      vif.penable = bits[1];
+      vif.pwrite = bits[2];
+      vif.pstrb = bits[6:3];
+      vif.pprot = bits[9:7];
+      vif.paddr = bits[31:18];
+      vif.pwdata = log.next();
+      bits = log.next();
+      vif.awready = bits[0];
+      vif.wready = bits[1];
+      vif.bvalid = bits[2];
+      vif.bresp = bits[4:3];
+      vif.bid = bits[8:5];
+      vif.arready = bits[9];
+      vif.rvalid = bits[10];
+      vif.rlast = bits[11];
+      vif.rresp = bits[13:12];
+      vif.rid = bits[17:14];
+      vif.tvalid = bits[18];
+      vif.tuser = bits[19];
+      vif.tlast = bits[20];
+      vif.tdata = 16'(log.next());
+      vif.rdata = {log.next(), log.next()};
+      if (qreqn_random) vif.qreqn = log.chance(50);
+      else vif.qreqn = 1'b1;
+    endfunction
+
     // Drive at the falling edge, sample what the next rising edge will see
     task automatic run_clock();
       forever begin
         @(negedge vif.clk);
-        reader.drive(!vif.rst_n);
-        writer.drive(!vif.rst_n);
-        stream.drive(!vif.rst_n);
+        if (!hold_pins) begin
+          reader.drive(!vif.rst_n);
+          writer.drive(!vif.rst_n);
+          stream.drive(!vif.rst_n);
+        end
         #2;
         log.cycle++;
         if (reset_before && reset_edges > 0 && !vif.rst_n) check_reset_outputs();
