@@ -1400,6 +1400,100 @@ package ngb_tb_random_pkg;
     endtask
 
     //-------------------------------------------------------------------------
+    // pass3_stalls and stream_pass3_stalls
+    //-------------------------------------------------------------------------
+    // Stall AW, W or B again and again while STATUS shows pass 3, until the job ends
+    task automatic stall_pass3(ngb_job_t job, string what, output int unsigned end_cycle);
+      int unsigned bound = 80_000 + 40 * job.width * job.height;
+      int unsigned next_poll = 0;
+      int unsigned next_stall = 0;
+      int unsigned stalls = 0;
+      int unsigned stalled_cycles = 0;
+      bit [31:0] status;
+      while (vif.irq !== 1'b1) begin
+        if (log.cycle - job_start > bound) begin
+          log.fail($sformatf("%s: no interrupt within %0d cycles", what, bound));
+          break;
+        end
+        if (log.cycle >= next_poll) begin
+          env.read(REG_STATUS, status);
+          next_poll = log.cycle + 30;
+          if (status[7:4] == PHASE_PASS3 && log.cycle >= next_stall) begin
+            int unsigned length = log.between(20, 2500);
+            long_stall(stall_e'(STALL_AW + log.below(3)), length);
+            next_stall = log.cycle + log.between(100, 3000);
+            stalls++;
+            stalled_cycles += length;
+          end
+          continue;
+        end
+        @(negedge vif.clk);
+        #2;
+      end
+      end_cycle = log.cycle;
+      env.writer.aw_stall_until = 0;
+      env.writer.w_stall_until = 0;
+      env.writer.b_stall_until = 0;
+      log.note($sformatf(
+               "%s: %0d stalls of %0d cycles in all placed in pass 3", what, stalls, stalled_cycles
+               ));
+      if (stalls == 0) log.fail($sformatf("%s: no stall placed in pass 3", what));
+    endtask
+
+    // Random jobs whose write channels stall during pass 3, bit exact
+    task automatic test_pass3_stalls(int unsigned count);
+      string names[$] = '{
+          "loop_256x400",
+          "whorl_256x400",
+          "partial_256x400",
+          "mixed_256x400",
+          "noisy_160x240"
+      };
+      env.cycle_limit = 8_000_000;
+      load_sources(names);
+      bring_up();
+      for (int unsigned index = 0; index < count; index++) begin
+        string what = $sformatf("job %0d", index);
+        int unsigned end_cycle;
+        int unsigned width = random_width();
+        int unsigned height = random_height();
+        ngb_job_t job;
+        case (index)
+          0: begin
+            width  = 256;
+            height = 64;
+          end
+          1: begin
+            width  = 64;
+            height = 400;
+          end
+          2: begin
+            width  = 64;
+            height = 64;
+          end
+          3: begin
+            width  = 80;
+            height = 80;
+          end
+          4: begin
+            width  = 256;
+            height = 400;
+          end
+          default: ;
+        endcase
+        job = random_job(width, height);
+        build_frame(width, height, what);
+        random_backpressure();
+        prepare(job, what);
+        env.write_job(job);
+        start_job();
+        stall_pass3(job, what, end_cycle);
+        check_memory(job, what);
+        check_idle(job, what, end_cycle);
+      end
+    endtask
+
+    //-------------------------------------------------------------------------
     // random_seeds
     //-------------------------------------------------------------------------
     task automatic test_random_seeds();
