@@ -61,6 +61,16 @@ package ngb_tb_tests_pkg;
         "budget_256x400": test_budget();
         "gating_partial": test_gating("partial_256x400");
         "gating_split": test_gating("split_256x400");
+        "pass3_shapes", "stream_pass3_shapes": test_pass3_shapes();
+        "pass3_abort", "stream_pass3_abort": test_pass3_stops(1'b0);
+        "pass3_reset", "stream_pass3_reset": test_pass3_stops(1'b1);
+        "protocol_early_fill": test_read_protocol(1'b0, READ_FAULT_EARLY_LAST);
+        "protocol_missing_fill": test_read_protocol(1'b0, READ_FAULT_MISSING_LAST);
+        "protocol_stray_fill": test_read_protocol(1'b0, READ_FAULT_STRAY_BEAT);
+        "protocol_early_kload": test_read_protocol(1'b1, READ_FAULT_EARLY_LAST);
+        "protocol_missing_kload": test_read_protocol(1'b1, READ_FAULT_MISSING_LAST);
+        "protocol_stray_kload": test_read_protocol(1'b1, READ_FAULT_STRAY_BEAT);
+        "reset_ports", "stream_reset_ports": test_reset_ports();
         "stream_job": test_stream_job();
         "stream_before_tuser": test_stream_before_tuser();
         "stream_tlast_missing": test_stream_malformed("tlast_missing");
@@ -69,7 +79,7 @@ package ngb_tb_tests_pkg;
         "window_busy": test_window_busy();
         "window_idle": test_window_idle();
         "random_jobs", "random_jobs_stream", "random_frames_stream", "random_errors",
-            "random_errors_stream", "random_seeds":
+            "random_errors_stream", "random_seeds", "pass3_stalls", "stream_pass3_stalls":
         run_random();
         default: begin
           string name;
@@ -94,6 +104,8 @@ package ngb_tb_tests_pkg;
         "random_errors": random_tests.test_random_errors(14);
         "random_frames_stream": random_tests.test_random_frames_stream(6);
         "random_errors_stream": random_tests.test_random_errors(8);
+        "pass3_stalls": random_tests.test_pass3_stalls(8);
+        "stream_pass3_stalls": random_tests.test_pass3_stalls(5);
         default: random_tests.test_random_seeds();
       endcase
     endtask
@@ -935,7 +947,10 @@ package ngb_tb_tests_pkg;
       ngb_case frame_case = load_case("allfg_256x400");
       ngb_job_t job = env.default_job(256, 400);
       bit [31:0] cycles[8];
-      int unsigned budgets[8] = '{0, 0, 25700, 2000, 53000, 2000, 108100, 500};
+      // Pass 3 may take 2% more than the requirements' figure of about 108,000 cycles
+      int unsigned pass3_limit = 110160;
+      int unsigned job_target = 210000;
+      int unsigned budgets[8] = '{0, 0, 25700, 2000, 53000, 2000, 110160, 500};
       string names[8] = '{"job", "fill", "pass 1", "field", "pass 2", "fill-in", "pass 3", "drain"};
       int unsigned total;
       bring_up(job);
@@ -954,9 +969,14 @@ package ngb_tb_tests_pkg;
           log.note($sformatf("%-8s %7d cycles, budget %7d, over", names[i], cycles[i], budgets[i]));
       end
       total = cycles[0] - cycles[1];
-      log.note($sformatf("job minus fill %0d cycles, target 210000", total));
-      if (total > 210000) log.fail($sformatf("job minus fill is %0d cycles, over 210000", total));
+      log.note($sformatf("job minus fill %0d cycles, target %0d", total, job_target));
+      log.note($sformatf("pass 3 %0d cycles, limit %0d", cycles[6], pass3_limit));
+      if (total > job_target)
+        log.fail($sformatf("job minus fill is %0d cycles, over %0d", total, job_target));
+      if (cycles[6] > pass3_limit)
+        log.fail($sformatf("pass 3 is %0d cycles, over %0d", cycles[6], pass3_limit));
       if (cycles[0] == 0) log.fail("job cycle counter is zero");
+      if (cycles[6] == 0) log.fail("pass 3 cycle counter is zero");
     endtask
 
     task automatic test_gating(string name);
@@ -997,6 +1017,471 @@ package ngb_tb_tests_pkg;
       if (norm_ratio > 0.65)
         log.fail($sformatf(
                  "normalization enabled in %0.1f%% of pass 3, over 65%%", 100.0 * norm_ratio));
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Pass 3 schedule
+    //-------------------------------------------------------------------------
+    task automatic note_pass3(string what);
+      bit [31:0] pass3;
+      env.read(REG_CYCLES + 4 * 6, pass3);
+      log.note($sformatf("%s: pass 3 took %0d cycles", what, pass3));
+    endtask
+
+    // Small and narrow frames, foreground rows after background rows and the reverse
+    task automatic test_pass3_shapes();
+      string names[7] = '{
+          "mixed_64x64",
+          "flat_64x64",
+          "stripes_030_64x64",
+          "mixed_80x80",
+          "bands_64x400",
+          "rowsfb_256x64",
+          "rowsbf_256x64"
+      };
+      int unsigned levels[2] = '{0, 2};
+      foreach (names[i]) begin
+        ngb_case  frame_case = load_case(names[i]);
+        ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
+        if (env.reset_edges == 0) bring_up(job);
+        foreach (levels[l]) begin
+          string what = $sformatf("%s, backpressure %0d", names[i], levels[l]);
+          env.backpressure(levels[l]);
+          job_on_case(frame_case, job, what);
+          note_pass3(what);
+        end
+      end
+    endtask
+
+    // Start a job and stop it in pass 3 with ABORT or a reset, then run it clean
+    task automatic stop_in_pass3(ngb_case frame_case, ngb_job_t job, int unsigned delay,
+                                 bit after_write, bit use_reset, bit allow_done, string what);
+      bit reached;
+      int unsigned start;
+      int unsigned writes_before;
+      bit [31:0] status;
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      env.write(REG_CTRL, CMD_START);
+      wait_phase(PHASE_PASS3, env.job_bound(job), reached);
+      if (!reached) log.fail($sformatf("%s: pass 3 not seen in STATUS", what));
+      start = log.cycle;
+      // Count from the first write burst of pass 3 if asked
+      if (after_write) begin
+        writes_before = env.writer.aw_count;
+        while (env.writer.aw_count == writes_before && log.cycle - start < 50000 &&
+               vif.irq !== 1'b1)
+        env.wait_cycles(1);
+        if (env.writer.aw_count == writes_before)
+          log.fail($sformatf("%s: no write burst in pass 3", what));
+        start = log.cycle;
+      end
+      while (log.cycle - start < delay && vif.irq !== 1'b1) env.wait_cycles(1);
+      log.note($sformatf(
+               "%s: stop now, %0d write bursts in flight, %0d bytes written",
+               what,
+               env.writer.outstanding,
+               env.writer.written_bytes()
+               ));
+      if (use_reset) begin
+        bit [31:0] data;
+        bit error;
+        int unsigned waits;
+        reset_scrambled(log.between(4, 12));
+        apb_now(1'b0, REG_ID, 0, data, error, waits);
+        if (error || data != ID_VALUE || waits != 0)
+          log.fail($sformatf(
+                   "%s: first access after reset: ID 0x%08h, PSLVERR %0d, %0d wait states",
+                   what,
+                   data,
+                   error,
+                   waits
+                   ));
+        env.expect_read(REG_STATUS, 0, {what, ": STATUS after reset"});
+        env.expect_read(REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS after reset"});
+        env.expect_read(REG_ERR_CAUSE, 0, {what, ": ERR_CAUSE after reset"});
+        env.expect_read(REG_CYCLES, 0, {what, ": job counter after reset"});
+        void'(env.board.compare(job, 1'b1, env.writer, what));
+        env.load_kernels(job, env.board.kernels);
+      end else begin
+        env.write(REG_CTRL, CMD_ABORT);
+        // Allow 4 cycles from the accepting edge for the abort to reach the masters
+        env.writer.stop_cycle = log.cycle + 4;
+        env.reader.stop_cycle = log.cycle + 4;
+        env.wait_irq(env.job_bound(job), what);
+        env.read(REG_IRQ_STATUS, status);
+        env.write(REG_IRQ_STATUS, status);
+        if (status == IRQ_DONE && allow_done) begin
+          log.note($sformatf("%s: the job ended before the abort", what));
+          env.check_done(job, what);
+        end else if (status != IRQ_ABORTED) begin
+          log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ABORTED", what, status));
+        end else begin
+          env.check_partial(job, what);
+        end
+        env.expect_read(REG_ERR_CAUSE, 0, {what, ": ERR_CAUSE"});
+        env.expect_read(REG_STATUS, 0, {what, ": STATUS"}, STATUS_BUSY | 32'hF0);
+      end
+      log.note($sformatf("%s: %0d bytes written before the stop", what, env.writer.written_bytes()
+               ));
+      job_on_case(frame_case, job, {"clean job after ", what});
+    endtask
+
+    // Stop points in the first block rows, at the first write and late in pass 3
+    task automatic test_pass3_stops(bit use_reset);
+      ngb_case frame_case = load_case("bandsfb_256x128");
+      ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
+      string action = use_reset ? "reset" : "abort";
+      int unsigned delays[$];
+      int unsigned write_delays[$];
+      int unsigned percents[$];
+      bit [31:0] pass3;
+      if (use_reset) begin
+        delays = '{0, 3, 17, 150, 700, 2200, 4500, 7000};
+        write_delays = '{0, 2, 40};
+        percents = '{50, 90};
+      end else begin
+        delays = '{0, 1, 3, 8, 17, 34, 70, 150, 300, 700, 1500, 2200, 3000, 4500, 6000, 9000};
+        write_delays = '{0, 2, 9, 40, 400};
+        percents = '{25, 50, 75, 95};
+      end
+      env.cycle_limit = 5_000_000;
+      bring_up(job);
+      env.backpressure(1);
+      job_on_case(frame_case, job, "job to measure pass 3");
+      env.read(REG_CYCLES + 4 * 6, pass3);
+      log.note($sformatf("pass 3 takes %0d cycles on %s", pass3, frame_case.name));
+      foreach (delays[i])
+        stop_in_pass3(frame_case, job, delays[i], 1'b0, use_reset, 1'b0, $sformatf(
+                      "%s %0d cycles into pass 3", action, delays[i]));
+      foreach (write_delays[i])
+        stop_in_pass3(frame_case, job, write_delays[i], 1'b1, use_reset, 1'b0, $sformatf(
+                      "%s %0d cycles after the first write of pass 3", action, write_delays[i]));
+      foreach (percents[i])
+        stop_in_pass3(frame_case, job, pass3 * percents[i] / 100, 1'b0, use_reset, 1'b1, $sformatf(
+                      "%s at %0d%% of pass 3", action, percents[i]));
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Read burst protocol errors
+    //-------------------------------------------------------------------------
+    function string fault_name(read_fault_e mode, bit with_slverr);
+      string name;
+      case (mode)
+        READ_FAULT_EARLY_LAST: name = "early RLAST";
+        READ_FAULT_MISSING_LAST: name = "RLAST missing on the last beat";
+        READ_FAULT_STRAY_BEAT: name = "R beat with no burst outstanding";
+        default: name = "no fault";
+      endcase
+      if (with_slverr) name = {name, " and SLVERR"};
+      return name;
+    endfunction
+
+    // Check the log and the drain after a read protocol error. Reset if the drain hung, and
+    // load the kernels again after that if asked.
+    task automatic check_protocol_error(ngb_job_t job, bit reload, string what);
+      bit [31:0] status;
+      if (env.reader.fault_cycle < 0) log.fail($sformatf("%s: the fault was never given", what));
+      env.expect_read(REG_ERR_CAUSE, ERROR_CAUSE_PROTOCOL, {what, ": ERR_CAUSE"});
+      env.expect_read(REG_ERR_ADDR, env.reader.fault_burst_address, {what, ": ERR_ADDR"});
+      if (env.reader.bursts.size() != 0)
+        log.fail($sformatf(
+                 "%s: %0d read bursts outstanding after the end", what, env.reader.bursts.size()));
+      env.read(REG_STATUS, status);
+      if ((status & (STATUS_BUSY | STATUS_KLOAD_BUSY)) != 0) begin
+        log.fail($sformatf("%s: still busy (STATUS 0x%0h), reset to go on", what, status));
+        env.reader.clear_fault();
+        env.reset(8);
+        if (reload) env.load_kernels(job, env.board.kernels);
+      end
+      env.write(REG_ERR_CAUSE, 0);
+      env.write(REG_IRQ_STATUS, 32'hF);
+      env.reader.clear_fault();
+    endtask
+
+    // Frame fill with one protocol fault in its second half, then a clean job
+    task automatic protocol_fill_case(ngb_case frame_case, ngb_job_t job, read_fault_e mode,
+                                      bit with_slverr);
+      string what = {"frame fill, ", fault_name(mode, with_slverr)};
+      int unsigned writes_before;
+      int unsigned row = job.height / 2 + log.below(job.height / 4);
+      bit [31:0] address = job.frame_base + job.width * row + 8 * log.below(job.width / 8);
+      int unsigned offset = log.below(15);
+      log.note($sformatf("%s, burst reaching 0x%08h (row %0d), beat %0d", what, address, row, offset
+               ));
+      env.arm_job(frame_case, job);
+      env.reader.arm_fault(mode, address, offset, with_slverr);
+      env.write_job(job);
+      writes_before = env.aw_valid_cycles + env.w_valid_cycles;
+      env.run_job(job, IRQ_ERROR, what);
+      log.note($sformatf(
+               "%s: fault on the burst at 0x%08h, job ended %0d cycles later",
+               what,
+               env.reader.fault_burst_address,
+               log.cycle - env.reader.fault_cycle
+               ));
+      if (env.aw_valid_cycles + env.w_valid_cycles != writes_before)
+        log.fail($sformatf("%s: writes after a frame read error", what));
+      check_protocol_error(job, 1'b1, what);
+      job_on_case(frame_case, job, {"clean job after ", what});
+    endtask
+
+    // Kernel load with one protocol fault, a START refused, a clean load and a clean job
+    task automatic protocol_kload_case(ngb_case frame_case, ngb_job_t job, read_fault_e mode,
+                                       bit with_slverr);
+      string what = {"kernel load, ", fault_name(mode, with_slverr)};
+      bit [31:0] address = job.kernel_base + 8 * log.between(100, 700);
+      int unsigned offset = log.below(15);
+      int unsigned reads_before;
+      log.note($sformatf("%s, burst reaching 0x%08h, beat %0d", what, address, offset));
+      env.place_kernels(env.board.kernels, job.kernel_base);
+      env.reader.set_kernels(job.kernel_base);
+      env.reader.arm_fault(mode, address, offset, with_slverr);
+      env.write(REG_KERNEL_BASE, job.kernel_base);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      env.write(REG_CTRL, CMD_KLOAD);
+      env.wait_irq(40000, what);
+      env.expect_irq_status(IRQ_KLOAD_DONE | IRQ_ERROR, what);
+      env.expect_read(REG_STATUS, 0, {what, ": STATUS.KVALID"}, STATUS_KVALID);
+      env.expect_read(REG_KVALID, 0, {what, ": KVALID"});
+      check_protocol_error(job, 1'b0, what);
+      log.note($sformatf("%s: START must fail with KERNELS", what));
+      // Arm the frame, so that a START wrongly accepted runs its job to the end
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      reads_before = env.ar_valid_cycles;
+      env.write(REG_CTRL, CMD_START);
+      env.wait_irq(20, {what, ": START without kernels"});
+      if (env.ar_valid_cycles != reads_before)
+        log.fail($sformatf("%s: read traffic after a START without kernels", what));
+      env.wait_idle(env.job_bound(job), {what, ": START without kernels"});
+      env.expect_irq_status(IRQ_ERROR, {what, ": START without kernels"});
+      env.expect_error(CAUSE_KERNELS, 0, {what, ": START without kernels"});
+      env.write(REG_ERR_CAUSE, 0);
+      env.write(REG_IRQ_STATUS, 32'hF);
+      log.note($sformatf("%s: clean kernel load", what));
+      env.load_kernels(job, env.board.kernels);
+      job_on_case(frame_case, job, {"clean job after ", what});
+    endtask
+
+    // One fault in a frame fill or a kernel load, alone and with SLVERR on the same beat
+    task automatic test_read_protocol(bit kernel_load, read_fault_e mode);
+      ngb_case  frame_case = load_case(kernel_load ? "mixed_64x64" : "corners_128x112");
+      ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
+      bring_up(job);
+      env.backpressure(1);
+      for (int with_slverr = 0; with_slverr < 2; with_slverr++) begin
+        if (kernel_load) protocol_kload_case(frame_case, job, mode, with_slverr[0]);
+        else protocol_fill_case(frame_case, job, mode, with_slverr[0]);
+      end
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Reset with random inputs and the first cycle after it
+    //-------------------------------------------------------------------------
+    // Hold reset with every input random, checking the handshake outputs in each cycle after
+    // the first reset edge. Return just after the falling edge that releases reset, with the
+    // bus models idle, so the caller can start an access in the first cycle.
+    task automatic reset_scrambled(int unsigned cycles);
+      int unsigned checks = 0;
+      int unsigned errors_before = log.errors;
+      @(negedge vif.clk);
+      env.hold_pins = 1'b1;
+      vif.rst_n = 1'b0;
+      env.reader.reset();
+      env.writer.reset();
+      env.stream.reset();
+      env.scramble_inputs(1'b1);
+      for (int unsigned c = 1; c <= cycles; c++) begin
+        @(negedge vif.clk);
+        #1;
+        env.check_reset_outputs();
+        checks++;
+        // Keep QREQn high in the last 3 cycles of reset
+        if (c < cycles) begin
+          env.scramble_inputs(c + 3 < cycles);
+          #1;
+          env.check_reset_outputs();
+          checks++;
+        end
+      end
+      vif.rst_n = 1'b1;
+      env.reader.reset();
+      env.writer.reset();
+      env.stream.reset();
+      env.apb.idle();
+      vif.qreqn = 1'b1;
+      env.stopped = 1'b0;
+      env.hold_pins = 1'b0;
+      log.note($sformatf(
+               "reset held %0d cycles with random inputs, outputs checked %0d times, %0d failed",
+               cycles,
+               checks,
+               log.errors - errors_before
+               ));
+    endtask
+
+    // APB access whose setup phase is in the current cycle, called just after a falling edge
+    task automatic apb_now(bit write, bit [13:0] address, bit [31:0] wdata, output bit [31:0] rdata,
+                           output bit error, output int unsigned waits);
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = address;
+      vif.pwdata = wdata;
+      vif.pstrb = write ? 4'hF : 4'h0;
+      vif.pprot = 3'b000;
+      waits = 0;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      #2;
+      while (vif.pready !== 1'b1 && waits < 100) begin
+        waits++;
+        @(negedge vif.clk);
+        #2;
+      end
+      rdata = vif.prdata;
+      error = vif.pslverr;
+      @(negedge vif.clk);
+      env.apb.idle();
+    endtask
+
+    // Power-up and resets with random inputs, an access on every slave port just after each
+    task automatic test_reset_ports();
+      ngb_case frame_case = load_case("mixed_64x64");
+      ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
+      bit [13:0] write_addresses[4] = '{REG_WIDTH, REG_IRQ_ENABLE, REG_FILL_VALUE, REG_OUT_SHIFT};
+      bit [31:0] write_masks[4] = '{32'h1FF, 32'hF, 32'hFF, 32'h1F};
+      bit [13:0] read_addresses[4] = '{REG_ID, REG_WIDTH, REG_IRQ_ENABLE, REG_CYCLES};
+      for (int unsigned round = 0; round < 10; round++) begin
+        int unsigned cycles = round == 1 ? 4 : log.between(4, 24);
+        bit write = round % 2 == 1;
+        bit [13:0] address;
+        bit [31:0] value;
+        bit [31:0] expected;
+        bit [31:0] rdata;
+        bit [31:0] status;
+        bit error;
+        int unsigned waits;
+        bit accepted = 1'b0;
+        bit denied = 1'b0;
+        int unsigned tready_cycles = 0;
+        string what = $sformatf("round %0d", round);
+        // Leave register state for the reset to clear, and in the last rounds a running job
+        if (round > 0) begin
+          env.write(REG_WIDTH, 16 * log.between(1, 31));
+          env.write(REG_IRQ_ENABLE, log.between(1, 15));
+          env.write(REG_FILL_VALUE, log.between(1, 255));
+          env.write(REG_OUT_SHIFT, log.between(1, 31));
+        end
+        if (round >= 7) begin
+          env.backpressure(1);
+          env.load_kernels(job, env.board.kernels);
+          env.arm_job(frame_case, job);
+          env.write_job(job);
+          env.write(REG_IRQ_ENABLE, 32'hF);
+          env.write(REG_CTRL, CMD_START);
+          env.wait_cycles(log.between(10, 5000));
+          env.read(REG_STATUS, status);
+          log.note($sformatf("%s: job running, STATUS 0x%0h", what, status));
+        end
+        if (round == 0) log.note($sformatf("%s: power-up from random state", what));
+        reset_scrambled(cycles);
+        // First cycle after reset: APB setup, a stream beat offered, a Q-channel request
+        if (write) begin
+          address = write_addresses[round/2%4];
+          value = log.next();
+          expected = value & write_masks[round/2%4];
+        end else begin
+          address = read_addresses[round/2%4];
+          value = 0;
+          expected = address == REG_ID ? ID_VALUE : 0;
+        end
+        env.stream.clear();
+`ifdef NGB_STREAM
+        // Offer a start-of-frame beat at once, whatever the gap setting
+        env.stream.push_beat(16'(log.next()), 1'b1, log.chance(50));
+        env.stream.t_valid = 1'b1;
+        vif.tvalid = 1'b1;
+        vif.tdata = env.stream.beats[0].data;
+        vif.tuser = env.stream.beats[0].user;
+        vif.tlast = env.stream.beats[0].last;
+`endif
+        env.stream.taken = 0;
+        vif.qreqn = 1'b0;
+        fork
+          apb_now(write, address, value, rdata, error, waits);
+          for (int c = 0; c < 40; c++) begin
+            @(negedge vif.clk);
+            #2;
+            if (vif.tready) tready_cycles++;
+            if (!vif.qacceptn) accepted = 1'b1;
+            if (vif.qdeny) denied = 1'b1;
+          end
+        join
+        log.note($sformatf(
+                 "%s: APB %s of 0x%04h in the first cycle: %0d wait states, PSLVERR %0d%s",
+                 what,
+                 write ? string'("write") : string'("read"),
+                 address,
+                 waits,
+                 error,
+                 write ? "" : $sformatf(
+                     ", read 0x%08h", rdata
+                 )
+                 ));
+        if (waits != 0 || error)
+          log.fail($sformatf(
+                   "%s: first APB access: %0d wait states, PSLVERR %0d", what, waits, error));
+        if (!write && rdata != expected)
+          log.fail($sformatf(
+                   "%s: first APB read of 0x%04h gave 0x%08h, expected 0x%08h",
+                   what,
+                   address,
+                   rdata,
+                   expected
+                   ));
+        if (!accepted || denied)
+          log.fail($sformatf(
+                   "%s: Q-channel request from the first cycle: accepted %0d, denied %0d, expected accept",
+                   what,
+                   accepted,
+                   denied
+                   ));
+        if (tready_cycles != 0 || env.stream.taken != 0)
+          log.fail($sformatf(
+                   "%s: TREADY high %0d cycles with no job, %0d beats taken",
+                   what,
+                   tready_cycles,
+                   env.stream.taken
+                   ));
+        if (accepted)
+          env.expect_read(REG_STATUS, STATUS_STOPPED, {what, ": STATUS in the stopped state"});
+        q_release(what);
+        // Registers after the reset, the first write kept
+        if (write)
+          env.expect_read(address, expected, $sformatf(
+                          "%s: register written in the first cycle", what));
+        env.expect_read(REG_STATUS, 0, {what, ": STATUS"});
+        env.expect_read(REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS"});
+        env.expect_read(REG_KVALID, 0, {what, ": KVALID"});
+        env.expect_read(REG_ERR_CAUSE, 0, {what, ": ERR_CAUSE"});
+        env.expect_read(REG_CYCLES, 0, {what, ": job counter"});
+        foreach (write_addresses[i])
+        if (!write || write_addresses[i] != address)
+          env.expect_read(write_addresses[i], 0, $sformatf(
+                          "%s: register 0x%04h after reset", what, write_addresses[i]));
+        if (env.stream.taken != 0)
+          log.fail($sformatf("%s: the offered stream beat was taken", what));
+        env.stream.clear();
+        env.write(REG_IRQ_ENABLE, 0);
+      end
+      log.note("clean job after the resets");
+      env.backpressure(1);
+      env.load_kernels(job, env.board.kernels);
+      job_on_case(frame_case, job, "job after the resets");
     endtask
 
     //-------------------------------------------------------------------------

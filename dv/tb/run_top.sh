@@ -50,15 +50,19 @@ c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 mem_tests=(regs_reset shadow config_errors kernel_load kernel_load_error fill_read_error
   abort_phases reset_mid_job random_init start_busy qchannel job_64x64 job_80x80 job_256x400
   corners edges kernel_reload write_slverr write_decerr abort_writes budget_256x400
-  gating_partial gating_split)
+  gating_partial gating_split pass3_shapes pass3_abort pass3_reset protocol_early_fill
+  protocol_missing_fill protocol_stray_fill protocol_early_kload protocol_missing_kload
+  protocol_stray_kload reset_ports)
 stream_tests=(stream_job stream_before_tuser stream_tlast_missing stream_tlast_early
-  stream_tuser_mid window_busy window_idle)
+  stream_tuser_mid window_busy window_idle stream_pass3_shapes stream_pass3_abort
+  stream_pass3_reset stream_reset_ports)
 
 # Random tests, each with its fixed seeds
-mem_tests+=(random_jobs random_errors random_seeds)
-stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream)
+mem_tests+=(random_jobs random_errors random_seeds pass3_stalls)
+stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream stream_pass3_stalls)
 declare -A seed_table=(
   [random_jobs]="1 2"
+  [pass3_stalls]="1 2"
   [random_jobs_stream]="1"
   [random_frames_stream]="1"
   [random_errors_stream]="1"
