@@ -272,7 +272,7 @@ package ngb_tb_pkg;
     ngb_log log;
     ngb_memory memory;
 
-    // Protocol fault: the first burst that reaches fault_address gets it
+    // Protocol fault, given to the first burst that reaches fault_address
     read_fault_e fault_mode;
     bit [31:0] fault_address;
     int unsigned fault_offset;
@@ -348,8 +348,9 @@ package ngb_tb_pkg;
       reset();
     endfunction
 
-    // Arm one protocol fault: early RLAST on beat offset (or the burst's last but one), RLAST
-    // missing on the last beat, or a stray beat once the burst has ended and none is outstanding
+    // Arm one protocol fault. An early RLAST comes on beat offset, or on the last but one beat of
+    // a shorter burst. A missing RLAST is on the last beat. A stray beat follows the burst once
+    // no burst is outstanding.
     function void arm_fault(read_fault_e mode, bit [31:0] address, int unsigned offset,
                             bit with_slverr);
       fault_mode = mode;

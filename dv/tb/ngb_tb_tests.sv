@@ -1389,7 +1389,7 @@ package ngb_tb_tests_pkg;
         end
         if (round == 0) log.note($sformatf("%s: power-up from random state", what));
         reset_scrambled(cycles);
-        // First cycle after reset: APB setup, a stream beat offered, a Q-channel request
+        // Offer an access on every slave port in the first cycle after reset
         if (write) begin
           address = write_addresses[round/2%4];
           value = log.next();
@@ -1460,7 +1460,7 @@ package ngb_tb_tests_pkg;
         if (accepted)
           env.expect_read(REG_STATUS, STATUS_STOPPED, {what, ": STATUS in the stopped state"});
         q_release(what);
-        // Registers after the reset, the first write kept
+        // Check the registers after the reset
         if (write)
           env.expect_read(address, expected, $sformatf(
                           "%s: register written in the first cycle", what));
