@@ -101,11 +101,11 @@ runs them (unit tests as ``unit/NAME``, top-level tests as ``top/NAME``).
    * - Normalization with per-column gating still needs 66.2% of pass-3
        cycles on a print whose block rows are split by background gaps.
      - medium
-     - Pass 3 begins with a pre-pass that normalizes every tile of 16 rows by
-       8 columns that a foreground output reads, once, and writes it back to
-       the frame buffer. The strips read normalized pixels and have no
-       multipliers of their own. ``make test`` measures normalization enabled
-       in 7.6% and the tree in 54.5% of pass-3 cycles on the split print.
+     - Pass 3 normalizes every tile of 16 rows by 8 columns that a foreground
+       output reads, once, and writes it back to the frame buffer. The strips
+       read normalized pixels and have no multipliers of their own. The
+       normalization now runs beside the strips, as the pass 3 case below
+       describes.
      - ``top/gating_split``, ``top/gating_partial``, ``unit/gabor`` (every written word compared with the reference, and exactly the reached tiles written)
    * - The frequency bits of a background block were never written, so the
        map carried a previous job's value or random SRAM data.
@@ -118,3 +118,56 @@ runs them (unit tests as ``unit/NAME``, top-level tests as ``top/NAME``).
      - medium
      - The request is denied while any status bit or the error log is set.
      - ``top/qchannel``, ``unit/ctl``
+
+Review of the landed design
+---------------------------
+
+A reading of the landed RTL of the engine, ``ngb_gabor``, ``ngb_kbank``,
+``ngb_fbuf`` and ``ngb_fill_axi``, of the budget and gating tests and of the
+synthesis report gave the cases below. Each has a top-level test. The first
+two were fixed in the RTL, and their tests fail on the design as it was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The normalization pre-pass ran alone before the first strip, 800 tiles
+       at about 17 cycles each, while the strips left every bank idle 15
+       cycles in 16. Pass 3 took 121,696 cycles on the all-foreground
+       256 x 400 frame against the figure of about 108,000.
+     - medium
+     - Only block row 0 is normalized before the first strip. Block row
+       ``b + 1`` is normalized in the bank cycles the strips of block row
+       ``b`` leave free, and strip ``s`` waits until the block row of row
+       ``min(2s + 8, H - 1)`` is written back. The pre-pass keeps each tile in
+       a buffer of its own instead of taking it from the bank outputs. An
+       assertion in ``ngb_gabor`` checks the order both ways.
+     - ``top/budget_256x400`` (fails above 110,160 pass 3 cycles),
+       ``top/pass3_shapes``, ``top/pass3_abort``, ``top/pass3_reset``,
+       ``top/pass3_stalls``, the ``stream_pass3_*`` tests, ``unit/gabor``
+       (bank model that scrambles its outputs in every cycle without a read)
+   * - The read master trusted RLAST. A burst whose last beat lacked RLAST
+       left the job in its fill phase for ever, an early RLAST let a short
+       burst pass as complete, and an R beat with no burst outstanding
+       stopped the read master.
+     - high
+     - Every burst's beats are counted against its ARLEN. A mismatch or a
+       stray beat is logged with the new cause PROTOCOL, nothing is written
+       after the failing beat, the outstanding bursts are drained and the job
+       or kernel load ends with ERROR.
+     - ``top/protocol_early_fill``, ``top/protocol_missing_fill``,
+       ``top/protocol_stray_fill``, ``top/protocol_early_kload``,
+       ``top/protocol_missing_kload``, ``top/protocol_stray_kload``,
+       ``unit/fill_axi``
+   * - No test drove the inputs while reset was low, so a port that accepted
+       a transfer during reset, or failed in the first cycle after it, would
+       not have been seen.
+     - medium
+     - A test per build drives every input to random values during reset,
+       checks every cycle that no port accepts or starts a transfer, and then
+       uses every slave port in the first cycle after reset.
+     - ``top/reset_ports``, ``top/stream_reset_ports``
