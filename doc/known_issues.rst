@@ -54,6 +54,22 @@ Weaknesses
        beat of a word, that beat is not written, because the kernel SRAM is
        written one whole word at a time. The load fails and ``KVALID`` stays
        clear.
+   * - Pass 3 strip stalls under random grants
+     - The claim that the normalization beside the strips never stalls a
+       strip is checked by ``unit/gabor`` only on jobs with full grants and
+       fast write credits. Under random credits it is checked only as far as
+       the pass 3 cycle count of ``top/pass3_stalls`` shows it.
+   * - Frame buffer and kernel SRAM at a protocol error
+     - The top-level tests cannot see the frame buffer or the kernel SRAM, so
+       the rule that beats up to the failing one are written and nothing after
+       it is checked by ``unit/fill_axi`` only. At the top level a failed
+       kernel load is checked through ``KVALID`` and a START that must fail.
+   * - Stop points of the pass 3 abort and reset tests
+     - ``top/pass3_abort`` and ``top/pass3_reset`` place their stops by
+       counting cycles from the first STATUS poll that shows pass 3, or from
+       the first write address. Whether a stop falls exactly where block row
+       ``b + 1`` is normalized beside the strips of block row ``b`` is
+       inferred from timing, not observed.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is
