@@ -67,6 +67,17 @@ package ngb_model_dpi_pkg;
     output byte measured_frequency
   );
 
+  // Record of one block of the last job, and the job's size in blocks
+  import "DPI-C" function int unsigned ngb_dpi_trace_record(
+    input  int block,
+    output int block_width,
+    output int block_height
+  );
+
+  // Source of one block's frequency bin in the last job: -1 background, 0 the search,
+  // 1 to 4 the fill-in iteration, 5 the default bin, -2 no job or a replay mismatch
+  import "DPI-C" function int ngb_dpi_trace_fill_round(input int block);
+
   import "DPI-C" function void ngb_dpi_trace_signature(
     input int block,
     output int unsigned signature[]
