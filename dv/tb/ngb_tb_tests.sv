@@ -3,6 +3,7 @@ package ngb_tb_tests_pkg;
   import ngb_pkg::*;
   import ngb_tb_pkg::*;
   import ngb_tb_random_pkg::*;
+  import ngb_tb_cover_tests_pkg::*;
 
   class ngb_tests;
     virtual ngb_tb_if vif;
@@ -76,6 +77,8 @@ package ngb_tb_tests_pkg;
           if (test_name.len() > 6 && test_name.substr(0, 5) == "print_") begin
             name = test_name.substr(6, test_name.len() - 1);
             test_print(name);
+          end else if (test_name.len() > 6 && test_name.substr(0, 5) == "cover_") begin
+            run_cover();
           end else begin
             log.fail($sformatf("unknown test '%s'", test_name));
           end
@@ -96,6 +99,12 @@ package ngb_tb_tests_pkg;
         "random_errors_stream": random_tests.test_random_errors(8);
         default: random_tests.test_random_seeds();
       endcase
+    endtask
+
+    // Coverage tests, in their own class
+    task automatic run_cover();
+      ngb_cover_tests cover_tests = new(vif, env, case_directory);
+      cover_tests.run(test_name);
     endtask
 
     // Reset and load the kernels

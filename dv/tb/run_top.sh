@@ -43,7 +43,8 @@ file_list_dir=${NGB_FILE_LIST_DIR:-rtl}
 case_dir=dv/tests/cases
 known_file=dv/tb/known_issues.txt
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
-  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_tests.sv dv/tb/tb_top.sv)
+  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_cover.sv
+  dv/tb/ngb_tb_cover_bind.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
@@ -53,6 +54,9 @@ mem_tests=(regs_reset shadow config_errors kernel_load kernel_load_error fill_re
   gating_partial gating_split)
 stream_tests=(stream_job stream_before_tuser stream_tlast_missing stream_tlast_early
   stream_tuser_mid window_busy window_idle)
+
+# Coverage tests
+mem_tests+=(cover_frames cover_write_errors cover_read_errors cover_ignored_commands)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds)
@@ -142,7 +146,8 @@ build() {
   # hashed before the build, so an edit made while Verilator runs is seen next time.
   local command_file=$build_dir/sources.txt
   local listing
-  listing=$(printf '%s\n' "${define[@]}" "${sources[@]}"; md5sum "${sources[@]}" 2>&1)
+  listing=$(printf '%s\n' "${define[@]}" "${VERILATOR_EXTRA_FLAGS:-}" "${sources[@]}"
+    md5sum "${sources[@]}" 2>&1)
   if [ -x "$binary" ] && [ "$listing" = "$(cat "$command_file" 2>/dev/null)" ]; then
     echo "top: $build is up to date"
     return 0
@@ -150,7 +155,8 @@ build() {
   echo "top: building $build, log in $build_dir/build.log"
   local start=$SECONDS
   rm -f "$binary"
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal \
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal ${VERILATOR_EXTRA_FLAGS:-} \
       --x-initial unique --x-assign unique --timescale 1ns/1ps \
       "${define[@]}" --top-module tb_top -Mdir "$build_dir/obj" -o sim \
       -CFLAGS "-O2 -I$root/dv/model" \
@@ -176,7 +182,8 @@ run_test() {
   local start=$SECONDS status=0
   timeout "$timeout_seconds" "$build_root/$build/obj/sim" +verilator+rand+reset+2 \
     "+verilator+seed+$seed" "+SEED=$seed" "+TEST=$name" "+CASES=$case_dir" \
-    "+DUMP=$test_dir" >"$test_dir/run.log" 2>&1 || status=$?
+    "+DUMP=$test_dir" "+verilator+coverage+file+$test_dir/coverage.dat" \
+    >"$test_dir/run.log" 2>&1 || status=$?
   local elapsed=$((SECONDS - start)) verdict reason=""
   if [ "$status" -eq 124 ]; then
     verdict=FAIL

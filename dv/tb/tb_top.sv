@@ -123,6 +123,9 @@ module tb_top;
   assign bus.tready = 1'b0;
 `endif
 
+  // Collect coverage from the port traffic
+  ngb_tb_cover cover_ports (.bus(bus));
+
   // Run the test named by +TEST
   initial begin
     ngb_tests tests;

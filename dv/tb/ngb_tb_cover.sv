@@ -1,0 +1,452 @@
+// Ningbo-GFB port coverage
+module ngb_tb_cover
+  import ngb_pkg::*;
+  import ngb_tb_pkg::*;
+  import ngb_model_dpi_pkg::*;
+(
+    ngb_tb_if bus
+);
+
+  localparam int WRITE_LIMIT = 4;
+  localparam int READ_LIMIT = 4;
+  localparam int BIN_SPAN = 4096;
+  localparam int ANGLE_OFFSET = 34816;
+  localparam int HALF_TURN = 32768;
+
+  // Event codes of the AXI channels
+  localparam int AXI_AW_STALL = 0;
+  localparam int AXI_W_STALL = 1;
+  localparam int AXI_B_WAIT_FULL = 2;
+  localparam int AXI_W_BEFORE_AW = 3;
+  localparam int AXI_AR_STALL = 4;
+  localparam int AXI_R_GAP = 5;
+  localparam int AXI_R_WAIT_FULL = 6;
+
+  // Event codes of the stream
+  localparam int STREAM_GAP = 0;
+  localparam int STREAM_DROPPED = 1;
+  localparam int STREAM_TLAST_MISSING = 2;
+  localparam int STREAM_TLAST_EARLY = 3;
+  localparam int STREAM_TUSER_MID = 4;
+  localparam int STREAM_NOT_TAKEN = 5;
+
+  // Sources of a frequency bin, as ngb_dpi_trace_fill_round returns them
+  localparam int SOURCE_SEARCH = 0;
+  localparam int SOURCE_DEFAULT = 5;
+
+  // Positions of an angle against the bin edges
+  localparam int ANGLE_INSIDE = 0;
+  localparam int ANGLE_BELOW_EDGE = 1;
+  localparam int ANGLE_ABOVE_EDGE = 2;
+  localparam int ANGLE_ZERO_VECTOR = 3;
+
+  // Sides of the 0/180 degree wrap inside bin 0
+  localparam int WRAP_NONE = 0;
+  localparam int WRAP_BELOW_180 = 1;
+  localparam int WRAP_ABOVE_0 = 2;
+
+  // Block edges and corners of a finished map
+  localparam int EDGE_BACK_TO_FORE = 0;
+  localparam int EDGE_FORE_TO_BACK = 1;
+  localparam int CORNER_TOP_LEFT = 2;
+  localparam int CORNER_TOP_RIGHT = 3;
+  localparam int CORNER_BOTTOM_LEFT = 4;
+  localparam int CORNER_BOTTOM_RIGHT = 5;
+
+  // Operations that own the read master
+  localparam int MODE_IDLE = 0;
+  localparam int MODE_JOB = 1;
+  localparam int MODE_KLOAD = 2;
+
+  //---------------------------------------------------------------------------
+  // Covergroups
+  //---------------------------------------------------------------------------
+  covergroup cover_record with function sample (int orientation, bit foreground);
+    cp_orientation: coverpoint orientation {bins bin[] = {[0 : 15]};}
+    cp_foreground: coverpoint foreground {bins background = {0}; bins foreground = {1};}
+  endgroup
+
+  covergroup cover_angle with function sample (int position, int wrap);
+    cp_position: coverpoint position {
+      bins below_edge = {ANGLE_BELOW_EDGE};
+      bins above_edge = {ANGLE_ABOVE_EDGE};
+      bins zero_vector = {ANGLE_ZERO_VECTOR};
+    }
+    cp_wrap: coverpoint wrap {bins below_180 = {WRAP_BELOW_180}; bins above_0 = {WRAP_ABOVE_0};}
+  endgroup
+
+  covergroup cover_frequency with function sample (int source, int frequency);
+    cp_source: coverpoint source {
+      bins search = {SOURCE_SEARCH};
+      bins round_1 = {1};
+      bins round_2 = {2};
+      bins round_3 = {3};
+      bins round_4 = {4};
+      bins default_bin = {SOURCE_DEFAULT};
+    }
+    cp_search_bin: coverpoint frequency iff (source == SOURCE_SEARCH) {bins bin[] = {[0 : 7]};}
+  endgroup
+
+  covergroup cover_map with function sample (int code);
+    cp_shape: coverpoint code {
+      bins back_to_fore = {EDGE_BACK_TO_FORE};
+      bins fore_to_back = {EDGE_FORE_TO_BACK};
+      bins corner_top_left = {CORNER_TOP_LEFT};
+      bins corner_top_right = {CORNER_TOP_RIGHT};
+      bins corner_bottom_left = {CORNER_BOTTOM_LEFT};
+      bins corner_bottom_right = {CORNER_BOTTOM_RIGHT};
+    }
+  endgroup
+
+  covergroup cover_frame with function sample (int width, int height);
+    cp_width: coverpoint width {
+      bins smallest = {64}; bins between = {[65 : 255]}; bins largest = {256};
+    }
+    cp_height: coverpoint height {
+      bins smallest = {64}; bins between = {[65 : 399]}; bins largest = {400};
+    }
+  endgroup
+
+  covergroup cover_error_log with function sample (int cause, bit overflow);
+    cp_cause: coverpoint cause {
+      bins size = {CAUSE_SIZE};
+      bins align = {CAUSE_ALIGN};
+      bins kernels = {CAUSE_KERNELS};
+      bins read = {CAUSE_READ};
+      bins kernel_read = {CAUSE_KERNEL_READ};
+      bins write = {CAUSE_WRITE};
+      bins frame = {CAUSE_FRAME};
+      bins protocol = {8};
+    }
+    cp_overflow: coverpoint overflow {bins overflow = {1};}
+  endgroup
+
+  covergroup cover_write_error with function sample (int response, int outstanding);
+    cp_response: coverpoint response {
+      bins slverr = {AXI_RESP_SLVERR}; bins decerr = {AXI_RESP_DECERR};
+    }
+    cp_outstanding: coverpoint outstanding {
+      bins outstanding_1 = {1};
+      bins outstanding_2 = {2};
+      bins outstanding_3 = {3};
+      bins outstanding_4 = {4};
+    }
+    x_response_outstanding: cross cp_response, cp_outstanding;
+  endgroup
+
+  covergroup cover_read_error with function sample (int mode, int response);
+    cp_mode: coverpoint mode {bins fill = {MODE_JOB}; bins kernel_load = {MODE_KLOAD};}
+    cp_response: coverpoint response {
+      bins slverr = {AXI_RESP_SLVERR}; bins decerr = {AXI_RESP_DECERR};
+    }
+  endgroup
+
+  covergroup cover_axi with function sample (int code);
+    cp_event: coverpoint code {
+      bins aw_stall = {AXI_AW_STALL};
+      bins w_stall = {AXI_W_STALL};
+      bins b_wait_full = {AXI_B_WAIT_FULL};
+      bins w_before_aw = {AXI_W_BEFORE_AW};
+      bins ar_stall = {AXI_AR_STALL};
+      bins r_gap = {AXI_R_GAP};
+      bins r_wait_full = {AXI_R_WAIT_FULL};
+    }
+  endgroup
+
+  covergroup cover_stream with function sample (int code);
+    cp_event: coverpoint code {
+      bins gap = {STREAM_GAP};
+      bins dropped_before_tuser = {STREAM_DROPPED};
+      bins tlast_missing = {STREAM_TLAST_MISSING};
+      bins tlast_early = {STREAM_TLAST_EARLY};
+      bins tuser_mid = {STREAM_TUSER_MID};
+      bins not_taken_after_frame = {STREAM_NOT_TAKEN};
+    }
+  endgroup
+
+  cover_record record_cover = new();
+  cover_angle angle_cover = new();
+  cover_frequency frequency_cover = new();
+  cover_map map_cover = new();
+  cover_frame frame_cover = new();
+  cover_error_log error_log_cover = new();
+  cover_write_error write_error_cover = new();
+  cover_read_error read_error_cover = new();
+  cover_axi axi_cover = new();
+  cover_stream stream_cover = new();
+
+  //---------------------------------------------------------------------------
+  // Register state seen on APB
+  //---------------------------------------------------------------------------
+  typedef struct {
+    bit [31:0]   address;
+    int unsigned length;
+    int unsigned beat;
+  } burst_t;
+
+  bit [31:0] register_width;
+  bit [31:0] register_height;
+  bit [31:0] register_map_base;
+  int unsigned job_width;
+  int unsigned job_height;
+  bit [31:0] job_map_base;
+  int unsigned job_blocks;
+  int mode;
+  bit size_sampled;
+
+  // Map records of the running job
+  bit [31:0] records[MAX_BLOCKS];
+  bit record_seen[MAX_BLOCKS];
+  int unsigned records_seen;
+
+  // Write channel
+  burst_t write_bursts[$];
+  bit [71:0] early_beats[$];
+  int unsigned writes_outstanding;
+
+  // Read channel
+  int unsigned reads_outstanding;
+  int unsigned read_beats;
+
+  // Stream
+  bit frame_started;
+  bit frame_complete;
+  int unsigned line_beat;
+  int unsigned line_count;
+
+  // Merge a register write under its strobes
+  function automatic bit [31:0] merge(bit [31:0] old_value, bit [31:0] data, bit [3:0] strobe);
+    bit [31:0] value = old_value;
+    for (int i = 0; i < 4; i++) if (strobe[i]) value[8*i+:8] = data[8*i+:8];
+    return value;
+  endfunction
+
+  // Copy the shadowed fields at START
+  function automatic void start_job();
+    job_width = register_width[8:0];
+    job_height = register_height[8:0];
+    job_map_base = register_map_base;
+    job_blocks = (job_width / BLOCK_SIZE) * (job_height / BLOCK_SIZE);
+    if (job_blocks > MAX_BLOCKS) job_blocks = 0;
+    mode = MODE_JOB;
+    size_sampled = 1'b0;
+    records_seen = 0;
+    foreach (record_seen[i]) record_seen[i] = 1'b0;
+    frame_started = 1'b0;
+    frame_complete = 1'b0;
+    line_beat = 0;
+    line_count = 0;
+  endfunction
+
+  // Look at one APB transfer
+  function automatic void apb_transfer();
+    bit [13:0] address = {bus.paddr[13:2], 2'b00};
+    if (bus.pwrite && !bus.pslverr) begin
+      case (address)
+        REG_WIDTH: register_width = merge(register_width, bus.pwdata, bus.pstrb);
+        REG_HEIGHT: register_height = merge(register_height, bus.pwdata, bus.pstrb);
+        REG_MAP_BASE: register_map_base = merge(register_map_base, bus.pwdata, bus.pstrb);
+        REG_CTRL: begin
+          if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_START[2:0]) start_job();
+          if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_KLOAD[2:0]) mode = MODE_KLOAD;
+        end
+        default: ;
+      endcase
+    end
+    if (!bus.pwrite && !bus.pslverr && address == REG_ERR_CAUSE && bus.prdata[3:0] != 0)
+      error_log_cover.sample(bus.prdata[3:0], bus.prdata[8]);
+  endfunction
+
+  //---------------------------------------------------------------------------
+  // Map records
+  //---------------------------------------------------------------------------
+  // Position of a smoothed vector against the bin edges and the wrap
+  function automatic void sample_angle(int block);
+    int unsigned gxx;
+    int unsigned gyy;
+    int gxy;
+    int unsigned pixel_sum;
+    int unsigned square_sum;
+    int vx;
+    int vy;
+    int unsigned t;
+    longint sx;
+    longint sy;
+    byte unsigned raw_mask;
+    byte measured;
+    longint magnitude;
+    int unsigned angle;
+    int unsigned offset;
+    int position;
+    int wrap;
+    ngb_dpi_trace_block(block, gxx, gyy, gxy, pixel_sum, square_sum, vx, vy, t, sx, sy, raw_mask,
+                        measured);
+    if (sx == 0 && sy == 0) begin
+      angle_cover.sample(ANGLE_ZERO_VECTOR, WRAP_NONE);
+      return;
+    end
+    ngb_dpi_cordic(sx, sy, magnitude, angle);
+    offset   = (angle + ANGLE_OFFSET) % 65536;
+    position = ANGLE_INSIDE;
+    if (offset % BIN_SPAN == BIN_SPAN - 1) position = ANGLE_BELOW_EDGE;
+    if (offset % BIN_SPAN == 1) position = ANGLE_ABOVE_EDGE;
+    wrap = WRAP_NONE;
+    if (offset / BIN_SPAN == 0) wrap = angle < HALF_TURN ? WRAP_BELOW_180 : WRAP_ABOVE_0;
+    angle_cover.sample(position, wrap);
+  endfunction
+
+  // Sample one record, with the model's view when the model ran this job
+  function automatic void take_record(int block, bit [31:0] record);
+    int block_width;
+    int block_height;
+    int source;
+    bit [31:0] expected;
+    if (block >= job_blocks || record_seen[block]) return;
+    record_seen[block] = 1'b1;
+    records[block] = record;
+    records_seen++;
+    record_cover.sample(record[3:0], record[7]);
+    if (!size_sampled) begin
+      frame_cover.sample(job_width, job_height);
+      size_sampled = 1'b1;
+    end
+    if (records_seen == job_blocks) sample_map_shape();
+    expected = ngb_dpi_trace_record(block, block_width, block_height);
+    if (block_width != job_width / BLOCK_SIZE || block_height != job_height / BLOCK_SIZE ||
+        expected != record)
+      return;
+    sample_angle(block);
+    source = ngb_dpi_trace_fill_round(block);
+    if (source >= 0) frequency_cover.sample(source, record[6:4]);
+    if (source < -1)
+      $display("cover ports: fill-in replay of block %0d disagrees with the model", block);
+  endfunction
+
+  // Edges inside block rows and foreground corners of a complete map
+  function automatic void sample_map_shape();
+    int unsigned bw = job_width / BLOCK_SIZE;
+    int unsigned bh = job_height / BLOCK_SIZE;
+    for (int unsigned b = 0; b < job_blocks; b++) begin
+      if (b % bw == 0) continue;
+      if (!records[b-1][7] && records[b][7]) map_cover.sample(EDGE_BACK_TO_FORE);
+      if (records[b-1][7] && !records[b][7]) map_cover.sample(EDGE_FORE_TO_BACK);
+    end
+    if (records[0][7]) map_cover.sample(CORNER_TOP_LEFT);
+    if (records[bw-1][7]) map_cover.sample(CORNER_TOP_RIGHT);
+    if (records[(bh-1)*bw][7]) map_cover.sample(CORNER_BOTTOM_LEFT);
+    if (records[bh*bw-1][7]) map_cover.sample(CORNER_BOTTOM_RIGHT);
+  endfunction
+
+  // Match write beats to bursts in address order and pick out the map
+  function automatic void place_beats();
+    while (write_bursts.size() > 0 && early_beats.size() > 0) begin
+      bit [71:0] beat = early_beats.pop_front();
+      bit [31:0] address = write_bursts[0].address + 8 * write_bursts[0].beat;
+      if (mode == MODE_JOB && job_blocks > 0 && address >= job_map_base &&
+          address < job_map_base + 4 * job_blocks) begin
+        int first = (address - job_map_base) / 4;
+        if (beat[67:64] != 0) take_record(first, beat[31:0]);
+        if (beat[71:68] != 0) take_record(first + 1, beat[63:32]);
+      end
+      if (write_bursts[0].beat == write_bursts[0].length) void'(write_bursts.pop_front());
+      else write_bursts[0].beat++;
+    end
+  endfunction
+
+  //---------------------------------------------------------------------------
+  // Sample every edge
+  //---------------------------------------------------------------------------
+  function automatic void clear();
+    write_bursts.delete();
+    early_beats.delete();
+    writes_outstanding = 0;
+    reads_outstanding = 0;
+    read_beats = 0;
+    mode = MODE_IDLE;
+    register_width = 0;
+    register_height = 0;
+    register_map_base = 0;
+    job_blocks = 0;
+    frame_started = 1'b0;
+    frame_complete = 1'b0;
+  endfunction
+
+  function automatic void sample_stream();
+    int unsigned beats_per_line = job_width / 2;
+    if (bus.tvalid && bus.tready) begin
+      if (!frame_started) begin
+        if (bus.tuser) begin
+          frame_started = 1'b1;
+          line_beat = 0;
+          line_count = 0;
+        end else begin
+          stream_cover.sample(STREAM_DROPPED);
+          return;
+        end
+      end else if (bus.tuser) begin
+        stream_cover.sample(STREAM_TUSER_MID);
+      end
+      if (bus.tlast && line_beat != beats_per_line - 1) stream_cover.sample(STREAM_TLAST_EARLY);
+      if (!bus.tlast && line_beat == beats_per_line - 1) stream_cover.sample(STREAM_TLAST_MISSING);
+      if (line_beat == beats_per_line - 1) begin
+        line_beat = 0;
+        line_count++;
+        if (line_count == job_height) frame_complete = 1'b1;
+      end else begin
+        line_beat++;
+      end
+    end
+    if (frame_started && !frame_complete && !bus.tvalid && bus.tready)
+      stream_cover.sample(STREAM_GAP);
+    if (frame_complete && bus.tvalid && !bus.tready && mode == MODE_JOB)
+      stream_cover.sample(STREAM_NOT_TAKEN);
+  endfunction
+
+  always @(posedge bus.clk) begin
+    if (!bus.rst_n) begin
+      clear();
+    end else begin
+      if (bus.psel && bus.penable && bus.pready) apb_transfer();
+
+      // Write address, data and response
+      if (bus.awvalid && !bus.awready) axi_cover.sample(AXI_AW_STALL);
+      if (bus.wvalid && !bus.wready) axi_cover.sample(AXI_W_STALL);
+      if (writes_outstanding == WRITE_LIMIT && !bus.bvalid) axi_cover.sample(AXI_B_WAIT_FULL);
+      // Count the bursts outstanding before this edge
+      if (bus.bvalid && bus.bready) begin
+        if (bus.bresp == AXI_RESP_SLVERR || bus.bresp == AXI_RESP_DECERR)
+          write_error_cover.sample(int'(bus.bresp), writes_outstanding);
+        if (writes_outstanding > 0) writes_outstanding--;
+      end
+      if (bus.wvalid && bus.wready) begin
+        if (write_bursts.size() == 0 && !(bus.awvalid && bus.awready))
+          axi_cover.sample(AXI_W_BEFORE_AW);
+        early_beats.push_back({bus.wstrb, bus.wdata});
+      end
+      if (bus.awvalid && bus.awready) begin
+        burst_t burst;
+        burst.address = bus.awaddr;
+        burst.length = bus.awlen;
+        burst.beat = 0;
+        write_bursts.push_back(burst);
+        writes_outstanding++;
+      end
+      place_beats();
+
+      // Read address and data
+      if (bus.arvalid && !bus.arready) axi_cover.sample(AXI_AR_STALL);
+      if (reads_outstanding == READ_LIMIT && !bus.rvalid) axi_cover.sample(AXI_R_WAIT_FULL);
+      if (read_beats > 0 && !bus.rvalid) axi_cover.sample(AXI_R_GAP);
+      if (bus.rvalid && bus.rready) begin
+        if (bus.rresp == AXI_RESP_SLVERR || bus.rresp == AXI_RESP_DECERR)
+          read_error_cover.sample(mode, bus.rresp);
+        read_beats = bus.rlast ? 0 : read_beats + 1;
+        if (bus.rlast && reads_outstanding > 0) reads_outstanding--;
+      end
+      if (bus.arvalid && bus.arready) reads_outstanding++;
+
+      sample_stream();
+    end
+  end
+
+endmodule

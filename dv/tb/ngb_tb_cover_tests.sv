@@ -1,0 +1,302 @@
+// Ningbo-GFB coverage tests
+package ngb_tb_cover_tests_pkg;
+  import ngb_pkg::*;
+  import ngb_tb_pkg::*;
+
+  class ngb_cover_tests;
+    localparam int WRITE_LIMIT = 4;
+    localparam int ATTEMPTS = 6;
+
+    virtual ngb_tb_if vif;
+    ngb_env env;
+    ngb_log log;
+    string case_directory;
+
+    // Write bursts seen on the bus, and the count outstanding at the last error response
+    int unsigned aw_handshakes;
+    int unsigned b_handshakes;
+    int error_outstanding;
+
+    function new(virtual ngb_tb_if vif, ngb_env env, string case_directory);
+      this.vif = vif;
+      this.env = env;
+      this.log = env.log;
+      this.case_directory = case_directory;
+    endfunction
+
+    // Dispatch on the test name
+    task automatic run(string name);
+      case (name)
+        "cover_frames": test_frames();
+        "cover_write_errors": test_write_errors();
+        "cover_read_errors": test_read_errors();
+        "cover_ignored_commands": test_ignored_commands();
+        default: log.fail($sformatf("unknown coverage test '%s'", name));
+      endcase
+    endtask
+
+    function ngb_case load_case(string name);
+      ngb_case frame_case = new();
+      if (!frame_case.load(case_directory, name, log)) env.finish();
+      return frame_case;
+    endfunction
+
+    // Reset and load the kernels
+    task automatic bring_up(ngb_job_t job);
+      env.reset(8);
+      env.load_kernels(job, env.board.kernels);
+    endtask
+
+    // Full job on a case, bit exact
+    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
+      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
+      void'(env.board.predict(frame_case, job));
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.run_job(job, IRQ_DONE, what);
+      env.check_done(job, what);
+      log.note($sformatf(
+               "%s: done, %0d foreground blocks of %0d",
+               what,
+               env.board.foreground_blocks(),
+               (job.width / 16) * (job.height / 16)
+               ));
+    endtask
+
+    // Count write bursts on the bus, as the next rising edge sees them
+    task automatic watch_writes();
+      forever begin
+        @(negedge vif.clk);
+        #3;
+        if (!vif.rst_n) begin
+          aw_handshakes = 0;
+          b_handshakes  = 0;
+          continue;
+        end
+        if (vif.bvalid && vif.bready) begin
+          if (vif.bresp == AXI_RESP_SLVERR || vif.bresp == AXI_RESP_DECERR)
+            error_outstanding = aw_handshakes - b_handshakes;
+          b_handshakes++;
+        end
+        if (vif.awvalid && vif.awready) aw_handshakes++;
+      end
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Frames for the data cover points
+    //-------------------------------------------------------------------------
+    task automatic frame_job(string name);
+      ngb_case  frame_case = load_case(name);
+      ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
+      job_on_case(frame_case, job, name);
+    endtask
+
+    task automatic test_frames();
+      ngb_job_t job = env.default_job(64, 64);
+      bring_up(job);
+      env.backpressure(1);
+      frame_job("cover_edges_64x64");
+      frame_job("cover_fill_in_128x128");
+      frame_job("cover_kernels_128x64");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Write errors with 1 to 4 bursts outstanding
+    //-------------------------------------------------------------------------
+    // One job whose write to the image row 'row' fails, returns the bursts outstanding
+    task automatic write_error_job(ngb_case frame_case, bit [1:0] resp, int unsigned row,
+                                   int unsigned latency, output int outstanding);
+      ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
+      ngb_error_range_t range;
+      string what = $sformatf(
+          "%s at row %0d, response latency %0d",
+          resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR",
+          row,
+          latency
+      );
+      env.writer.latency_min = latency;
+      env.writer.latency_max = latency;
+      env.writer.error_ranges.delete();
+      range.low  = job.image_base + job.width * row;
+      range.high = range.low + 7;
+      range.resp = resp;
+      env.writer.error_ranges.push_back(range);
+      error_outstanding = -1;
+      void'(env.board.predict(frame_case, job));
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.run_job(job, IRQ_ERROR, what);
+      env.expect_error(CAUSE_WRITE, env.writer.first_error_address, what);
+      env.check_partial(job, what);
+      env.write(REG_ERR_CAUSE, 0);
+      outstanding = error_outstanding;
+      log.note($sformatf("%s: %0d bursts outstanding at the error response", what, outstanding));
+    endtask
+
+    task automatic test_write_errors();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      bit [1:0] responses[2] = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
+      int unsigned latencies[WRITE_LIMIT] = '{1, 100, 200, 500};
+      bit seen[WRITE_LIMIT+1];
+      int outstanding;
+      bring_up(job);
+      env.backpressure(0);
+      fork
+        watch_writes();
+      join_none
+      foreach (responses[r]) begin
+        foreach (seen[i]) seen[i] = 1'b0;
+        for (int target = 1; target <= WRITE_LIMIT; target++) begin
+          for (int attempt = 0; attempt < ATTEMPTS && !seen[target]; attempt++) begin
+            write_error_job(frame_case, responses[r], 20 + 7 * attempt, latencies[target-1],
+                            outstanding);
+            if (outstanding >= 1 && outstanding <= WRITE_LIMIT) seen[outstanding] = 1'b1;
+          end
+          if (!seen[target])
+            log.note($sformatf(
+                     "response %0d: no error with %0d bursts outstanding in %0d attempts",
+                     responses[r],
+                     target,
+                     ATTEMPTS
+                     ));
+        end
+      end
+      env.writer.error_ranges.delete();
+      env.writer.latency_min = 1;
+      env.writer.latency_max = 1;
+      job_on_case(frame_case, job, "job after the write errors");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // DECERR on reads of the frame and of the kernels
+    //-------------------------------------------------------------------------
+    task automatic test_read_errors();
+      ngb_case frame_case = load_case("small_80x80");
+      ngb_job_t job = env.default_job(80, 80);
+      ngb_error_range_t range;
+      bit [31:0] value;
+      bring_up(job);
+      env.backpressure(1);
+
+      log.note("frame read with DECERR");
+      range.low  = job.frame_base + 80 * 41 + 24;
+      range.high = range.low + 7;
+      range.resp = AXI_RESP_DECERR;
+      env.reader.error_ranges.push_back(range);
+      void'(env.board.predict(frame_case, job));
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.run_job(job, IRQ_ERROR, "frame read DECERR");
+      env.expect_error(CAUSE_READ, env.reader.first_error_address, "frame read DECERR");
+      env.write(REG_ERR_CAUSE, 0);
+      env.reader.error_ranges.delete();
+
+      log.note("kernel load with DECERR");
+      range.low  = job.kernel_base + 5000;
+      range.high = range.low + 7;
+      range.resp = AXI_RESP_DECERR;
+      env.reader.error_ranges.push_back(range);
+      env.reader.set_kernels(job.kernel_base);
+      env.write(REG_CTRL, CMD_KLOAD);
+      env.wait_irq(40000, "kernel load DECERR");
+      env.expect_irq_status(IRQ_KLOAD_DONE | IRQ_ERROR, "kernel load DECERR");
+      env.expect_error(CAUSE_KERNEL_READ, env.reader.first_error_address, "kernel load DECERR");
+      env.expect_read(REG_KVALID, 0, "KVALID after a failed load");
+      env.write(REG_ERR_CAUSE, 0);
+      env.reader.error_ranges.delete();
+
+      log.note("reload the kernels and run a job");
+      env.load_kernels(job, env.board.kernels);
+      job_on_case(frame_case, job, "job after the read errors");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Commands and requests that must be ignored or denied
+    //-------------------------------------------------------------------------
+    // Lower QREQn, wait for the answer and release it
+    task automatic q_request(output bit accepted, input string what);
+      bit denied = 1'b0;
+      accepted = 1'b0;
+      @(negedge vif.clk);
+      vif.qreqn = 1'b0;
+      for (int i = 0; i < 40 && !accepted && !denied; i++) begin
+        @(negedge vif.clk);
+        #2;
+        accepted = !vif.qacceptn;
+        denied   = vif.qdeny;
+      end
+      if (!accepted && !denied) log.fail($sformatf("%s: no Q-channel answer in 40 cycles", what));
+      @(negedge vif.clk);
+      vif.qreqn = 1'b1;
+      for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
+        @(negedge vif.clk);
+        #2;
+      end
+      if (!vif.qacceptn || vif.qdeny)
+        log.fail($sformatf("%s: Q-channel did not return to run", what));
+    endtask
+
+    task automatic test_ignored_commands();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      ngb_error_range_t range;
+      bit [31:0] status;
+      bit accepted;
+      int unsigned start;
+      bring_up(job);
+      env.backpressure(0);
+
+      log.note("ABORT and a Q-channel request during a kernel load");
+      env.reader.latency_min = 20;
+      env.reader.latency_max = 40;
+      env.reader.set_kernels(job.kernel_base);
+      env.write(REG_CTRL, CMD_KLOAD);
+      env.write(REG_CTRL, CMD_ABORT);
+      env.read(REG_STATUS, status);
+      if (status[1] != 1'b1) log.fail($sformatf("STATUS 0x%0h, kernel load not busy", status));
+      q_request(accepted, "request during a kernel load");
+      if (accepted) log.fail("request during a kernel load was accepted");
+      env.wait_irq(40000, "kernel load with ABORT");
+      env.expect_irq_status(IRQ_KLOAD_DONE, "ABORT during a kernel load is ignored");
+      env.expect_read(REG_KVALID, 1, "KVALID after a kernel load with ABORT");
+      env.reader.latency_min = 1;
+      env.reader.latency_max = 1;
+
+      log.note("ABORT during the abort drain of a write error");
+      env.writer.latency_min = 150;
+      env.writer.latency_max = 150;
+      range.low = job.image_base + 64 * 20;
+      range.high = range.low + 7;
+      range.resp = AXI_RESP_SLVERR;
+      env.writer.error_ranges.push_back(range);
+      void'(env.board.predict(frame_case, job));
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      env.write(REG_CTRL, CMD_START);
+      start = log.cycle;
+      do begin
+        env.read(REG_STATUS, status);
+      end while (status[7:4] != PHASE_ABORT && status[0] && log.cycle - start < env.job_bound(
+          job
+      ));
+      if (status[7:4] != PHASE_ABORT) log.fail("abort drain not seen in STATUS");
+      else env.write(REG_CTRL, CMD_ABORT);
+      env.wait_irq(env.job_bound(job), "ABORT in the abort drain");
+      env.expect_irq_status(IRQ_ERROR, "ABORT in the abort drain is ignored");
+      env.expect_error(CAUSE_WRITE, env.writer.first_error_address, "ABORT in the abort drain");
+      env.check_partial(job, "ABORT in the abort drain");
+      env.write(REG_ERR_CAUSE, 0);
+      env.writer.error_ranges.delete();
+      env.writer.latency_min = 1;
+      env.writer.latency_max = 1;
+
+      log.note("ABORT when idle");
+      env.write(REG_CTRL, CMD_ABORT);
+      env.expect_read(REG_IRQ_STATUS, 0, "ABORT with no job is ignored");
+      job_on_case(frame_case, job, "job after the ignored commands");
+    endtask
+  endclass
+
+endpackage
