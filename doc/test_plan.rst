@@ -1,0 +1,372 @@
+Ningbo-GFB test plan
+====================
+
+This plan lists each feature and error rule of the interface specification,
+the tests that exercise it and the cover points that show a run reached it.
+The coverage check reads these cover points from the Verilator coverage files
+of the top-level tests and fails while any point of the plan is uncovered.
+Test names are those of ``bash dv/tb/run_top.sh --list``. The unit tests in
+``dv/unit`` are named where they exercise a feature too, but their runs do not
+feed the coverage check. When you add a feature or an error rule, add its
+tests and cover points here and to the reader's list of covergroups.
+
+Where the cover points come from
+--------------------------------
+
+The cover points are plain covergroups, compiled into every top-level build.
+They only count when the build has ``--coverage-user``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Source
+     - File
+     - What it sees
+   * - Port traffic
+     - ``dv/tb/ngb_tb_cover.sv``, instance ``cover_ports`` in ``tb_top``
+     - APB transfers (job registers, commands, ``ERR_CAUSE`` reads), the
+       AXI and stream handshakes, and the block map records written over
+       AXI, which give orientation bin, frequency bin and foreground bit
+   * - Engine monitor
+     - ``dv/tb/ngb_tb_cover_bind.sv``, bound into ``ngb_engine``
+     - the phase when an ABORT command is accepted, the activity in the
+       cycle a Q-channel request is decided, the samples of each gather
+       request, and each kernel request of the filter with the time the
+       kernel bank takes to make it ready
+   * - C model
+     - ``ngb_dpi_trace_record`` and ``ngb_dpi_trace_fill_round`` in
+       ``dv/model/ngb_model_dpi.c``
+     - the smoothed vector of each block (with ``ngb_dpi_trace_block`` and
+       ``ngb_dpi_cordic``) and where its frequency bin came from, used only
+       for a record that equals the model's record of the same block
+
+The C model facts are taken from the model's last job. The port monitor
+compares each map record written by the block with the model's record and
+skips the model facts of a block when the two differ, so a test that runs the
+model on another job does not count.
+
+Running the check
+-----------------
+
+Build the tests with ``--coverage-user`` in their own build folder, run them,
+and give every ``coverage.dat`` to the reader. Each run writes its own file
+next to its log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Command
+     - What it does
+   * - ``BUILD_DIR=build/cov VERILATOR_EXTRA_FLAGS=--coverage-user bash dv/tb/run_top.sh -j 2``
+     - builds both tops with user coverage and runs the whole suite
+   * - ``python3 dv/tb/ngb_cover_points.py build/cov/top_*/*/coverage.dat``
+     - sums the bins over the files and checks every point of this plan
+   * - ``python3 dv/tb/ngb_cover_points.py --runs FILE...``
+     - also names the runs that hit each point
+   * - ``python3 dv/tb/ngb_cover_cases.py --check``
+     - checks that the frames of the coverage tests match their generator
+
+The reader prints one line per point and ends with ``N passed, N failed``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Line
+     - Meaning
+   * - ``covered NAME COUNT``
+     - the point was hit COUNT times
+   * - ``UNCOVERED NAME``
+     - the point was never hit, which fails the check
+   * - ``waived NAME: REASON``
+     - the point cannot be reached, see Unreachable points
+   * - ``HIT WAIVED NAME``
+     - a waived point was hit, which fails the check because the waiver is
+       wrong
+   * - ``cover: FAIL, ...``
+     - a file is missing or has a line the reader cannot parse, a
+       covergroup of the plan has no data, or there is no covergroup data at
+       all
+
+Features, tests and cover points
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Feature (specification section)
+     - Tests
+     - Cover points
+   * - Orientation bins (Smoothing and orientation bin)
+     - print tests, ``job_*``, ``corners``, ``edges``, ``random_jobs``,
+       ``cover_frames``
+     - ``cover_record.cp_orientation`` bins 0 to 15
+   * - Bin edges and the 0/180 degree wrap (Smoothing and orientation bin)
+     - ``cover_frames`` on ``cover_edges_64x64``, 13 of the 23 print tests
+     - ``cover_angle.cp_position`` below_edge, above_edge, zero_vector,
+       ``cover_angle.cp_wrap`` below_180, above_0
+   * - Frequency search and fill-in (Frequency)
+     - ``cover_frames`` on ``cover_fill_in_128x128``, ``print_nopeaks_128x128``,
+       ``print_period*``, unit test ``freq`` (bins, fill-in iterations and
+       default)
+     - ``cover_frequency.cp_search_bin`` bins 0 to 7,
+       ``cover_frequency.cp_source`` search, round_1 to round_4, default_bin
+   * - Gather conflicts (Frequency, frame-buffer gather port)
+     - every job with foreground blocks
+     - ``cover_gather.cp_shared`` samples_1 to samples_4
+   * - Kernel of a block, skip and load (Kernel of a block)
+     - print tests, ``cover_frames`` on ``cover_kernels_128x64``,
+       ``kernel_reload``, unit test ``kbank`` (all 40 kernels under all 8
+       transforms)
+     - ``cover_kernel.cp_kernel`` kernels 0 to 39, ``cp_transform``,
+       ``cp_action``, ``x_kernel_action``, ``x_transform_action``
+   * - Segmentation edges and frame corners (Segmentation, Pass 3)
+     - ``edges``, ``corners``, ``print_partial_256x400``,
+       ``print_split_256x400``, ``gating_*``
+     - ``cover_map.cp_shape`` back_to_fore, fore_to_back and the four corners,
+       ``cover_record.cp_foreground``
+   * - Frame sizes (Registers, SIZE check)
+     - ``job_64x64``, ``job_80x80``, ``job_256x400``, print tests
+     - ``cover_frame.cp_width`` and ``cp_height`` smallest, between, largest
+   * - Error log causes (Interrupt and error log)
+     - ``config_errors``, ``fill_read_error``, ``kernel_load_error``,
+       ``write_slverr``, ``write_decerr``, ``stream_tlast_*``,
+       ``stream_tuser_mid``, ``random_errors``, ``cover_read_errors``
+     - ``cover_error_log.cp_cause`` causes 1 to 8, ``cp_overflow``
+   * - Write errors with bursts outstanding (Write master)
+     - ``cover_write_errors``, ``write_slverr``, ``write_decerr``,
+       ``random_errors``
+     - ``cover_write_error.x_response_outstanding``, SLVERR and DECERR with 1
+       to 4 bursts outstanding
+   * - Read errors in fill and kernel load (Read master)
+     - ``fill_read_error``, ``kernel_load_error``, ``cover_read_errors``,
+       ``random_errors``
+     - ``cover_read_error.cp_mode`` fill, kernel_load and
+       ``cp_response`` slverr, decerr
+   * - ABORT in every phase (Commands, Job sequence)
+     - ``abort_phases``, ``abort_writes``, ``cover_ignored_commands``,
+       ``regs_reset``, ``random_errors``
+     - ``cover_abort.cp_phase`` idle, fill to drain, abort_drain,
+       kernel_load
+   * - Q-channel (Q-channel)
+     - ``qchannel``, ``window_idle``, ``cover_ignored_commands``,
+       ``random_jobs``, unit test ``ctl`` (its ``qchannel`` case)
+     - ``cover_qchannel.cp_answer`` accept_idle, deny_start, deny_busy,
+       deny_kernel_load, deny_window, deny_pending
+   * - AXI backpressure (Read master, Write master)
+     - every test with ``env.backpressure(1)`` or ``2``, ``random_jobs``
+     - ``cover_axi.cp_event`` aw_stall, w_stall, b_wait_full, w_before_aw,
+       ar_stall, r_gap, r_wait_full
+   * - Sensor stream (Sensor stream)
+     - ``stream_job``, ``stream_before_tuser``, ``stream_tlast_missing``,
+       ``stream_tlast_early``, ``stream_tuser_mid``,
+       ``random_frames_stream``
+     - ``cover_stream.cp_event`` gap, dropped_before_tuser, tlast_missing,
+       tlast_early, tuser_mid, not_taken_after_frame
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Hit when
+   * - ``cover_record.cp_orientation``
+     - a map record with that orientation bin is written
+   * - ``cover_angle.cp_position``
+     - a block's doubled angle plus 34816 is 1 below (below_edge) or 1 above
+       (above_edge) a multiple of 4096, or its smoothed vector is zero
+   * - ``cover_angle.cp_wrap``
+     - a bin 0 block has a ridge direction just under 180 degrees (angle
+       below 32768) or just over 0 degrees (angle above 32768)
+   * - ``cover_frequency.cp_source``
+     - a foreground block's bin came from the search, from fill-in iteration
+       1 to 4, or is ``DEFAULT_FREQ``
+   * - ``cover_frequency.cp_search_bin``
+     - a foreground block got that bin from the search
+   * - ``cover_map.cp_shape``
+     - a complete map has a background block followed by a foreground block
+       in a block row, or the reverse, or a foreground block at that corner
+   * - ``cover_frame``
+     - the first map record of a job of that width or height is written
+   * - ``cover_error_log.cp_cause``
+     - an APB read of ``ERR_CAUSE`` returns that cause, ``cp_overflow`` with
+       OVERFLOW set
+   * - ``cover_write_error``
+     - a B response is SLVERR or DECERR with that many bursts outstanding
+       before the edge, counting the failing one
+   * - ``cover_read_error``
+     - an R beat returns SLVERR or DECERR after a START (fill) or a KLOAD
+       (kernel_load)
+   * - ``cover_axi.cp_event``
+     - AWVALID, WVALID or ARVALID waits for ready, 4 write bursts are
+       outstanding with BVALID low, a W beat is taken before its address,
+       RVALID is low inside a read burst, or 4 read bursts are outstanding
+       with RVALID low
+   * - ``cover_stream.cp_event``
+     - TVALID is low in the fill after the first TUSER beat, a beat is taken
+       and dropped before TUSER, a beat breaks the TLAST or TUSER rule, or a
+       beat is offered and not taken after the frame
+   * - ``cover_gather.cp_shared``
+     - a gather request has at most that many of its 4 samples in one bank
+   * - ``cover_kernel``
+     - the kernel bank has the requested kernel ready within 4 cycles
+       (skipped) or later (loaded), crossed with the kernel and the transform
+   * - ``cover_abort.cp_phase``
+     - an ABORT command is accepted in that phase
+   * - ``cover_qchannel.cp_answer``
+     - a request is accepted, or denied while a START is accepted, a job is
+       active, a kernel load is active or commanded, a kernel window access
+       runs, or status is pending, checked in that order
+
+The engine monitor also prints a line ``cover monitor: ...`` when a request
+is accepted with activity in its decision cycle, when one is denied with none,
+and when the kernel bank loads a kernel that repeats the active one or skips
+one that does not. The port monitor prints ``cover ports: ...`` when its
+replay of the fill-in disagrees with the model. These lines are findings to
+look at, not cover points, and no test fails on them.
+
+Results
+-------
+
+One run of the whole suite with the first command of Running the check, on
+this tree, passed all 67 runs and gave 242 covered points, 1 uncovered point
+(cause 8, see Open points) and 13 waived points. No run printed a
+``cover monitor`` or ``cover ports`` line. The table names, for each coverpoint, a
+smallest set of runs that together hit every one of its bins. Most other
+runs hit some of the bins too, and ``--runs`` lists them all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Coverpoint
+     - Bins
+     - Runs that hit every bin
+   * - ``cover_record.cp_orientation``
+     - 16
+     - ``abort_phases``
+   * - ``cover_record.cp_foreground``
+     - 2
+     - ``corners``
+   * - ``cover_angle.cp_position``
+     - 3
+     - ``random_jobs@2``, and ``cover_frames`` for below_edge and above_edge
+   * - ``cover_angle.cp_wrap``
+     - 2
+     - ``abort_phases``
+   * - ``cover_frequency.cp_search_bin``
+     - 8
+     - ``abort_phases``
+   * - ``cover_frequency.cp_source``
+     - 6
+     - ``random_errors@2``, and ``cover_frames`` for every bin
+   * - ``cover_map.cp_shape``
+     - 6
+     - ``corners``
+   * - ``cover_frame.cp_width``, ``cp_height``
+     - 3, 3
+     - ``random_errors@1``, ``random_jobs@1``
+   * - ``cover_error_log.cp_cause``
+     - 7 of 8
+     - ``random_errors@1``, ``config_errors``, ``random_frames_stream@1``
+   * - ``cover_error_log.cp_overflow``
+     - 1
+     - ``config_errors``
+   * - ``cover_write_error`` with its cross
+     - 8
+     - ``cover_write_errors``
+   * - ``cover_read_error``
+     - 4
+     - ``random_errors@1``
+   * - ``cover_axi.cp_event``
+     - 7
+     - ``abort_writes``
+   * - ``cover_stream.cp_event``
+     - 6
+     - ``random_frames_stream@1``
+   * - ``cover_gather.cp_shared``
+     - 4
+     - ``abort_writes``
+   * - ``cover_kernel.cp_kernel``, ``cp_action``, ``cp_transform``
+     - 40, 2, 4
+     - ``random_errors@1``, ``abort_phases``
+   * - ``cover_kernel.x_kernel_action``
+     - 80
+     - ``random_errors@1``, ``random_errors@2``, ``cover_frames`` (kernel
+       38 skipped is hit by ``cover_frames`` only)
+   * - ``cover_kernel.x_transform_action``
+     - 8 of 16
+     - ``abort_phases``
+   * - ``cover_abort.cp_phase``
+     - 10 of 11
+     - ``abort_phases``, ``cover_ignored_commands``
+   * - ``cover_qchannel.cp_answer``
+     - 6
+     - ``qchannel``, ``window_idle``, ``cover_ignored_commands`` (a request
+       during a kernel load is hit by ``cover_ignored_commands`` only)
+
+The random tests hit many points on their fixed seeds. A point that only a
+random test hits stays covered while its seed and the generator's code stay
+as they are, so a change to ``dv/tb/ngb_tb_random.sv`` can uncover it. The
+coverage tests hit their points by construction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Coverage test
+     - What it adds
+   * - ``cover_frames``
+     - bit-exact jobs on ``cover_edges_64x64`` (blocks one unit either side
+       of a bin edge), ``cover_fill_in_128x128`` (fill-in iterations 1 to 4
+       and default bins) and ``cover_kernels_128x64`` (kernels 32 to 39
+       skipped and loaded)
+   * - ``cover_write_errors``
+     - SLVERR and DECERR write responses with 1 to 4 bursts outstanding,
+       found by moving the failing row and the response latency until each
+       count is seen, each job checked as a partial job
+   * - ``cover_read_errors``
+     - DECERR on a frame read and on a kernel read, then a reload and a
+       bit-exact job
+   * - ``cover_ignored_commands``
+     - ABORT and a denied Q-channel request during a kernel load, ABORT in
+       the abort drain of a write error (the job ends with ERROR only), and
+       ABORT when idle
+
+Unreachable points
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Reason
+   * - ``cover_kernel.cp_transform`` 4 to 7 and their crosses with the action
+     - The bin table of Kernel of a block maps every orientation bin to
+       transforms 0 to 3. Transforms 4 to 7 are reached only by the kernel
+       bank's unit test.
+   * - ``cover_abort.cp_phase.check``
+     - The check phase lasts one cycle. An APB access takes at least two
+       cycles, so an ABORT cannot be accepted in the cycle after a START.
+
+Open points
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Why it is open
+   * - ``cover_error_log.cp_cause.protocol``
+     - Cause 8 PROTOCOL is in the specification, but the read master of
+       this tree does not raise it yet and no test injects a read burst
+       protocol error. The point stays uncovered, and the check fails, until
+       both exist.
