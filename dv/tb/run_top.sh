@@ -6,6 +6,8 @@
 # With no NAME every test runs. Each build (ngb_top_mem, ngb_top_stream) is
 # compiled once into BUILD_DIR/top_mem or BUILD_DIR/top_stream (BUILD_DIR
 # defaults to build) and reused while no source is newer than it.
+# VERILATOR_EXTRA_FLAGS adds flags to both builds, for example --coverage-user,
+# and a build with coverage writes BUILD_DIR/top_*/RUN/coverage.dat per run.
 #
 # Each test runs with fixed seeds. The seed drives the random initial state
 # (+verilator+seed) and the testbench's own random numbers (+SEED). A test
@@ -31,7 +33,7 @@ while [ $# -gt 0 ]; do
     -j) jobs=$2; shift 2 ;;
     -j*) jobs=${1#-j}; shift ;;
     --list) list_only=1; shift ;;
-    -h|--help) sed -n '2,18p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,21p' "$0"; exit 0 ;;
     *) names+=("$1"); shift ;;
   esac
 done
