@@ -11,6 +11,8 @@ module ngb_tb_cover_bind
     input logic                                    kload_command,
     input logic                                    busy,
     input logic                                    kload_busy,
+    input logic                                    job_end,
+    input logic                                    kload_end,
     input logic                                    status_pending,
     input logic                                    window_active,
     input logic                                    qacceptn,
@@ -35,8 +37,9 @@ module ngb_tb_cover_bind
   localparam int Q_DENY_KLOAD = 3;
   localparam int Q_DENY_WINDOW = 4;
   localparam int Q_DENY_PENDING = 5;
-  localparam int Q_ACCEPT_UNEXPLAINED = 6;
-  localparam int Q_DENY_UNEXPLAINED = 7;
+  localparam int Q_DENY_END = 6;
+  localparam int Q_ACCEPT_UNEXPLAINED = 7;
+  localparam int Q_DENY_UNEXPLAINED = 8;
 
   // Kernel bank actions
   localparam int ACTION_SKIPPED = 0;
@@ -85,6 +88,7 @@ module ngb_tb_cover_bind
       bins deny_kernel_load = {Q_DENY_KLOAD};
       bins deny_window = {Q_DENY_WINDOW};
       bins deny_pending = {Q_DENY_PENDING};
+      bins deny_end = {Q_DENY_END};
     }
   endgroup
 
@@ -98,6 +102,7 @@ module ngb_tb_cover_bind
   //---------------------------------------------------------------------------
   // The decision cycle's context, two edges before the answer shows
   logic context_start_r;
+  logic context_end_r;
   logic context_busy_r;
   logic context_kload_r;
   logic context_window_r;
@@ -131,9 +136,10 @@ module ngb_tb_cover_bind
   // Classify a Q-channel answer
   function automatic int q_answer(bit accepted);
     if (accepted)
-      return context_start_r || context_busy_r || context_kload_r || context_window_r ||
-          context_pending_r ? Q_ACCEPT_UNEXPLAINED : Q_ACCEPT_IDLE;
+      return context_start_r || context_end_r || context_busy_r || context_kload_r ||
+          context_window_r || context_pending_r ? Q_ACCEPT_UNEXPLAINED : Q_ACCEPT_IDLE;
     if (context_start_r) return Q_DENY_START;
+    if (context_end_r) return Q_DENY_END;
     if (context_busy_r) return Q_DENY_BUSY;
     if (context_kload_r) return Q_DENY_KLOAD;
     if (context_window_r) return Q_DENY_WINDOW;
@@ -148,6 +154,7 @@ module ngb_tb_cover_bind
       qacceptn_r <= 1'b1;
       qdeny_r <= 1'b0;
       context_start_r <= 1'b0;
+      context_end_r <= 1'b0;
       context_busy_r <= 1'b0;
       context_kload_r <= 1'b0;
       context_window_r <= 1'b0;
@@ -169,6 +176,7 @@ module ngb_tb_cover_bind
       qacceptn_r <= qacceptn;
       qdeny_r <= qdeny;
       context_start_r <= start_command;
+      context_end_r <= job_end || kload_end;
       context_busy_r <= busy;
       context_kload_r <= kload_busy || kload_command;
       context_window_r <= window_active;
@@ -230,6 +238,8 @@ bind ngb_engine ngb_tb_cover_bind cover_monitor (
     .kload_command (u_csr.o_kload),
     .busy          (u_ctl.o_busy),
     .kload_busy    (u_ctl.o_kload_busy),
+    .job_end       (u_ctl.o_job_done || u_ctl.o_job_error || u_ctl.o_job_aborted),
+    .kload_end     (u_ctl.o_kload_done),
     .status_pending(u_csr.o_status_pending),
     .window_active (u_csr.o_window_active),
     .qacceptn      (u_ctl.o_qacceptn),

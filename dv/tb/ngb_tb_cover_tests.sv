@@ -31,6 +31,7 @@ package ngb_tb_cover_tests_pkg;
         "cover_write_errors": test_write_errors();
         "cover_read_errors": test_read_errors();
         "cover_ignored_commands": test_ignored_commands();
+        "cover_qchannel_end": test_qchannel_end();
         default: log.fail($sformatf("unknown coverage test '%s'", name));
       endcase
     endtask
@@ -296,6 +297,62 @@ package ngb_tb_cover_tests_pkg;
       env.write(REG_CTRL, CMD_ABORT);
       env.expect_read(REG_IRQ_STATUS, 0, "ABORT with no job is ignored");
       job_on_case(frame_case, job, "job after the ignored commands");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Q-channel requests around the end of a job
+    //-------------------------------------------------------------------------
+    // A request decided in the cycle a job ends must be denied, and an
+    // accepted request must never see a status bit set after it
+    task automatic test_qchannel_end();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int unsigned start;
+      int unsigned length;
+      int unsigned delay;
+      bit accepted;
+      bit [31:0] status;
+      string answer;
+      bring_up(job);
+      env.backpressure(0);
+      void'(env.board.predict(frame_case, job));
+
+      log.note("measure the job from the START write to the interrupt");
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, IRQ_DONE);
+      env.write(REG_CTRL, CMD_START);
+      start = log.cycle;
+      env.wait_irq(env.job_bound(job), "job to measure");
+      length = log.cycle - start;
+      env.check_done(job, "job to measure");
+      env.expect_irq_status(IRQ_DONE, "job to measure");
+      log.note($sformatf("the interrupt rises %0d cycles after the START write", length));
+
+      for (int offset = -8; offset <= 2; offset++) begin
+        delay = length + offset;
+        env.arm_job(frame_case, job);
+        env.write_job(job);
+        env.write(REG_CTRL, CMD_START);
+        repeat (delay) @(negedge vif.clk);
+        q_request(accepted, $sformatf("request %0d cycles after START", delay));
+        if (accepted) begin
+          env.wait_cycles(4);
+          env.read(REG_STATUS, status);
+          if (status[0]) log.fail($sformatf("offset %0d: request accepted during a job", offset));
+          env.read(REG_IRQ_STATUS, status);
+          if (status != 0)
+            log.fail($sformatf("offset %0d: request accepted, then IRQ_STATUS 0x%0h", offset, status
+                     ));
+        end
+        answer = "denied";
+        if (accepted) answer = "accepted";
+        log.note($sformatf("request lowered %0d cycles after START: %s", delay, answer));
+        env.wait_idle(env.job_bound(job), "job with a request near its end");
+        env.check_done(job, $sformatf("job with a request at offset %0d", offset));
+        env.expect_irq_status(IRQ_DONE, "job with a request near its end");
+      end
+      job_on_case(frame_case, job, "job after the requests");
     endtask
   endclass
 

@@ -58,7 +58,8 @@ stream_tests=(stream_job stream_before_tuser stream_tlast_missing stream_tlast_e
   stream_tuser_mid window_busy window_idle)
 
 # Coverage tests
-mem_tests+=(cover_frames cover_write_errors cover_read_errors cover_ignored_commands)
+mem_tests+=(cover_frames cover_write_errors cover_read_errors cover_ignored_commands
+  cover_qchannel_end)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds)
