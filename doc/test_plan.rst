@@ -153,9 +153,10 @@ Features, tests and cover points
        kernel_load
    * - Q-channel (Q-channel)
      - ``qchannel``, ``window_idle``, ``cover_ignored_commands``,
-       ``random_jobs``, unit test ``ctl`` (its ``qchannel`` case)
-     - ``cover_qchannel.cp_answer`` accept_idle, deny_start, deny_busy,
-       deny_kernel_load, deny_window, deny_pending
+       ``cover_qchannel_end``, ``random_jobs``, unit test ``ctl`` (its
+       ``qchannel`` case)
+     - ``cover_qchannel.cp_answer`` accept_idle, deny_start, deny_end,
+       deny_busy, deny_kernel_load, deny_window, deny_pending
    * - AXI backpressure (Read master, Write master)
      - every test with ``env.backpressure(1)`` or ``2``, ``random_jobs``
      - ``cover_axi.cp_event`` aw_stall, w_stall, b_wait_full, w_before_aw,
@@ -220,9 +221,10 @@ Cover points
    * - ``cover_abort.cp_phase``
      - an ABORT command is accepted in that phase
    * - ``cover_qchannel.cp_answer``
-     - a request is accepted, or denied while a START is accepted, a job is
-       active, a kernel load is active or commanded, a kernel window access
-       runs, or status is pending, checked in that order
+     - a request is accepted, or denied while a START is accepted, a job or
+       kernel load reports its end, a job is active, a kernel load is active
+       or commanded, a kernel window access runs, or status is pending,
+       checked in that order
 
 The engine monitor also prints a line ``cover monitor: ...`` when a request
 is accepted with activity in its decision cycle, when one is denied with none,
@@ -235,7 +237,7 @@ Results
 -------
 
 One run of the whole suite with the first command of Running the check, on
-this tree, passed all 67 runs and gave 242 covered points, 1 uncovered point
+this tree, passed all 68 runs and gave 243 covered points, 1 uncovered point
 (cause 8, see Open points) and 13 waived points. No run printed a
 ``cover monitor`` or ``cover ports`` line. The table names, for each coverpoint, a
 smallest set of runs that together hit every one of its bins. Most other
@@ -307,9 +309,10 @@ runs hit some of the bins too, and ``--runs`` lists them all.
      - 10 of 11
      - ``abort_phases``, ``cover_ignored_commands``
    * - ``cover_qchannel.cp_answer``
-     - 6
-     - ``qchannel``, ``window_idle``, ``cover_ignored_commands`` (a request
-       during a kernel load is hit by ``cover_ignored_commands`` only)
+     - 7
+     - ``qchannel``, ``window_idle``, ``cover_ignored_commands``,
+       ``cover_qchannel_end`` (each of the last three is the only run that
+       hits one of the bins)
 
 The random tests hit many points on their fixed seeds. A point that only a
 random test hits stays covered while its seed and the generator's code stay
@@ -338,6 +341,10 @@ coverage tests hit their points by construction.
      - ABORT and a denied Q-channel request during a kernel load, ABORT in
        the abort drain of a write error (the job ends with ERROR only), and
        ABORT when idle
+   * - ``cover_qchannel_end``
+     - Q-channel requests lowered at eleven offsets around the end of a
+       job, one of them decided in the cycle the job ends. Every request
+       must be denied, and the test fails if one is accepted
 
 Unreachable points
 ------------------
