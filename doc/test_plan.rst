@@ -311,8 +311,8 @@ runs hit some of the bins too, and ``--runs`` lists them all.
    * - ``cover_qchannel.cp_answer``
      - 7
      - ``qchannel``, ``window_idle``, ``cover_ignored_commands``,
-       ``cover_qchannel_end`` (each of the last three is the only run that
-       hits one of the bins)
+       ``cover_qchannel_end`` (each of the four is the only run that hits
+       one of the bins)
 
 The random tests hit many points on their fixed seeds. A point that only a
 random test hits stays covered while its seed and the generator's code stay
