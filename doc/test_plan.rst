@@ -134,7 +134,8 @@ Features, tests and cover points
    * - Error log causes (Interrupt and error log)
      - ``config_errors``, ``fill_read_error``, ``kernel_load_error``,
        ``write_slverr``, ``write_decerr``, ``stream_tlast_*``,
-       ``stream_tuser_mid``, ``random_errors``, ``cover_read_errors``
+       ``stream_tuser_mid``, ``random_errors``, ``cover_read_errors``,
+       ``protocol_*``
      - ``cover_error_log.cp_cause`` causes 1 to 8, ``cp_overflow``
    * - Write errors with bursts outstanding (Write master)
      - ``cover_write_errors``, ``write_slverr``, ``write_decerr``,
@@ -146,6 +147,22 @@ Features, tests and cover points
        ``random_errors``
      - ``cover_read_error.cp_mode`` fill, kernel_load and
        ``cp_response`` slverr, decerr
+   * - Read burst protocol errors (Read master)
+     - ``protocol_early_fill``, ``protocol_missing_fill``,
+       ``protocol_stray_fill``, ``protocol_early_kload``,
+       ``protocol_missing_kload``, ``protocol_stray_kload``, unit test
+       ``fill_axi``
+     - ``cover_error_log.cp_cause`` protocol
+   * - Pass 3 normalization beside the strips (Pass 3, Counters)
+     - ``budget_256x400``, ``pass3_shapes``, ``pass3_abort``,
+       ``pass3_reset``, ``pass3_stalls``, their ``stream_`` twins, unit test
+       ``gabor``
+     - ``cover_frame.cp_width`` and ``cp_height``, ``cover_map.cp_shape``
+   * - Reset with random inputs and the first cycle after it (Clock, reset
+       and power)
+     - ``reset_ports``, ``stream_reset_ports``, ``reset_mid_job``,
+       ``random_init``, ``random_seeds``
+     - none, the tests check every cycle of reset and the first access
    * - ABORT in every phase (Commands, Job sequence)
      - ``abort_phases``, ``abort_writes``, ``cover_ignored_commands``,
        ``regs_reset``, ``random_errors``
@@ -237,8 +254,10 @@ Results
 -------
 
 One run of the whole suite with the first command of Running the check, on
-this tree, passed all 68 runs and gave 243 covered points, 1 uncovered point
-(cause 8, see Open points) and 13 waived points. No run printed a
+the tree before the read-master protocol checks, passed all 68 runs and gave
+243 covered points, 1 uncovered point (cause 8 PROTOCOL) and 13 waived points.
+With the protocol checks, ``protocol_early_fill`` and ``protocol_stray_kload``
+alone cover PROTOCOL. ``make coverage`` runs the whole check again. No run printed a
 ``cover monitor`` or ``cover ports`` line. The table names, for each coverpoint, a
 smallest set of runs that together hit every one of its bins. Most other
 runs hit some of the bins too, and ``--runs`` lists them all.
@@ -275,8 +294,9 @@ runs hit some of the bins too, and ``--runs`` lists them all.
      - 3, 3
      - ``random_errors@1``, ``random_jobs@1``
    * - ``cover_error_log.cp_cause``
-     - 7 of 8
-     - ``random_errors@1``, ``config_errors``, ``random_frames_stream@1``
+     - 8
+     - ``random_errors@1``, ``config_errors``, ``random_frames_stream@1``,
+       and any ``protocol_*`` test for PROTOCOL
    * - ``cover_error_log.cp_overflow``
      - 1
      - ``config_errors``
@@ -362,18 +382,3 @@ Unreachable points
    * - ``cover_abort.cp_phase.check``
      - The check phase lasts one cycle. An APB access takes at least two
        cycles, so an ABORT cannot be accepted in the cycle after a START.
-
-Open points
------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Point
-     - Why it is open
-   * - ``cover_error_log.cp_cause.protocol``
-     - Cause 8 PROTOCOL is in the specification, but the read master of
-       this tree does not raise it yet and no test injects a read burst
-       protocol error. The point stays uncovered, and the check fails, until
-       both exist.
