@@ -20,6 +20,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
+# Rows that left the table, kept so that their ids are never reused
+RETIRED = os.path.join(os.path.dirname(TABLE), "retired.tsv")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
 
@@ -148,10 +150,11 @@ def shuffled(items, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_table(path=None):
+    path = path or TABLE
+    if not os.path.exists(path):
         return []
-    with open(TABLE, newline="") as handle:
+    with open(path, newline="") as handle:
         return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE,
                                    quotechar=None, escapechar="\\"))
 
@@ -246,7 +249,8 @@ def draw(arguments):
                 path, number = pick.rsplit(":", 1)
                 with open(os.path.join(ROOT, path)) as handle:
                     text = handle.read().splitlines()[int(number) - 1]
-                row = {"id": str(max([int(r["id"]) for r in rows], default=0) + 1),
+                used = rows + read_table(RETIRED)
+                row = {"id": str(max([int(r["id"]) for r in used], default=0) + 1),
                        "unit": unit, "kind": kind, "file": path, "line": number,
                        "old": text.strip(),
                        "new": mutate(text, f"{arguments.seed}:{pick}").strip(),
