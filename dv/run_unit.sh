@@ -24,17 +24,32 @@ for required in "$unit_dir/files.f" "$unit_dir/tb_$name.sv"; do
   fi
 done
 
-# Build from random initial state with assertions on
+# Build from random initial state with assertions on, and with line and
+# branch coverage unless NGB_COVERAGE=0
 mkdir -p "$build_dir"
 trace_flags=()
 if [ -n "${TRACE:-}" ]; then
   trace_flags=(--trace-fst --trace-structs)
 fi
+# Compile at -O1, and the code that runs once at -O0. With coverage on, the
+# default -Os takes several times longer to build and runs no faster.
+opt_flags="OPT_FAST=-O1 OPT_SLOW=-O0"
+# Cache compiled objects when ccache is installed
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+fi
+coverage_flags=()
+coverage_file=$build_dir/coverage.dat
+rm -f "$coverage_file"
+if [ "${NGB_COVERAGE:-1}" != 0 ]; then
+  coverage_flags=(--coverage-line --coverage-user)
+fi
 echo "unit $name: building, log in $build_dir/build.log"
 start=$SECONDS
-if ! verilator --binary --timing --assert -j 2 \
+if ! verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" \
     --x-initial unique --x-assign unique \
-    "${trace_flags[@]}" \
+    "${trace_flags[@]}" "${coverage_flags[@]}" -MAKEFLAGS "$opt_flags" \
     --top-module "tb_$name" -Mdir "$build_dir/obj" -o sim \
     -f "$unit_dir/files.f" "$unit_dir/tb_$name.sv" >"$build_dir/build.log" 2>&1; then
   tail -n 30 "$build_dir/build.log"
@@ -53,7 +68,8 @@ fi
 echo "unit $name: running with seed $seed, log in $build_dir/run.log"
 status=0
 timeout "$timeout_seconds" "$build_dir/obj/sim" \
-  +verilator+rand+reset+2 "+verilator+seed+$seed" "${plusargs[@]}" \
+  +verilator+rand+reset+2 "+verilator+seed+$seed" "+verilator+coverage+file+$coverage_file" \
+  "${plusargs[@]}" \
   2>&1 | tee "$build_dir/run.log" || status=$?
 
 # Judge by exit status and the closing count line. A build error exits 3 and a

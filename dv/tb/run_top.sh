@@ -12,7 +12,9 @@
 # runs once with seed 1 as NAME, unless the seed table below lists its seeds,
 # and then once per seed as NAME@SEED. NAME@SEED runs one seed, and SEED=N
 # runs every named test with seed N instead. Logs go to
-# BUILD_DIR/top_*/RUN/run.log, RUN being NAME or NAME@SEED.
+# BUILD_DIR/top_*/RUN/run.log, RUN being NAME or NAME@SEED, and line, branch
+# and cover-group counts to BUILD_DIR/top_*/RUN/coverage.dat. The two builds
+# compile side by side, each with BUILD_JOBS threads (default 2).
 #
 # With one run the exit status is 0 exactly when it passed. With more than
 # one, a failing run listed in dv/tb/known_issues.txt (as NAME or NAME@SEED)
@@ -31,7 +33,7 @@ while [ $# -gt 0 ]; do
     -j) jobs=$2; shift 2 ;;
     -j*) jobs=${1#-j}; shift ;;
     --list) list_only=1; shift ;;
-    -h|--help) sed -n '2,18p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,21p' "$0"; exit 0 ;;
     *) names+=("$1"); shift ;;
   esac
 done
@@ -42,8 +44,18 @@ timeout_seconds=${TOP_TIMEOUT:-900}
 file_list_dir=${NGB_FILE_LIST_DIR:-rtl}
 case_dir=dv/tests/cases
 known_file=dv/tb/known_issues.txt
-tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
-  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_tests.sv dv/tb/tb_top.sv)
+build_jobs=${BUILD_JOBS:-2}
+# Compile at -O1, and the code that runs once (construction, initial state)
+# at -O0. With coverage, -O2 takes several times longer to build and the
+# tests run no faster.
+opt_fast=-O1
+opt_slow=-O0
+tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv)
+# Add the cover groups, packages first
+mapfile -t -O ${#tb_sources[@]} tb_sources < <(ls dv/tb/ngb_tb_cover*_pkg.sv 2>/dev/null)
+mapfile -t -O ${#tb_sources[@]} tb_sources < <(ls dv/tb/ngb_tb_cover*.sv 2>/dev/null |
+  grep -v '_pkg\.sv$')
+tb_sources+=(dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_tests.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
@@ -148,12 +160,18 @@ build() {
     return 0
   fi
   echo "top: building $build, log in $build_dir/build.log"
+  # Cache compiled objects when ccache is installed
+  if command -v ccache >/dev/null; then
+    export OBJCACHE=ccache
+    export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  fi
   local start=$SECONDS
   rm -f "$binary"
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal \
+  if ! verilator --binary --timing --assert -j "$build_jobs" -Wno-fatal \
       --x-initial unique --x-assign unique --timescale 1ns/1ps \
+      --coverage-line --coverage-user \
       "${define[@]}" --top-module tb_top -Mdir "$build_dir/obj" -o sim \
-      -CFLAGS "-O2 -I$root/dv/model" \
+      -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=$opt_fast OPT_SLOW=$opt_slow" \
       -f "$file_list" "${tb_sources[@]}" "${c_sources[@]/#/$root/}" \
       >"$build_dir/build.log" 2>&1; then
     grep -E '^%Error' "$build_dir/build.log" | head -n 20
@@ -175,7 +193,8 @@ run_test() {
   mkdir -p "$test_dir"
   local start=$SECONDS status=0
   timeout "$timeout_seconds" "$build_root/$build/obj/sim" +verilator+rand+reset+2 \
-    "+verilator+seed+$seed" "+SEED=$seed" "+TEST=$name" "+CASES=$case_dir" \
+    "+verilator+seed+$seed" "+verilator+coverage+file+$test_dir/coverage.dat" \
+    "+SEED=$seed" "+TEST=$name" "+CASES=$case_dir" \
     "+DUMP=$test_dir" >"$test_dir/run.log" 2>&1 || status=$?
   local elapsed=$((SECONDS - start)) verdict reason=""
   if [ "$status" -eq 124 ]; then
@@ -195,12 +214,17 @@ run_test() {
   echo "$verdict|$elapsed|$reason" >"$test_dir/result"
 }
 
-# Build what the named tests need
+# Build what the named tests need, side by side
 suite_start=$SECONDS
 needed=$(for run in "${runs[@]}"; do build_of "$run"; done | sort -u)
 broken=""
+declare -A build_pids=()
 for build in $needed; do
-  build "$build" || broken="$broken $build"
+  build "$build" &
+  build_pids[$build]=$!
+done
+for build in $needed; do
+  wait "${build_pids[$build]}" || broken="$broken $build"
 done
 
 # Run the tests, at most $jobs at a time
