@@ -6,6 +6,7 @@ module tb_grad;
   localparam int SEED = 5;
   localparam int WATCHDOG_CYCLES = 100000;
   localparam int PASS1_MARGIN = 100;
+  localparam int SLOW_READY_PERIOD = 150;
 
   typedef enum int {
     FRAME_RANDOM,
@@ -59,6 +60,7 @@ module tb_grad;
   int frame_height;
   int block_count;
   bit random_ready;
+  bit slow_ready;
 
   int cycle;
   int errors;
@@ -85,8 +87,13 @@ module tb_grad;
     end
   end
 
+  // Take sums always, at random, or once in SLOW_READY_PERIOD cycles
   always_ff @(negedge clk) begin
-    sums_ready <= random_ready ? 1'($urandom_range(3) == 0) : 1'b1;
+    if (slow_ready) begin
+      sums_ready <= (cycle % SLOW_READY_PERIOD) == 0;
+    end else begin
+      sums_ready <= random_ready ? 1'($urandom_range(3) == 0) : 1'b1;
+    end
   end
 
   task automatic report(input string what);
@@ -246,6 +253,7 @@ module tb_grad;
     frame_width = 64;
     frame_height = 64;
     random_ready = 1'b0;
+    slow_ready = 1'b0;
 
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -259,6 +267,12 @@ module tb_grad;
     run_frame("flat 64x80", 64, 80, FRAME_FLAT, 1'b0, 1'b1);
     run_frame("random 256x64", 256, 64, FRAME_RANDOM, 1'b1, 1'b0);
     run_frame("checker 64x400", 64, 400, FRAME_CHECKER, 1'b0, 1'b1);
+
+    $display("grad: sums taken slower than blocks arrive");
+    slow_ready = 1'b1;
+    run_frame("random 64x64, slow sums", 64, 64, FRAME_RANDOM, 1'b0, 1'b0);
+    run_frame("stripes 128x48, slow sums", 128, 48, FRAME_STRIPES, 1'b0, 1'b0);
+    slow_ready = 1'b0;
 
     $display("grad: abort and restart");
     run_abort();
