@@ -37,8 +37,21 @@ CHECK_TESTS := model py crosscheck
 # Failing checks or unit tests that stay in the suite without failing it
 KNOWN_ISSUES :=
 
+# Coverage: the builds whose RTL is measured, the minimum line and branch
+# figure, the exclusions, and files reported in a group of their own while
+# their design changes
+COVERAGE_BUILDS := $(BUILDS)
+COVERAGE_MINIMUM := 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_APART := rtl/ngb_gabor*.sv rtl/ngb_fill_axi.sv
+export COVERAGE_BUILDS COVERAGE_MINIMUM COVERAGE_EXCLUSIONS COVERAGE_APART
+
 PDK_ROOT ?= /opt/pdk
 export PDK_ROOT
+
+# Share one compiler cache between the builds, the mutant copies included
+CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_DIR
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall rtl/lint_waivers.vlt
 SLANG_LINT_FLAGS := -Wextra -Werror --error-limit=50
@@ -47,13 +60,14 @@ SLANG_LINT_FLAGS := -Wextra -Werror --error-limit=50
 VERIBLE_FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100
 FORMAT_FILES = $(wildcard rtl/*.sv syn/*.sv dv/tb/*.sv dv/unit/*/*.sv formal/*.sv)
 
-.PHONY: help lint elab test targets formal mutants synth format format-check clean
+.PHONY: help lint elab test coverage targets formal mutants synth format format-check clean
 
 help:
 	@echo "Targets:"
 	@echo "  lint          Verilator -Wall and slang on each build ($(BUILDS))"
 	@echo "  elab          Yosys elaboration checks on each build"
 	@echo "  test          reference checks, unit tests, top-level tests, targets"
+	@echo "  coverage      line, branch and cover-point coverage of the last test run"
 	@echo "  targets       print tests and the accuracy targets alone"
 	@echo "  formal        SymbiYosys proofs and their Verilator runs"
 	@echo "  mutants       run the mutant table against the unit tests"
@@ -63,7 +77,7 @@ help:
 	@echo "  format        format every SystemVerilog file with Verible"
 	@echo "  format-check  list files that Verible would change"
 	@echo "  clean         remove build/"
-	@echo "CI runs: make lint test elab"
+	@echo "CI runs .ci/run: make lint test elab coverage formal mutants, side by side"
 
 # Run each linter on each build and count the results
 lint:
@@ -93,6 +107,10 @@ elab:
 test:
 	@bash dv/run_tests.sh "$(CHECK_TESTS)" "$(UNIT_TESTS)" "$(KNOWN_ISSUES)"
 
+# Judge the coverage data of make test, running a suite again if its data is stale
+coverage:
+	@bash dv/run_tests.sh --coverage "$(CHECK_TESTS)" "$(UNIT_TESTS)" "$(KNOWN_ISSUES)"
+
 check-model:
 	@$(MAKE) --no-print-directory -f dv/model/model.mk model-check
 
@@ -109,7 +127,7 @@ formal:
 
 # Apply every row of the mutant table to a copy and run its unit test
 mutants:
-	@python3 dv/mutants/ngb_mutants.py run --jobs $$(( ($$(nproc) + 1) / 2 ))
+	@NGB_COVERAGE=0 python3 dv/mutants/ngb_mutants.py run --jobs $${MUTANT_JOBS:-$$(( ($$(nproc) + 1) / 2 ))}
 
 # Synthesize for IHP SG13G2 and check setup timing at 64 MHz before placement
 synth:
