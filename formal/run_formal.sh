@@ -6,6 +6,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 build_dir=$root/build/formal
 time_limit=${FORMAL_TIMEOUT:-330}
+jobs=${FORMAL_JOBS:-$((($(nproc) + 1) / 2))}
 
 # Proofs: name, SymbiYosys file, task
 proofs=(
@@ -36,45 +37,63 @@ done
 
 mkdir -p "$build_dir"
 cd "$root/formal"
-passed=0
-failed=0
-known=0
+
+# Run one proof and write its verdict, PASS or FAIL, to a result file
+prove() {
+  local name=$1 file=$2 task=$3
+  local work=$build_dir/$name log=$build_dir/$name.log
+  local start=$SECONDS status=0 verdict=FAIL message
+  timeout "$time_limit" sby -f -d "$work" "$file" "$task" >"$log" 2>&1 || status=$?
+  local seconds=$((SECONDS - start))
+  local engine mode depth detail where
+  engine=$(sed -n '/^\[engines\]/,/^\[/{/^\(\w*: \)\?\(smtbmc\|abc\)/p}' "$file" | sed 's/^\w*: //' | head -n 1)
+  mode=$(grep -E "^(${task}: )?mode " "$file" | head -n 1 | awk '{print $NF}')
+  depth=$(grep -E "^(${task}: )?depth " "$file" | head -n 1 | awk '{print $NF}')
+  detail="$engine, $mode mode, depth ${depth:-none}, ${seconds} s"
+  where=$(grep -oE "failed assertion .* at [^ ]+" "$log" | sed 's/.* at //' | sort -u | tr '\n' ' ')
+  if [ $status -eq 124 ]; then
+    message="formal: $name FAIL, UNDECIDED after the ${time_limit} s time limit ($detail)"
+  elif grep -q "DONE (PASS, rc=0)" "$log"; then
+    verdict=PASS
+    message="formal: $name PASS ($detail)"
+  elif grep -q "DONE (FAIL" "$log"; then
+    message="formal: $name FAIL, counterexample for ${where}($detail)"
+  elif grep -q "DONE (UNKNOWN" "$log"; then
+    message="formal: $name FAIL, UNDECIDED, induction fails for ${where}($detail)"
+  else
+    message="formal: $name FAIL, tool error, see the log ($detail)"
+  fi
+  echo "$message"
+  echo "$verdict" >"$build_dir/$name.result"
+}
+
+# Start the proofs, at most $jobs at a time
+names=()
 for proof in "${proofs[@]}"; do
   read -r name file task <<<"$proof"
   if [ ${#selected[@]} -ne 0 ] && [[ ! " ${selected[*]} " =~ " $name " ]]; then
     continue
   fi
-  work=$build_dir/$name
-  log=$build_dir/$name.log
+  names+=("$name")
+  rm -f "$build_dir/$name.result"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   echo "formal: $name running, log in build/formal/$name.log"
-  start=$SECONDS
-  status=0
-  timeout "$time_limit" sby -f -d "$work" "$file" "$task" >"$log" 2>&1 || status=$?
-  seconds=$((SECONDS - start))
-  engine=$(sed -n '/^\[engines\]/,/^\[/{/^\(\w*: \)\?\(smtbmc\|abc\)/p}' "$file" | sed 's/^\w*: //' | head -n 1)
-  mode=$(grep -E "^(${task}: )?mode " "$file" | head -n 1 | awk '{print $NF}')
-  depth=$(grep -E "^(${task}: )?depth " "$file" | head -n 1 | awk '{print $NF}')
-  detail="$engine, $mode mode, depth ${depth:-none}, ${seconds} s"
-  failed_before=$failed
-  if [ $status -eq 124 ]; then
-    echo "formal: $name FAIL, UNDECIDED after the ${time_limit} s time limit ($detail)"
-    failed=$((failed + 1))
-  elif grep -q "DONE (PASS, rc=0)" "$log"; then
-    echo "formal: $name PASS ($detail)"
+  prove "$name" "$file" "$task" &
+done
+wait
+
+# Count the verdicts
+passed=0
+failed=0
+known=0
+for name in "${names[@]}"; do
+  if [ "$(cat "$build_dir/$name.result" 2>/dev/null)" = PASS ]; then
     passed=$((passed + 1))
-  elif grep -q "DONE (FAIL" "$log"; then
-    where=$(grep -oE "failed assertion .* at [^ ]+" "$log" | sed 's/.* at //' | sort -u | tr '\n' ' ')
-    echo "formal: $name FAIL, counterexample for ${where}($detail)"
-    failed=$((failed + 1))
-  elif grep -q "DONE (UNKNOWN" "$log"; then
-    where=$(grep -oE "failed assertion .* at [^ ]+" "$log" | sed 's/.* at //' | sort -u | tr '\n' ' ')
-    echo "formal: $name FAIL, UNDECIDED, induction fails for ${where}($detail)"
-    failed=$((failed + 1))
-  else
-    echo "formal: $name FAIL, tool error, see the log ($detail)"
-    failed=$((failed + 1))
+    continue
   fi
-  if [ $failed -ne $failed_before ] && [[ " ${known_issues[*]} " =~ " $name " ]]; then
+  [ -f "$build_dir/$name.result" ] || echo "formal: $name FAIL, no verdict"
+  failed=$((failed + 1))
+  if [[ " ${known_issues[*]} " =~ " $name " ]]; then
     echo "formal: $name is a listed known issue"
     known=$((known + 1))
   fi

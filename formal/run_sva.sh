@@ -6,6 +6,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 build_dir=$root/build/formal/sva
 seed=${SEED:-1}
+jobs=${FORMAL_JOBS:-$((($(nproc) + 1) / 2))}
 
 # Harnesses: name and the design files each needs
 harnesses=(
@@ -15,12 +16,13 @@ harnesses=(
 )
 
 cd "$root"
-passed=0
-failed=0
-for harness in "${harnesses[@]}"; do
-  read -r name sources <<<"$harness"
-  work=$build_dir/$name
+
+# Build and run one harness and write its verdict, PASS or FAIL, to a result file
+check() {
+  local name=$1 sources=$2
+  local work=$build_dir/$name status=0 summary
   mkdir -p "$work"
+  rm -f "$work/result"
   echo "sva: $name building, log in build/formal/sva/$name/build.log"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique \
@@ -28,24 +30,44 @@ for harness in "${harnesses[@]}"; do
       $sources "formal/ngb_formal_$name.sv" "formal/ngb_formal_${name}_tb.sv" \
       >"$work/build.log" 2>&1; then
     echo "sva: $name FAIL, build error"
-    failed=$((failed + 1))
-    continue
+    echo FAIL >"$work/result"
+    return
   fi
   echo "sva: $name running with seed $seed, log in build/formal/sva/$name/run.log"
-  status=0
   timeout 600 "$work/obj/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" \
     >"$work/run.log" 2>&1 || status=$?
   summary=$(grep -E "^$name harness: [0-9]+ passed, [0-9]+ failed" "$work/run.log" | tail -n 1)
   if [ $status -ne 0 ] || [ -z "$summary" ] || grep -q "%Error" "$work/run.log"; then
     grep -E "FAIL|%Error" "$work/run.log" | head -n 5
     echo "sva: $name FAIL, ${summary:-no summary line}, exit status $status"
-    failed=$((failed + 1))
+    echo FAIL >"$work/result"
   elif [[ "$summary" =~ ", 0 failed" ]]; then
     echo "sva: $name PASS, ${summary#*: }"
-    passed=$((passed + 1))
+    echo PASS >"$work/result"
   else
     grep -E "FAIL" "$work/run.log" | head -n 5
     echo "sva: $name FAIL, ${summary#*: }"
+    echo FAIL >"$work/result"
+  fi
+}
+
+# Run the harnesses side by side, at most $jobs at a time
+names=()
+for harness in "${harnesses[@]}"; do
+  read -r name sources <<<"$harness"
+  names+=("$name")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  check "$name" "$sources" &
+done
+wait
+
+# Count the verdicts
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  if [ "$(cat "$build_dir/$name/result" 2>/dev/null)" = PASS ]; then
+    passed=$((passed + 1))
+  else
     failed=$((failed + 1))
   fi
 done
