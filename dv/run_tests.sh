@@ -3,11 +3,11 @@
 #
 # usage: dv/run_tests.sh [--coverage] "CHECKS" "UNITS" "KNOWN"
 #
-# Reference checks and unit tests run side by side, then the top-level suite.
-# Both suites are built with coverage, so each unit test and each top-level run
-# leaves a coverage.dat beside its log, and a stamp of its sources goes to
-# build/coverage/. Each test prints one verdict line. The closing line counts
-# every test.
+# Reference checks and unit tests run side by side, and beside them the
+# top-level suite, then the accuracy targets. Both suites are built with
+# coverage, so each unit test and each top-level run leaves a coverage.dat
+# beside its log, and a stamp of each suite's sources goes to build/coverage/.
+# Each test prints one verdict line. The closing line counts every test.
 #
 # With --coverage the checks are left out, and a suite runs again only if its
 # stamp no longer matches its sources or a run left no data. The data is then
@@ -97,12 +97,18 @@ run_entries() {
 
 # Run the top-level suite, which judges its own known issues
 run_top() {
-  local stamp summary
+  local stamp
   stamp=$(stamp_of top)
-  echo "test: top-level suite"
+  echo "test: top-level suite, $jobs at a time"
+  rm -f "$log_dir/top.txt"
   bash dv/tb/run_top.sh -j "$jobs" | tee "$log_dir/top.txt"
   echo "$stamp" >"$coverage_dir/top.stamp"
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log_dir/top.txt" | tail -n 1)
+}
+
+# Count the top-level suite
+count_top() {
+  local summary
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log_dir/top.txt" 2>/dev/null | tail -n 1)
   if [[ $summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then
     passed=$((passed + BASH_REMATCH[1]))
     failed=$((failed + BASH_REMATCH[2]))
@@ -227,21 +233,32 @@ judge_coverage() {
   fi
 }
 
+# Run the top-level suite beside the checks and unit tests, because its two
+# builds take longer than any unit test
 if [ "$mode" = test ]; then
+  run_top &
+  top_pid=$!
   entries=()
   for name in "${checks[@]}"; do entries+=("check:$name"); done
   for name in "${units[@]}"; do entries+=("unit:$name"); done
   run_entries "${entries[@]}"
-  run_top
+  wait "$top_pid"
+  count_top
   run_targets
 else
+  top_pid=""
+  if is_stale top; then
+    run_top &
+    top_pid=$!
+  fi
   if is_stale unit; then
     entries=()
     for name in "${units[@]}"; do entries+=("unit:$name"); done
     run_entries "${entries[@]}"
   fi
-  if is_stale top; then
-    run_top
+  if [ -n "$top_pid" ]; then
+    wait "$top_pid"
+    count_top
   fi
   judge_coverage
 fi
