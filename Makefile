@@ -125,9 +125,12 @@ formal:
 	@bash formal/run_formal.sh
 	@bash formal/run_sva.sh
 
-# Apply every row of the mutant table to a copy and run its unit test
+# Apply every row of the mutant table to a copy and run its unit test, built
+# without coverage, by default on half the cores
+MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+
 mutants:
-	@NGB_COVERAGE=0 python3 dv/mutants/ngb_mutants.py run --jobs $${MUTANT_JOBS:-$$(( ($$(nproc) + 1) / 2 ))}
+	@NGB_COVERAGE=0 python3 dv/mutants/ngb_mutants.py run --jobs $(MUTANT_JOBS)
 
 # Synthesize for IHP SG13G2 and check setup timing at 64 MHz before placement
 synth:

@@ -9,21 +9,7 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 50 20
-
-   * - Item
-     - What happens
-     - Measured by
-   * - Pass 3 cycle budget
-     - On the all-foreground 256 x 400 frame pass 3 takes 121,696 cycles,
-       over the pass 3 budget of 108,100 cycles that the test reports against.
-       The normalization pre-pass adds about 17 cycles for each of the 800
-       tiles. The job still meets the cycle target with 201,043 of 210,000
-       cycles from start to last write response, fill excluded. The test
-       fails only on the job target.
-     - ``make test``, test ``top/budget_256x400``
+None at present.
 
 Weaknesses
 ----------
@@ -52,18 +38,38 @@ Weaknesses
      - Pass 3 writes the normalized pixels over the raw ones, so after pass 3
        the frame buffer holds a mix of normalized and raw pixels. Nothing reads
        it after pass 3 and every job fills it again.
-   * - Bank outputs held between reads
-     - The pre-pass takes the 16 rows of a tile from the bank outputs over 16
-       cycles after one read, so it relies on a bank keeping its read data
-       while it is not read. The RAM model and the macro's functional model
-       both do this.
    * - Gain of nearly flat blocks
      - A block whose variance rounds down to 0 gets gain 255 even when it is
        not perfectly flat. Such pixels can reach foreground outputs within 7
        pixels of the block. This follows the specification.
-   * - Read data beat count
-     - The read master trusts RLAST and does not compare the beat count of a
-       burst with its ARLEN.
+   * - Read bursts cut short by RLAST
+     - A slave that sets RLAST early and still sends the rest of the burst
+       leaves beats that the read master counts against later bursts. Once no
+       burst is outstanding the master ends and lowers ``o_rready``, so beats
+       still held by the slave arrive in the next job or kernel load as beats
+       with no burst outstanding and fail it with cause PROTOCOL. The unit test
+       covers only a slave that stops at its early RLAST.
+   * - Kernel word at a protocol error
+     - A kernel word takes two beats. When the protocol error is on the first
+       beat of a word, that beat is not written, because the kernel SRAM is
+       written one whole word at a time. The load fails and ``KVALID`` stays
+       clear.
+   * - Pass 3 strip stalls under random grants
+     - The claim that the normalization beside the strips never stalls a
+       strip is checked by ``unit/gabor`` only on jobs with full grants and
+       fast write credits. Under random credits it is checked only as far as
+       the pass 3 cycle count of ``top/pass3_stalls`` shows it.
+   * - Frame buffer and kernel SRAM at a protocol error
+     - The top-level tests cannot see the frame buffer or the kernel SRAM, so
+       the rule that beats up to the failing one are written and nothing after
+       it is checked by ``unit/fill_axi`` only. At the top level a failed
+       kernel load is checked through ``KVALID`` and a START that must fail.
+   * - Stop points of the pass 3 abort and reset tests
+     - ``top/pass3_abort`` and ``top/pass3_reset`` place their stops by
+       counting cycles from the first STATUS poll that shows pass 3, or from
+       the first write address. Whether a stop falls exactly where block row
+       ``b + 1`` is normalized beside the strips of block row ``b`` is
+       inferred from timing, not observed.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is

@@ -5,7 +5,9 @@
 #
 # With no NAME every test runs. Each build (ngb_top_mem, ngb_top_stream) is
 # compiled once into BUILD_DIR/top_mem or BUILD_DIR/top_stream (BUILD_DIR
-# defaults to build) and reused while no source is newer than it.
+# defaults to build) and reused while no source is newer than it. Both builds
+# have line, branch and cover-group coverage, and VERILATOR_EXTRA_FLAGS adds
+# flags to both.
 #
 # Each test runs with fixed seeds. The seed drives the random initial state
 # (+verilator+seed) and the testbench's own random numbers (+SEED). A test
@@ -33,7 +35,7 @@ while [ $# -gt 0 ]; do
     -j) jobs=$2; shift 2 ;;
     -j*) jobs=${1#-j}; shift ;;
     --list) list_only=1; shift ;;
-    -h|--help) sed -n '2,21p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,23p' "$0"; exit 0 ;;
     *) names+=("$1"); shift ;;
   esac
 done
@@ -50,27 +52,32 @@ build_jobs=${BUILD_JOBS:-2}
 # tests run no faster.
 opt_fast=-O1
 opt_slow=-O0
-tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv)
-# Add the cover groups, packages first
-mapfile -t -O ${#tb_sources[@]} tb_sources < <(ls dv/tb/ngb_tb_cover*_pkg.sv 2>/dev/null)
-mapfile -t -O ${#tb_sources[@]} tb_sources < <(ls dv/tb/ngb_tb_cover*.sv 2>/dev/null |
-  grep -v '_pkg\.sv$')
-tb_sources+=(dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_tests.sv dv/tb/tb_top.sv)
+tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
+  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_cover.sv
+  dv/tb/ngb_tb_cover_bind.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
 mem_tests=(regs_reset shadow config_errors kernel_load kernel_load_error fill_read_error
   abort_phases reset_mid_job random_init start_busy qchannel job_64x64 job_80x80 job_256x400
   corners edges kernel_reload write_slverr write_decerr abort_writes budget_256x400
-  gating_partial gating_split)
+  gating_partial gating_split pass3_shapes pass3_abort pass3_reset protocol_early_fill
+  protocol_missing_fill protocol_stray_fill protocol_early_kload protocol_missing_kload
+  protocol_stray_kload reset_ports)
 stream_tests=(stream_job stream_before_tuser stream_tlast_missing stream_tlast_early
-  stream_tuser_mid window_busy window_idle)
+  stream_tuser_mid window_busy window_idle stream_pass3_shapes stream_pass3_abort
+  stream_pass3_reset stream_reset_ports)
+
+# Coverage tests
+mem_tests+=(cover_frames cover_write_errors cover_read_errors cover_ignored_commands
+  cover_qchannel_end)
 
 # Random tests, each with its fixed seeds
-mem_tests+=(random_jobs random_errors random_seeds)
-stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream)
+mem_tests+=(random_jobs random_errors random_seeds pass3_stalls)
+stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream stream_pass3_stalls)
 declare -A seed_table=(
   [random_jobs]="1 2"
+  [pass3_stalls]="1 2"
   [random_jobs_stream]="1"
   [random_frames_stream]="1"
   [random_errors_stream]="1"
@@ -154,7 +161,8 @@ build() {
   # hashed before the build, so an edit made while Verilator runs is seen next time.
   local command_file=$build_dir/sources.txt
   local listing
-  listing=$(printf '%s\n' "${define[@]}" "${sources[@]}"; md5sum "${sources[@]}" 2>&1)
+  listing=$(printf '%s\n' "${define[@]}" "${VERILATOR_EXTRA_FLAGS:-}" "${sources[@]}"
+    md5sum "${sources[@]}" 2>&1)
   if [ -x "$binary" ] && [ "$listing" = "$(cat "$command_file" 2>/dev/null)" ]; then
     echo "top: $build is up to date"
     return 0
@@ -167,7 +175,8 @@ build() {
   fi
   local start=$SECONDS
   rm -f "$binary"
-  if ! verilator --binary --timing --assert -j "$build_jobs" -Wno-fatal \
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -j "$build_jobs" -Wno-fatal ${VERILATOR_EXTRA_FLAGS:-} \
       --x-initial unique --x-assign unique --timescale 1ns/1ps \
       --coverage-line --coverage-user \
       "${define[@]}" --top-module tb_top -Mdir "$build_dir/obj" -o sim \
@@ -193,9 +202,9 @@ run_test() {
   mkdir -p "$test_dir"
   local start=$SECONDS status=0
   timeout "$timeout_seconds" "$build_root/$build/obj/sim" +verilator+rand+reset+2 \
-    "+verilator+seed+$seed" "+verilator+coverage+file+$test_dir/coverage.dat" \
-    "+SEED=$seed" "+TEST=$name" "+CASES=$case_dir" \
-    "+DUMP=$test_dir" >"$test_dir/run.log" 2>&1 || status=$?
+    "+verilator+seed+$seed" "+SEED=$seed" "+TEST=$name" "+CASES=$case_dir" \
+    "+DUMP=$test_dir" "+verilator+coverage+file+$test_dir/coverage.dat" \
+    >"$test_dir/run.log" 2>&1 || status=$?
   local elapsed=$((SECONDS - start)) verdict reason=""
   if [ "$status" -eq 124 ]; then
     verdict=FAIL
