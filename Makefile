@@ -120,10 +120,13 @@ check-py:
 check-crosscheck:
 	@python3 dv/py/ngb_crosscheck.py
 
-# Prove the formal properties, then run their concurrent versions in Verilator
+# Prove the formal properties, then run their concurrent versions in Verilator,
+# the second even when a proof failed
 formal:
-	@bash formal/run_formal.sh
-	@bash formal/run_sva.sh
+	@status=0; \
+	bash formal/run_formal.sh || status=1; \
+	bash formal/run_sva.sh || status=1; \
+	exit $$status
 
 # Apply every row of the mutant table to a copy and run its unit test, built
 # without coverage, by default on half the cores
