@@ -48,16 +48,46 @@ describes how the units work together.
 ## Running
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds. `make test` runs
 the reference checks, the unit tests, the top-level suite and the accuracy
-targets. `make elab` elaborates both builds in Yosys and checks for latches,
-loops and undriven or multiply driven nets. `make formal` runs the SymbiYosys
-proofs and `make mutants` the mutant table. `make synth` synthesizes for IHP
-SG13G2 and checks setup timing, and `make help` lists the other targets. CI
-runs `.ci/run`, which installs SciPy and then runs the command above.
+targets, with every unit and top-level build compiled for line, branch and
+cover-group coverage. `make coverage` merges the coverage data that
+`make test` left, running a suite again only if its data is missing or older
+than its sources, and fails if the RTL's lines or branches fall under 90% or a
+cover point of the top-level testbench was never hit. `make elab` elaborates
+both builds in Yosys and checks for latches, loops and undriven or multiply
+driven nets. `make formal` runs the SymbiYosys proofs side by side and
+`make mutants` the mutant table. `make synth` synthesizes for IHP SG13G2 and
+checks setup timing, and `make help` lists the other targets.
+`dv/README.rst` describes each target and what the coverage figures count.
+
+CI runs `.ci/run`. It installs the Debian and Python packages that it uses
+(ccache and SciPy among them), then runs the six targets in four lanes side by
+side on all cores of the machine: test then coverage, formal, mutants, and
+lint then elab. It ends with a line `N passed, N failed` over the targets and
+fails if any target failed.
+
+A whole `.ci/run` on this 8-core machine took 1,844 s, over the half-hour aim
+of the requirements. Other jobs shared the machine during that run (load
+average 30 to 45), and the two top-level builds alone took 800 s each, against
+120 to 200 s in single runs of `dv/tb/run_top.sh`. The coverage build serves
+both `make test` and `make coverage`, so no suite runs twice. The processes of
+the run held at most 7.2 GB.
+
+| Target | Time | Result in that run |
+|---|---|---|
+| `make lint` | 156 s | pass |
+| `make elab` | 418 s | pass |
+| `make test` | 1,823 s | pass |
+| `make coverage` | 8 s | pass |
+| `make formal` | 846 s | fail, four proofs ran out of the 330 s limit |
+| `make mutants` | 1,688 s | fail, row 32 survived |
+
+After that run, `.ci/run` was changed to run the test and mutant lanes at
+lower priority and to give each proof 990 s. No whole run has been made since.
 
 ## Measured results
 
@@ -75,6 +105,7 @@ committed design. The targets are the customer's.
 | Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 97.18% | `make targets` |
 | Filter error against `scipy.ndimage.correlate` with unquantized kernels, foreground pixels | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.060 LSB | `make targets` |
 | Setup slack at 64 MHz, slow corner, before placement | at least 0 | +4.065 ns | `make synth` |
+| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 99.9% and 99.8% | `make coverage` |
 | Cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 257,023 cells, 28,749 flops | `make synth` |
 
 Pass 3 runs longer than the customer's estimate of about 108,000 cycles
