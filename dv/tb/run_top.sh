@@ -5,16 +5,18 @@
 #
 # With no NAME every test runs. Each build (ngb_top_mem, ngb_top_stream) is
 # compiled once into BUILD_DIR/top_mem or BUILD_DIR/top_stream (BUILD_DIR
-# defaults to build) and reused while no source is newer than it.
-# VERILATOR_EXTRA_FLAGS adds flags to both builds, for example --coverage-user,
-# and a build with coverage writes BUILD_DIR/top_*/RUN/coverage.dat per run.
+# defaults to build) and reused while no source is newer than it. Both builds
+# have line, branch and cover-group coverage, and VERILATOR_EXTRA_FLAGS adds
+# flags to both.
 #
 # Each test runs with fixed seeds. The seed drives the random initial state
 # (+verilator+seed) and the testbench's own random numbers (+SEED). A test
 # runs once with seed 1 as NAME, unless the seed table below lists its seeds,
 # and then once per seed as NAME@SEED. NAME@SEED runs one seed, and SEED=N
 # runs every named test with seed N instead. Logs go to
-# BUILD_DIR/top_*/RUN/run.log, RUN being NAME or NAME@SEED.
+# BUILD_DIR/top_*/RUN/run.log, RUN being NAME or NAME@SEED, and line, branch
+# and cover-group counts to BUILD_DIR/top_*/RUN/coverage.dat. The two builds
+# compile side by side, each with BUILD_JOBS threads (default 2).
 #
 # With one run the exit status is 0 exactly when it passed. With more than
 # one, a failing run listed in dv/tb/known_issues.txt (as NAME or NAME@SEED)
@@ -33,7 +35,7 @@ while [ $# -gt 0 ]; do
     -j) jobs=$2; shift 2 ;;
     -j*) jobs=${1#-j}; shift ;;
     --list) list_only=1; shift ;;
-    -h|--help) sed -n '2,21p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,23p' "$0"; exit 0 ;;
     *) names+=("$1"); shift ;;
   esac
 done
@@ -44,6 +46,12 @@ timeout_seconds=${TOP_TIMEOUT:-900}
 file_list_dir=${NGB_FILE_LIST_DIR:-rtl}
 case_dir=dv/tests/cases
 known_file=dv/tb/known_issues.txt
+build_jobs=${BUILD_JOBS:-2}
+# Compile at -O1, and the code that runs once (construction, initial state)
+# at -O0. With coverage, -O2 takes several times longer to build and the
+# tests run no faster.
+opt_fast=-O1
+opt_slow=-O0
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_cover.sv
   dv/tb/ngb_tb_cover_bind.sv dv/tb/tb_top.sv)
@@ -160,13 +168,19 @@ build() {
     return 0
   fi
   echo "top: building $build, log in $build_dir/build.log"
+  # Cache compiled objects when ccache is installed
+  if command -v ccache >/dev/null; then
+    export OBJCACHE=ccache
+    export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  fi
   local start=$SECONDS
   rm -f "$binary"
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal ${VERILATOR_EXTRA_FLAGS:-} \
+  if ! verilator --binary --timing --assert -j "$build_jobs" -Wno-fatal ${VERILATOR_EXTRA_FLAGS:-} \
       --x-initial unique --x-assign unique --timescale 1ns/1ps \
+      --coverage-line --coverage-user \
       "${define[@]}" --top-module tb_top -Mdir "$build_dir/obj" -o sim \
-      -CFLAGS "-O2 -I$root/dv/model" \
+      -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=$opt_fast OPT_SLOW=$opt_slow" \
       -f "$file_list" "${tb_sources[@]}" "${c_sources[@]/#/$root/}" \
       >"$build_dir/build.log" 2>&1; then
     grep -E '^%Error' "$build_dir/build.log" | head -n 20
@@ -209,12 +223,17 @@ run_test() {
   echo "$verdict|$elapsed|$reason" >"$test_dir/result"
 }
 
-# Build what the named tests need
+# Build what the named tests need, side by side
 suite_start=$SECONDS
 needed=$(for run in "${runs[@]}"; do build_of "$run"; done | sort -u)
 broken=""
+declare -A build_pids=()
 for build in $needed; do
-  build "$build" || broken="$broken $build"
+  build "$build" &
+  build_pids[$build]=$!
+done
+for build in $needed; do
+  wait "${build_pids[$build]}" || broken="$broken $build"
 done
 
 # Run the tests, at most $jobs at a time
