@@ -47,7 +47,7 @@ SLANG_LINT_FLAGS := -Wextra -Werror --error-limit=50
 VERIBLE_FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100
 FORMAT_FILES = $(wildcard rtl/*.sv syn/*.sv dv/tb/*.sv dv/unit/*/*.sv formal/*.sv)
 
-.PHONY: help lint elab test targets formal mutants synth format format-check clean
+.PHONY: help lint elab test targets formal mutants synth pnr format format-check clean
 
 help:
 	@echo "Targets:"
@@ -57,7 +57,8 @@ help:
 	@echo "  targets       print tests and the accuracy targets alone"
 	@echo "  formal        SymbiYosys proofs and their Verilator runs"
 	@echo "  mutants       run the mutant table against the unit tests"
-	@echo "  synth         Yosys synthesis and OpenSTA setup check at 64 MHz"
+	@echo "  synth         flow synthesis of each build, slow-corner setup check at 64 MHz"
+	@echo "  pnr           flow layout of each unit in PNR_UNITS, or pnr-NAME for one"
 	@echo "  unit-NAME     one unit test from dv/unit/NAME"
 	@echo "  top-NAME      one top-level test"
 	@echo "  format        format every SystemVerilog file with Verible"
@@ -111,9 +112,36 @@ formal:
 mutants:
 	@python3 dv/mutants/ngb_mutants.py run --jobs $$(( ($$(nproc) + 1) / 2 ))
 
-# Synthesize for IHP SG13G2 and check setup timing at 64 MHz before placement
+# Synthesize each build with the OpenROAD flow scripts and time it at the slow corner
+FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+FLOW_CORES ?= 2
 synth:
-	@python3 syn/synth_timing.py
+	@failed=0; \
+	for build in $(BUILDS); do \
+	  mkdir -p build/syn/$$build; \
+	  echo "synth: $$build: flow synthesis, log in build/syn/$$build/flow.log"; \
+	  if NGB_RESET_UNTIMED=1 $(FLOW_MAKE) WORK_HOME=$(CURDIR)/build/syn/$$build NGB_TOP=$$build \
+	      NUM_CORES=$(FLOW_CORES) synth synth-report > build/syn/$$build/flow.log 2>&1; then \
+	    python3 syn/flow_report.py synth build/syn/$$build --top $$build || failed=$$((failed + 1)); \
+	  else echo "synth: $$build: flow FAILED, see build/syn/$$build/flow.log"; failed=$$((failed + 1)); fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+# Lay out each unit as its own flow top: ngb_gabor_tree at reduced size, see syn/README.rst
+PNR_UNITS := ngb_fbuf ngb_freq ngb_orient ngb_grad ngb_wdma ngb_csr ngb_ctl ngb_segm
+PNR_UNITS += ngb_kbank ngb_bmap ngb_fill_axi ngb_fill_stream
+pnr:
+	@failed=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || failed=$$((failed + 1)); done; \
+	echo "pnr: $$failed of $(words $(PNR_UNITS)) units failed"; \
+	[ $$failed -eq 0 ]
+
+pnr-%:
+	@mkdir -p build/pnr/$*
+	@echo "pnr: $*: flow layout, log in build/pnr/$*/flow.log"
+	@$(FLOW_MAKE) WORK_HOME=$(CURDIR)/build/pnr/$* NGB_TOP=$* NUM_CORES=$(FLOW_CORES) \
+	  $(PNR_VARIABLES_$*) > build/pnr/$*/flow.log 2>&1 || { echo "pnr: $*: flow FAILED"; false; }
+	@python3 syn/flow_report.py pnr build/pnr/$* --top $*
 
 # Run the print tests, then measure the accuracy targets on their dumps
 targets:

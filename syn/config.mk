@@ -1,32 +1,45 @@
-# Synthesis configuration for the OpenROAD flow scripts
+# Ningbo-GFB configuration for the OpenROAD flow scripts
 #
-# syn/synth_timing.py --flow orfs writes the file list and the hierarchy
-# script named below, then runs the flow's synth target with this file as
-# DESIGN_CONFIG.
+# Use this file as DESIGN_CONFIG of $(FLOW_HOME)/Makefile. NGB_TOP names the
+# flow top: a build (ngb_top_mem, ngb_top_stream) or one unit for layout.
 
 NGB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 NGB_ROOT := $(abspath $(NGB_SYN_DIR)/..)
 
-# Select top and sources
 export NGB_TOP ?= ngb_top_mem
-export NGB_FILE_LIST ?= $(NGB_ROOT)/build/syn/$(NGB_TOP)/files.f
+NGB_BUILDS := ngb_top_mem ngb_top_stream
+
+# Read a build's own file list, or the union of both lists for a unit
+ifneq ($(filter $(NGB_TOP),$(NGB_BUILDS)),)
+  NGB_FILE_LISTS := $(NGB_ROOT)/rtl/$(NGB_TOP).f
+else
+  NGB_FILE_LISTS := $(foreach build,$(NGB_BUILDS),$(NGB_ROOT)/rtl/$(build).f)
+endif
+NGB_RTL_FILES := $(shell awk '{ sub(/\/\/.*/, ""); gsub(/[[:space:]]/, "") } NF && !seen[$$0]++' $(NGB_FILE_LISTS))
+ifeq ($(strip $(NGB_RTL_FILES)),)
+  $(error no source files read from $(NGB_FILE_LISTS))
+endif
+
+# Swap RAM and clock gate wrappers for their synthesis views in syn/
+NGB_VIEW = $(if $(wildcard $(NGB_SYN_DIR)/$(notdir $(1))),$(NGB_SYN_DIR)/$(notdir $(1)),$(NGB_ROOT)/$(1))
 
 export DESIGN_NAME = $(NGB_TOP)
-export DESIGN_NICKNAME = $(NGB_TOP)
+export DESIGN_NICKNAME = $(NGB_TOP)$(NGB_VARIANT)
 export PLATFORM = ihp-sg13g2
-export VERILOG_FILES := $(shell sed -e 's@//.*@@' -e '/^[[:space:]]*$$/d' $(NGB_FILE_LIST))
+export VERILOG_FILES := $(foreach file,$(NGB_RTL_FILES),$(call NGB_VIEW,$(file)))
 export SDC_FILE = $(NGB_SYN_DIR)/constraint.sdc
+
+# Set top parameters, such as a reduced size for layout
+export VERILOG_TOP_PARAMS ?= $(NGB_TOP_PARAMS)
 
 # Read SystemVerilog with slang and keep the adders out of the generic ABC pass
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Keep each unit as its own module so that cells and paths name their unit
-export SYNTH_HIERARCHICAL = 0
-export SYNTH_CANONICALIZE_TCL ?= $(NGB_ROOT)/build/syn/$(NGB_TOP)/keep_units.tcl
-
-# Map to the slow corner, the corner that sets the clock target
-export LIB_FILES = $(SLOW_LIB_FILES)
+# Keep each unit of a build as its own module for the per-unit counts
+ifneq ($(filter $(NGB_TOP),$(NGB_BUILDS)),)
+  export SYNTH_CANONICALIZE_TCL = $(NGB_SYN_DIR)/keep_units.tcl
+endif
 
 # Add the SRAM macros behind ngb_sram_sp
 NGB_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -41,6 +54,29 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(NGB_SRAM_MACROS),$(NGB_SRAM_DIR)/
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(NGB_SRAM_MACROS),$(NGB_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 export ADDITIONAL_GDS = $(foreach macro,$(NGB_SRAM_MACROS),$(NGB_SRAM_DIR)/gds/$(macro).gds)
 
-# Set corners and hold margin for later stages
+# Map and time at the slow corner, check hold at the fast corner too
 export CORNERS = slow fast
+export LIB_FILES = $(SLOW_LIB_FILES)
 export HOLD_SLACK_MARGIN = 0.2
+
+# Size the core from utilization, or from NGB_CORE_SIDE in um
+export CORE_MARGIN = 20
+ifneq ($(NGB_CORE_SIDE),)
+  NGB_DIE_SIDE := $(shell echo $$(( $(NGB_CORE_SIDE) + 40 )))
+  export DIE_AREA = 0 0 $(NGB_DIE_SIDE) $(NGB_DIE_SIDE)
+  export CORE_AREA = 20 20 $(shell echo $$(( $(NGB_CORE_SIDE) + 20 ))) $(shell echo $$(( $(NGB_CORE_SIDE) + 20 )))
+else
+  export CORE_UTILIZATION ?= $(or $(NGB_CORE_UTILIZATION),40)
+endif
+export PLACE_DENSITY ?= $(or $(NGB_PLACE_DENSITY),0.60)
+
+# Join the macro supply pins to the core grid
+export PDN_TCL = $(NGB_SYN_DIR)/pdn.tcl
+export MACRO_PLACE_HALO = 20 20
+
+# Keep timing repair and fill as the flow sets them
+export TNS_END_PERCENT = 100
+export USE_FILL = 1
+
+# Write slack per corner and unrouted nets after the final report
+export POST_FINAL_REPORT_TCL = $(NGB_SYN_DIR)/corner_report.tcl
