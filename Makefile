@@ -130,6 +130,13 @@ synth:
 # Lay out each unit as its own flow top: ngb_gabor_tree at reduced size, see syn/README.rst
 PNR_UNITS := ngb_fbuf ngb_freq ngb_orient ngb_grad ngb_wdma ngb_csr ngb_ctl ngb_segm
 PNR_UNITS += ngb_kbank ngb_bmap ngb_fill_axi ngb_fill_stream
+# Drop the synthesis buffers at floorplan where they put a unit past 40,000 cells
+PNR_VARIABLES_ngb_orient := REMOVE_ABC_BUFFERS=1
+PNR_VARIABLES_ngb_freq := REMOVE_ABC_BUFFERS=1
+# Give the smallest unit the 100 um core that the power ring needs
+PNR_VARIABLES_ngb_ctl := NGB_CORE_SIDE=150
+# Place the 16 frame-buffer macros by script
+PNR_VARIABLES_ngb_fbuf := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_macros.tcl
 pnr:
 	@failed=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || failed=$$((failed + 1)); done; \
