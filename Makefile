@@ -135,8 +135,10 @@ PNR_VARIABLES_ngb_orient := REMOVE_ABC_BUFFERS=1
 PNR_VARIABLES_ngb_freq := REMOVE_ABC_BUFFERS=1
 # Give the smallest unit the 100 um core that the power ring needs
 PNR_VARIABLES_ngb_ctl := NGB_CORE_SIDE=150
-# Place the 16 frame-buffer macros by script
+# Place macros by script, where the flow's macro placer takes too long
 PNR_VARIABLES_ngb_fbuf := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_macros.tcl
+PNR_VARIABLES_ngb_kbank := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
+PNR_VARIABLES_ngb_bmap := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 pnr:
 	@failed=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || failed=$$((failed + 1)); done; \
