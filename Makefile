@@ -121,7 +121,7 @@ synth:
 	  mkdir -p build/syn/$$build; \
 	  echo "synth: $$build: flow synthesis, log in build/syn/$$build/flow.log"; \
 	  if NGB_RESET_UNTIMED=1 $(FLOW_MAKE) WORK_HOME=$(CURDIR)/build/syn/$$build NGB_TOP=$$build \
-	      NUM_CORES=$(FLOW_CORES) synth synth-report > build/syn/$$build/flow.log 2>&1; then \
+	      NUM_CORES=$(FLOW_CORES) CORNERS=slow synth synth-report > build/syn/$$build/flow.log 2>&1; then \
 	    python3 syn/flow_report.py synth build/syn/$$build --top $$build || failed=$$((failed + 1)); \
 	  else echo "synth: $$build: flow FAILED, see build/syn/$$build/flow.log"; failed=$$((failed + 1)); fi; \
 	done; \

@@ -68,3 +68,48 @@ Weaknesses
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is
        combinational from the kernel bank.
+
+Timing and layout
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - What happens
+   * - Paths between units
+     - Each unit is laid out alone, so a path from one unit to another is
+       timed only in ``make synth``, before placement and with ideal clocks.
+       In a unit's layout the unit's ports carry the port delays of
+       ``syn/README.rst`` in place of the units around it.
+   * - Layouts not finished
+     - Not every unit in ``make pnr`` finished its layout in the time
+       available. ``syn/README.rst`` lists the units that finished with their
+       figures and names the others.
+   * - Gabor filter not laid out
+     - The Gabor filter and its parts were not laid out, because they are
+       being reworked. ``make synth`` gives their cells and flops at full
+       size. The multiply and add tree is past 40,000 cells and can be laid
+       out only at reduced size.
+   * - One tie cell per flop
+     - The IHP cell library has no flop without a reset pin, so every flop
+       that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
+       tied high. The flow gives each one a tie cell, about one extra cell
+       per flop in the layout counts.
+   * - Synthesis buffers of two units
+     - The flow's mapping script buffers ``ngb_orient`` to about 52,000 cells,
+       past the 40,000-cell limit for one layout run. Its layout and that of
+       ``ngb_freq`` drop the mapping buffers at floorplan
+       (``REMOVE_ABC_BUFFERS=1``, which the flow marks as deprecated) and
+       let placement and timing repair buffer again.
+   * - SRAM pins off the routing grid
+     - The macro placer reports that only 8 of the 348 pins of a
+       1024 x 64 macro fall on the routing track grid. The router reaches
+       them, but each placed macro adds pin-access work.
+   * - Sign-off checks not run
+     - No KLayout DRC, LVS or antenna sign-off deck was run on the layouts.
+       The DRC figures are the router's own count. The flow disables its
+       power-grid check. ``check_power_grid`` on the frame-buffer power grid
+       found every VDD and VSS shape connected; the other units were not
+       checked.
