@@ -98,11 +98,20 @@ Timing and layout
        tied high. The flow gives each one a tie cell, about one extra cell
        per flop in the layout counts.
    * - Synthesis buffers of two units
-     - The flow's mapping script buffers ``ngb_orient`` to about 52,000 cells,
-       past the 40,000-cell limit for one layout run. Its layout and that of
-       ``ngb_freq`` drop the mapping buffers at floorplan
+     - The flow's mapping script buffers ``ngb_orient`` to 51,995 cells, of
+       which 21,681 are ``sg13g2_buf_1``, past the 40,000-cell limit for one
+       layout run. Its layout drops the mapping buffers at floorplan
        (``REMOVE_ABC_BUFFERS=1``, which the flow marks as deprecated) and
-       let placement and timing repair buffer again.
+       lets placement and timing repair buffer again. ``ngb_freq`` gets the
+       same setting because its unit figure is close to the limit. The other
+       units keep the mapping buffers.
+   * - Macros placed by script
+     - The flow's macro placer had not placed the 16 frame-buffer macros after
+       15 minutes, nor the 2 kernel-bank macros after 10 minutes, on this
+       loaded machine. ``syn/fbuf_macros.tcl`` and ``syn/macro_rows.tcl``
+       place them in fixed rows instead, with their pins facing open core.
+       The frame-buffer die stays at the 40 percent utilization size of
+       3.42 mm square, of which the macros use a band at the bottom.
    * - SRAM pins off the routing grid
      - The macro placer reports that only 8 of the 348 pins of a
        1024 x 64 macro fall on the routing track grid. The router reaches
@@ -110,6 +119,6 @@ Timing and layout
    * - Sign-off checks not run
      - No KLayout DRC, LVS or antenna sign-off deck was run on the layouts.
        The DRC figures are the router's own count. The flow disables its
-       power-grid check. ``check_power_grid`` on the frame-buffer power grid
-       found every VDD and VSS shape connected; the other units were not
-       checked.
+       power-grid check. ``check_power_grid`` on the frame-buffer power grid,
+       run once after the grid step and before placement, found every VDD
+       and VSS shape connected. The other units were not checked.
