@@ -98,13 +98,13 @@ Timing and layout
        tied high. The flow gives each one a tie cell, about one extra cell
        per flop in the layout counts.
    * - Synthesis buffers of two units
-     - The flow's mapping script buffers ``ngb_orient`` to 51,995 cells, of
-       which 21,681 are ``sg13g2_buf_1``, past the 40,000-cell limit for one
-       layout run. Its layout drops the mapping buffers at floorplan
-       (``REMOVE_ABC_BUFFERS=1``, which the flow marks as deprecated) and
-       lets placement and timing repair buffer again. ``ngb_freq`` gets the
-       same setting because its unit figure is close to the limit. The other
-       units keep the mapping buffers.
+     - The flow's mapping script buffers ``ngb_orient`` to 51,995 cells
+       (21,681 of them ``sg13g2_buf_1``) and ``ngb_freq`` to 74,204 cells
+       (32,572 of them ``sg13g2_buf_1``), past the 40,000-cell limit for one
+       layout run. Their layouts drop the mapping buffers at floorplan
+       (``REMOVE_ABC_BUFFERS=1``, which the flow marks as deprecated), which
+       leaves 28,261 and 38,927 cells with tie cells, and let placement and
+       timing repair buffer again. The other units keep the mapping buffers.
    * - Macros placed by script
      - The flow's macro placer had not placed the 16 frame-buffer macros after
        15 minutes, nor the 2 kernel-bank macros after 10 minutes, on this
