@@ -53,7 +53,7 @@ def module_statistics(stat_path):
             in_cells = True
             continue
         if in_cells:
-            cell = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
+            cell = re.match(r"^\s+(\d+)\s+\d[\d.E+-]*\s+(\S+)$", line)
             if cell:
                 current[cell.group(2).lstrip("\\")] = int(cell.group(1))
                 continue
