@@ -58,6 +58,7 @@ help:
 	@echo "  formal        SymbiYosys proofs and their Verilator runs"
 	@echo "  mutants       run the mutant table against the unit tests"
 	@echo "  synth         Yosys synthesis and OpenSTA setup check at 64 MHz"
+	@echo "  gates         synthesize both builds and run their netlists (outside CI)"
 	@echo "  unit-NAME     one unit test from dv/unit/NAME"
 	@echo "  top-NAME      one top-level test"
 	@echo "  format        format every SystemVerilog file with Verible"
@@ -119,6 +120,11 @@ synth:
 targets:
 	@bash dv/tb/run_top.sh -j $$(nproc) $$(bash dv/tb/run_top.sh --list | grep '^print_')
 	@python3 dv/py/ngb_target_suite.py
+
+# Synthesize both builds with the flow, check reset from X, run job_64x64 on the netlist
+.PHONY: gates
+gates:
+	@python3 dv/gates/run_gates.py
 
 unit-%:
 	@bash dv/run_unit.sh $*
