@@ -260,6 +260,7 @@ def main():
         flow_home, pdk = require_tools()
     except GateError as error:
         log(f"FAIL, {error}")
+        log("0 passed, 1 failed")
         return 1
     for top in BUILDS:
         work = args.build_dir.resolve() / top
