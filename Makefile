@@ -73,6 +73,7 @@ help:
 	@echo "  mutants       run the mutant table against the unit tests"
 	@echo "  synth         flow synthesis of each build, slow-corner setup check at 64 MHz"
 	@echo "  pnr           flow layout of each unit in PNR_UNITS, or pnr-NAME for one"
+	@echo "  gates         synthesize both builds and run their netlists (outside CI)"
 	@echo "  unit-NAME     one unit test from dv/unit/NAME"
 	@echo "  top-NAME      one top-level test"
 	@echo "  format        format every SystemVerilog file with Verible"
@@ -180,6 +181,11 @@ pnr-%:
 targets:
 	@bash dv/tb/run_top.sh -j $$(nproc) $$(bash dv/tb/run_top.sh --list | grep '^print_')
 	@python3 dv/py/ngb_target_suite.py
+
+# Synthesize both builds with the flow, check reset from X, run job_64x64 on the netlist
+.PHONY: gates
+gates:
+	@python3 dv/gates/run_gates.py
 
 unit-%:
 	@bash dv/run_unit.sh $*
