@@ -34,7 +34,8 @@ Running the proofs
 depth and run time, then ``N passed, N failed``. A proof ends as PASS, as FAIL
 with the failing assertion when a counterexample is found, or as FAIL marked
 UNDECIDED when the induction step fails or the time limit (``FORMAL_TIMEOUT``,
-330 s) runs out. Any failure gives a non-zero exit status, except for proofs
+330 s by default and 990 s in ``.ci/run``, which runs the proofs beside the
+other targets) runs out. Any failure gives a non-zero exit status, except for proofs
 that you name in ``FORMAL_KNOWN_ISSUES``, which still print FAIL. Logs and
 counterexample traces are in ``build/formal/NAME``.
 
