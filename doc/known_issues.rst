@@ -83,6 +83,12 @@ Timing and layout
        timed only in ``make synth``, before placement and with ideal clocks.
        In a unit's layout the unit's ports carry the port delays of
        ``syn/README.rst`` in place of the units around it.
+   * - Setup miss of ``ngb_top_mem`` before placement
+     - ``make synth`` gives a worst setup slack of -85.030 ns on
+       ``ngb_top_mem``. The net from ``u_gabor/u_issue/event_r[0][61]`` into
+       ``u_gabor/u_tree`` has a fanout of 2,605 and no buffer tree, because
+       each unit stays a module and mapping buffers nets only inside one
+       module. Whether the path meets 64 MHz once placed is not known.
    * - Layouts not finished
      - Not every unit in ``make pnr`` finished its layout in the time
        available. ``syn/README.rst`` lists the units that finished with their
