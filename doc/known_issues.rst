@@ -90,8 +90,9 @@ Timing and layout
        In a unit's layout the unit's ports carry the port delays of
        ``syn/README.rst`` in place of the units around it.
    * - Setup miss of ``ngb_top_mem`` before placement
-     - ``make synth`` gives a worst setup slack of -85.030 ns on
-       ``ngb_top_mem``. The net from ``u_gabor/u_issue/event_r[0][61]`` into
+     - ``make synth`` gave a worst setup slack of -85.030 ns on
+       ``ngb_top_mem``, over the slow and fast corners together, in a run
+       made before the pass 3 schedule and the read burst checks changed. The net from ``u_gabor/u_issue/event_r[0][61]`` into
        ``u_gabor/u_tree`` has a fanout of 2,605 and no buffer tree, because
        each unit stays a module and mapping buffers nets only inside one
        module. Whether the path meets 64 MHz once placed is not known.
@@ -100,10 +101,12 @@ Timing and layout
        available. ``syn/README.rst`` lists the units that finished with their
        figures and names the others.
    * - Gabor filter not laid out
-     - The Gabor filter and its parts were not laid out, because they are
-       being reworked. ``make synth`` gives their cells and flops at full
+     - The Gabor filter and its parts were not laid out. The pass 3 schedule
+       changed them after the other layouts had started, and no Gabor layout
+       has been run since. ``make synth`` gives their cells and flops at full
        size. The multiply and add tree is past 40,000 cells and can be laid
-       out only at reduced size.
+       out only at reduced size, through the ``PAIRS`` parameter of
+       ``ngb_gabor_tree``.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
