@@ -33,10 +33,13 @@ enhanced image and a 32-bit record per block over AXI4.
   per-block gain from a reciprocal square-root table and one Newton step.
 - Pass 2 ridge frequency from a 32-point signature sampled along the ridge
   normal through a 4-sample gather port, with neighbour fill-in.
-- Pass 3 normalization with 8 multipliers in a pre-pass that writes each
-  normalized pixel back to the frame buffer once, a 113-tap folded MAC tree at
-  one output pixel per cycle, kernels loaded through 8 dihedral transforms, and
-  per-stage clock gating of background blocks.
+- Pass 3 normalization with 8 multipliers, which writes each normalized pixel
+  back to the frame buffer once in the bank cycles the filter strips leave
+  free, a 113-tap folded MAC tree at one output pixel per cycle, kernels loaded
+  through 8 dihedral transforms, and per-stage clock gating of background
+  blocks.
+- AXI4 read master that counts the beats of every burst and reports an RLAST
+  mismatch or a stray beat as a protocol error.
 - AXI4 write master with 16-beat bursts, 4 outstanding, and abort on SLVERR or
   DECERR.
 - AMBA LPI Q-channel for power-down between captures.
@@ -68,65 +71,74 @@ CI runs `.ci/run`. It installs the Debian and Python packages that it uses
 (ccache and SciPy among them), then runs the six targets in four lanes side by
 side on all cores of the machine: test then coverage, formal, mutants, and
 lint then elab. It ends with a line `N passed, N failed` over the targets and
-fails if any target failed.
+fails if any target failed. The coverage build serves both `make test` and
+`make coverage`, so no suite runs twice.
 
-A whole `.ci/run` on this 8-core machine took 1,844 s, over the half-hour aim
-of the requirements. Other jobs shared the machine during that run (load
-average 30 to 45), and the two top-level builds alone took 800 s each, against
-120 to 200 s in single runs of `dv/tb/run_top.sh`. The coverage build serves
-both `make test` and `make coverage`, so no suite runs twice. The processes of
-the run held at most 7.2 GB.
+A whole `.ci/run` on a fresh clone with an empty HOME and an empty compiler
+cache took 721 s on this 8-core machine, within the half-hour aim, while
+unit layouts ran beside it. A machine with 2 cores was not measured.
 
-| Target | Time | Result in that run |
+| Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 156 s | pass |
-| `make elab` | 418 s | pass |
-| `make test` | 1,823 s | pass |
+| `make lint` | 20 s | pass |
+| `make elab` | 46 s | pass |
+| `make test` | 709 s | pass, 85 top-level runs among them |
 | `make coverage` | 8 s | pass |
-| `make formal` | 846 s | fail, four proofs ran out of the 330 s limit |
-| `make mutants` | 1,688 s | fail, row 32 survived |
+| `make formal` | 234 s | pass |
+| `make mutants` | 578 s | pass |
 
-After that run, `.ci/run` was changed to run the test and mutant lanes at
-lower priority and to give each proof 990 s. No whole run has been made since.
+Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
+scripts and times them at the slow corner, `make pnr` lays out each unit on
+its own (see `syn/README.rst`), and `make gates` synthesizes both builds,
+checks in Icarus that each netlist leaves reset from X with every control
+output known, and runs `job_64x64` on the `ngb_top_mem` netlist in Verilator
+(see `dv/gates/README.rst`).
 
 ## Measured results
 
-Every figure was read from the run of the make target named beside it, on the
-committed design. The targets are the customer's.
+Every figure was read from the run of the make target named beside it. The
+targets are the customer's. The simulation figures come from the `.ci/run`
+above, on the committed design.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Job start to last write response, 256 x 400 all foreground, fill excluded | at most 210,000 cycles | 201,043 cycles | `make test` (`top/budget_256x400`) |
-| Pass 1, pass 2, pass 3 of that job | about 25,600, 51,200, 108,000 | 25,612, 51,796, 121,696 | `make test` (`top/budget_256x400`) |
-| Adder-tree clock enable, 40% background print (one region) | at most 65% of pass 3 | 53.2% | `make test` (`top/gating_partial`) |
-| Normalization clock enable, same print | at most 65% of pass 3 | 7.3% | `make test` (`top/gating_partial`) |
-| Tree and normalization enables, 39% background print split by a gap | at most 65% of pass 3 | 54.5% and 7.6% | `make test` (`top/gating_split`) |
-| Coherent foreground blocks in the same or an adjacent bin as the double-precision NumPy version, 23 synthetic prints | at least 98% | 100.00% | `make targets` |
-| Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 97.18% | `make targets` |
-| Filter error against `scipy.ndimage.correlate` with unquantized kernels, foreground pixels | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.060 LSB | `make targets` |
-| Setup slack at 64 MHz, slow corner, before placement | at least 0 | +4.065 ns | `make synth` |
-| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 99.9% and 99.8% | `make coverage` |
-| Cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 257,023 cells, 28,749 flops | `make synth` |
+| Job start to last write response, 256 x 400 all foreground, fill excluded | at most 210,000 cycles | 187,978 cycles | `make test` (`top/budget_256x400`) |
+| Pass 1, pass 2, pass 3 of that job | about 25,600, 51,200, 108,000 | 25,612, 51,796, 108,631 | `make test` (`top/budget_256x400`) |
+| Adder-tree clock enable, 40% background print (one region) | at most 65% of pass 3 | 57.6% | `make test` (`top/gating_partial`) |
+| Normalization clock enable, same print | at most 65% of pass 3 | 8.3% | `make test` (`top/gating_partial`) |
+| Tree and normalization enables, 39% background print split by a gap | at most 65% of pass 3 | 59.1% and 8.7% | `make test` (`top/gating_split`) |
+| Coherent foreground blocks in the same or an adjacent bin as the double-precision NumPy version, 23 synthetic prints | at least 98% | 100.00% | `make test` (accuracy targets) |
+| Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 97.18% | `make test` (accuracy targets) |
+| Filter error against `scipy.ndimage.correlate` with unquantized kernels, foreground pixels | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.060 LSB | `make test` (accuracy targets) |
+| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,568 lines) and 100.0% (1,028 branches) | `make coverage` |
+| Cover points of the test plan | every point | 244 covered, 13 waived with reasons | `make coverage` |
+| Mutants killed or waived | every row, at most 2 waivers | 29 killed, 1 waived with an eqy proof | `make mutants` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 3 of the 12 units of `make pnr` (`ngb_ctl`, `ngb_bmap`, `ngb_fill_stream`), no Gabor part | the flow command of `make pnr-<unit>` |
+| Setup slack of `ngb_top_mem` at 64 MHz before placement | none, layout carries the slack target | -85.030 ns, slow and fast corners, RTL before the pass 3 and read burst changes | `make synth` |
+| `make synth` cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 433,676 cells, 28,749 flops, same RTL as above | `make synth` |
 
-Pass 3 runs longer than the customer's estimate of about 108,000 cycles
-because it starts with a normalization pre-pass, which keeps the normalization
-multipliers off for most of pass 3. No layout was run, so the timing figure has no wire
-load or clock tree. Two prints miss the analytic orientation figure on their
-own. These and the other known weaknesses are listed in
-`doc/known_issues.rst`.
+Pass 3 stays 631 cycles over the customer's figure of about 108,000, within
+the 2% limit that `top/budget_256x400` checks, because block row 0 is
+normalized before the first strip. The layouts of the other units had not
+finished, and the Gabor filter was not laid out. The worst path of `make synth`
+is a net with a fanout of 2,605 that has no buffer tree before placement. Two
+prints miss the analytic orientation figure on their own. These and the other
+known weaknesses are listed in `doc/known_issues.rst`.
 
 ## Layout of the repository
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL and the file lists `ngb_top_mem.f` and `ngb_top_stream.f` |
-| `syn/` | synthesis views of the RAM and clock-gate wrappers, elaboration checks |
+| `syn/` | flow configuration, constraints and report reader, synthesis views of the RAM and clock-gate wrappers, elaboration checks |
 | `dv/model/` | bit-exact C model with DPI-C and Python bindings |
 | `dv/py/` | print and kernel generators, double-precision reference, target checks |
 | `dv/tb/` | top-level testbench and tests |
 | `dv/unit/` | unit testbenches |
-| `dv/mutants/` | mutant table and its runner |
+| `dv/mutants/` | mutant table, its runner and the equivalence proof of the waived row |
+| `dv/coverage/` | coverage reader and exclusions |
+| `dv/gates/` | gate-level runs |
 | `formal/` | SymbiYosys harnesses and proofs |
 | `dv/tests/cases/` | generated frames and kernels |
-| `doc/` | specification, design review, formal proofs, known issues |
+| `doc/` | specification, design guide, design review, test plan, formal proofs, known issues |
 | `sw/` | register header |
