@@ -370,6 +370,11 @@ int ngb_frequency_bin(const uint32_t signature[NGB_SIGNATURE_LENGTH]) {
 
 void ngb_fill_in(const uint8_t *foreground, const int8_t *measured, int bw, int bh,
                  uint32_t default_frequency, uint8_t *frequency) {
+  ngb_fill_in_source(foreground, measured, bw, bh, default_frequency, frequency, NULL);
+}
+
+void ngb_fill_in_source(const uint8_t *foreground, const int8_t *measured, int bw, int bh,
+                        uint32_t default_frequency, uint8_t *frequency, int8_t *source) {
   uint8_t valid[NGB_MAX_BLOCKS];
   uint8_t next_valid[NGB_MAX_BLOCKS];
   uint8_t bins[NGB_MAX_BLOCKS];
@@ -382,6 +387,9 @@ void ngb_fill_in(const uint8_t *foreground, const int8_t *measured, int bw, int 
   for (b = 0; b < blocks; b++) {
     valid[b] = (uint8_t)(foreground[b] && measured[b] >= 0);
     bins[b] = (uint8_t)(valid[b] ? measured[b] : 0);
+    if (source) {
+      source[b] = (int8_t)(foreground[b] ? (valid[b] ? 0 : NGB_FILL_IN_ITERATIONS + 1) : -1);
+    }
   }
 
   /* Fill from valid neighbours as they were at the start of each iteration */
@@ -414,6 +422,9 @@ void ngb_fill_in(const uint8_t *foreground, const int8_t *measured, int bw, int 
       if (count > 0) {
         next_bins[b] = (uint8_t)((2 * sum + count) / (2 * count));
         next_valid[b] = 1;
+        if (source) {
+          source[b] = (int8_t)(iteration + 1);
+        }
       }
     }
     memcpy(valid, next_valid, (size_t)blocks);

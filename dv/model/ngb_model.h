@@ -125,6 +125,10 @@ void ngb_frequency_signature(const uint8_t *frame, int width, int height, int br
 int ngb_frequency_bin(const uint32_t signature[NGB_SIGNATURE_LENGTH]);
 void ngb_fill_in(const uint8_t *foreground, const int8_t *measured, int bw, int bh,
                  uint32_t default_frequency, uint8_t *frequency);
+/* Fill-in as above, also giving each block's source: -1 background, 0 the search, 1 to 4 the
+ * iteration that set it, 5 the default bin. source may be NULL. */
+void ngb_fill_in_source(const uint8_t *foreground, const int8_t *measured, int bw, int bh,
+                        uint32_t default_frequency, uint8_t *frequency, int8_t *source);
 
 /* Kernels */
 void ngb_kernel_select(int orientation_bin, int *canonical_orientation, int *transform);

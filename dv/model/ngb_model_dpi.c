@@ -450,70 +450,19 @@ NGB_DPI unsigned int ngb_dpi_trace_record(int block, int *block_width, int *bloc
  * traced bin, or when no job was run. */
 NGB_DPI int ngb_dpi_trace_fill_round(int block) {
   const ngb_trace_t *trace = last_trace;
-  uint8_t valid[NGB_MAX_BLOCKS];
-  uint8_t next_valid[NGB_MAX_BLOCKS];
-  uint8_t bins[NGB_MAX_BLOCKS];
-  uint8_t next_bins[NGB_MAX_BLOCKS];
-  int round[NGB_MAX_BLOCKS];
-  int bw;
-  int bh;
-  int blocks;
-  int iteration;
-  int b;
+  uint8_t frequency[NGB_MAX_BLOCKS];
+  int8_t source[NGB_MAX_BLOCKS];
   if (!trace || block < 0 || block >= trace->block_width * trace->block_height) {
     return -2;
   }
-  bw = trace->block_width;
-  bh = trace->block_height;
-  blocks = bw * bh;
 
-  /* Start from the measured bins */
-  for (b = 0; b < blocks; b++) {
-    valid[b] = (uint8_t)(trace->final_mask[b] && trace->measured_frequency[b] >= 0);
-    bins[b] = (uint8_t)(valid[b] ? trace->measured_frequency[b] : 0);
-    round[b] = trace->final_mask[b] ? (valid[b] ? 0 : 5) : -1;
-  }
-
-  /* Replay the iterations */
-  for (iteration = 1; iteration <= NGB_FILL_IN_ITERATIONS; iteration++) {
-    memcpy(next_valid, valid, (size_t)blocks);
-    memcpy(next_bins, bins, (size_t)blocks);
-    for (b = 0; b < blocks; b++) {
-      int row = b / bw;
-      int col = b % bw;
-      int count = 0;
-      int sum = 0;
-      int dr;
-      int dc;
-      if (!trace->final_mask[b] || valid[b]) {
-        continue;
-      }
-      for (dr = -1; dr <= 1; dr++) {
-        for (dc = -1; dc <= 1; dc++) {
-          int r = row + dr;
-          int c = col + dc;
-          if ((dr == 0 && dc == 0) || r < 0 || r >= bh || c < 0 || c >= bw) {
-            continue;
-          }
-          if (valid[r * bw + c]) {
-            count++;
-            sum += bins[r * bw + c];
-          }
-        }
-      }
-      if (count > 0) {
-        next_valid[b] = 1;
-        next_bins[b] = (uint8_t)((2 * sum + count) / (2 * count));
-        round[b] = iteration;
-      }
-    }
-    memcpy(valid, next_valid, (size_t)blocks);
-    memcpy(bins, next_bins, (size_t)blocks);
-  }
-
-  /* Check the replay against the traced bin */
-  if (round[block] >= 0 && round[block] < 5 && bins[block] != trace->frequency[block]) {
+  /* Replay the fill-in and check it against the traced bin. The default bin is not compared,
+   * so the replay passes 0 for it. */
+  ngb_fill_in_source(trace->final_mask, trace->measured_frequency, trace->block_width,
+                     trace->block_height, 0, frequency, source);
+  if (source[block] >= 0 && source[block] <= NGB_FILL_IN_ITERATIONS &&
+      frequency[block] != trace->frequency[block]) {
     return -2;
   }
-  return round[block];
+  return source[block];
 }
