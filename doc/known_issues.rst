@@ -70,6 +70,24 @@ Weaknesses
        the first write address. Whether a stop falls exactly where block row
        ``b + 1`` is normalized beside the strips of block row ``b`` is
        inferred from timing, not observed.
+   * - What line and branch coverage counts
+     - Verilator 5.052 places no coverage point on continuous assignments or
+       on most expressions, so ``make coverage`` measures the branches of
+       procedural code and the lines they list. Three function arms that end
+       in ``return`` are reached but never counted, and are excluded with that
+       reason.
+   * - Cover points hit by random tests only
+     - Many cover points are hit only by the random tests on their fixed
+       seeds. A change to the random generator can leave such a point
+       uncovered, which ``make coverage`` then reports as a failure.
+   * - Waived mutant row
+     - Mutant row 32 is waived by an eqy proof that ``make mutants`` does not
+       rerun. After a change to ``ngb_gabor_prenorm.sv`` you rerun it with
+       ``dv/mutants/eqy/run_eqy.sh 32``.
+   * - Gate-level runs
+     - ``make gates`` has not been run from start to end. Its checks passed
+       one by one on netlists synthesized from the RTL before the pass 3
+       schedule and the read burst checks changed.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is
