@@ -113,7 +113,7 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,568 lines) and 100.0% (1,028 branches) | `make coverage` |
 | Cover points of the test plan | every point | 244 covered, 13 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 29 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 3 of the 12 units of `make pnr` (`ngb_ctl`, `ngb_bmap`, `ngb_fill_stream`), no Gabor part | the flow command of `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 4 of the 12 units of `make pnr` (`ngb_ctl`, `ngb_bmap`, `ngb_fill_stream`, and `ngb_fill_axi` before its read burst checks), no Gabor part | the flow command of `make pnr-<unit>` |
 | Setup slack of `ngb_top_mem` at 64 MHz before placement | none, layout carries the slack target | -85.030 ns, slow and fast corners, RTL before the pass 3 and read burst changes | `make synth` |
 | `make synth` cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 433,676 cells, 28,749 flops, same RTL as above | `make synth` |
 
