@@ -76,7 +76,9 @@ fails if any target failed. The coverage build serves both `make test` and
 
 A whole `.ci/run` on a fresh clone with an empty HOME and an empty compiler
 cache took 721 s on this 8-core machine, within the half-hour aim, while
-unit layouts ran beside it. A machine with 2 cores was not measured.
+unit layouts ran beside it. A later run of the same targets, with nine layouts
+beside it and a load average near 35, took 2,363 s and also passed. A machine
+with 2 cores was not measured.
 
 | Target | Time in that run | Result |
 |---|---|---|
