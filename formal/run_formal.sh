@@ -19,6 +19,9 @@ proofs=(
   "ctl_mem ctl.sby mem"
   "ctl_stream ctl.sby stream"
   "ctl_csr ctl.sby csr"
+  "gabor_order gabor.sby prove"
+  "gabor_order_pdr gabor.sby pdr"
+  "gabor_cover gabor.sby cover"
 )
 
 # Pick proofs by name when names are given
@@ -27,7 +30,7 @@ selected=("$@")
 # Proofs listed here still print FAIL but do not set the exit status
 read -r -a known_issues <<<"${FORMAL_KNOWN_ISSUES:-}"
 
-for tool in sby yosys yosys-smtbmc bitwuzla yices-smt2; do
+for tool in sby yosys yosys-smtbmc yosys-abc yosys-witness bitwuzla yices-smt2; do
   if ! command -v "$tool" >/dev/null; then
     echo "formal: FAIL, $tool not found"
     echo "formal: 0 passed, ${#proofs[@]} failed"
@@ -46,7 +49,8 @@ prove() {
   timeout "$time_limit" sby -f -d "$work" "$file" "$task" >"$log" 2>&1 || status=$?
   local seconds=$((SECONDS - start))
   local engine mode depth detail where
-  engine=$(sed -n '/^\[engines\]/,/^\[/{/^\(\w*: \)\?\(smtbmc\|abc\)/p}' "$file" | sed 's/^\w*: //' | head -n 1)
+  engine=$(sed -n '/^\[engines\]/,/^\[/p' "$file" | grep -E "^(${task}: )?(smtbmc|abc)" |
+    sed 's/^\w*: //' | head -n 1)
   mode=$(grep -E "^(${task}: )?mode " "$file" | head -n 1 | awk '{print $NF}')
   depth=$(grep -E "^(${task}: )?depth " "$file" | head -n 1 | awk '{print $NF}')
   detail="$engine, $mode mode, depth ${depth:-none}, ${seconds} s"
@@ -56,6 +60,8 @@ prove() {
   elif grep -q "DONE (PASS, rc=0)" "$log"; then
     verdict=PASS
     message="formal: $name PASS ($detail)"
+  elif grep -q "DONE (FAIL" "$log" && [ "$mode" = cover ]; then
+    message="formal: $name FAIL, a cover point is not reached within the depth ($detail)"
   elif grep -q "DONE (FAIL" "$log"; then
     message="formal: $name FAIL, counterexample for ${where}($detail)"
   elif grep -q "DONE (UNKNOWN" "$log"; then
@@ -81,6 +87,12 @@ for proof in "${proofs[@]}"; do
   prove "$name" "$file" "$task" &
 done
 wait
+
+# Fail when no name matched
+if [ ${#names[@]} -eq 0 ]; then
+  echo "formal: FAIL, no proof is named $*"
+  exit 1
+fi
 
 # Count the verdicts
 passed=0

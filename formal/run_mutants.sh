@@ -15,12 +15,20 @@ mutants=(
   "wdma_no_row_skip|wdma.sby|address|ngb_wdma.sv|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT) + AXI_ADDR_WIDTH'(i_config.width);|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT);"
   "wdma_done_before_map|wdma.sby|write|ngb_wdma.sv|(plan_done_r == '1 \&\& map_plan_done_r)|(plan_done_r == '1)"
   "wdma_early_last_beat|wdma.sby|write|ngb_wdma.sv|BURST_BEAT_WIDTH'(select_beats - 1'b1)}),|BURST_BEAT_WIDTH'(select_beats - 2'd2)}),"
+  "gabor_strip_early|gabor.sby|bare|ngb_gabor.sv|(prenorm_rows_done > strip_block_row);|(prenorm_rows_done >= strip_block_row);"
+  "gabor_row_counted_early|gabor.sby|bare|ngb_gabor_prenorm.sv|rows_done_nxt = ROW_COUNT_WIDTH'(product_row_r[ROW_WIDTH-1:BLOCK_SHIFT]);|rows_done_nxt = ROW_COUNT_WIDTH'(product_row_r[ROW_WIDTH-1:BLOCK_SHIFT]) + 1'b1;"
 )
+
+# Pick bugs by name when names are given
+selected=("$@")
 
 passed=0
 failed=0
 for mutant in "${mutants[@]}"; do
   IFS='|' read -r name file task source text replacement <<<"$mutant"
+  if [ ${#selected[@]} -ne 0 ] && [[ ! " ${selected[*]} " =~ " $name " ]]; then
+    continue
+  fi
   text=${text//\\/}
   replacement=${replacement//\\/}
   work=$build_dir/$name
@@ -59,6 +67,12 @@ PYTHON
     failed=$((failed + 1))
   fi
 done
+
+# Fail when no name matched
+if [ $((passed + failed)) -eq 0 ]; then
+  echo "mutants: FAIL, no bug is named $*"
+  exit 1
+fi
 
 echo "mutants: $passed passed, $failed failed"
 [ $failed -eq 0 ]

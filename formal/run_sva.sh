@@ -13,7 +13,11 @@ harnesses=(
   "wdma rtl/ngb_pkg.sv rtl/ngb_fifo.sv rtl/ngb_wdma.sv"
   "kbank rtl/ngb_pkg.sv rtl/ngb_sram_sp.sv rtl/ngb_kbank.sv"
   "ctl rtl/ngb_pkg.sv rtl/ngb_ctl.sv"
+  "gabor rtl/ngb_pkg.sv rtl/ngb_gabor_pkg.sv rtl/ngb_clock_gate.sv rtl/ngb_gabor_add_level.sv rtl/ngb_gabor_records.sv rtl/ngb_gabor_issue.sv rtl/ngb_gabor_prenorm.sv rtl/ngb_gabor_column.sv rtl/ngb_gabor_window.sv rtl/ngb_gabor_tree.sv rtl/ngb_gabor.sv"
 )
+
+# Pick harnesses by name when names are given
+selected=("$@")
 
 cd "$root"
 
@@ -55,11 +59,20 @@ check() {
 names=()
 for harness in "${harnesses[@]}"; do
   read -r name sources <<<"$harness"
+  if [ ${#selected[@]} -ne 0 ] && [[ ! " ${selected[*]} " =~ " $name " ]]; then
+    continue
+  fi
   names+=("$name")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   check "$name" "$sources" &
 done
 wait
+
+# Fail when no name matched
+if [ ${#names[@]} -eq 0 ]; then
+  echo "sva: FAIL, no harness is named $*"
+  exit 1
+fi
 
 # Count the verdicts
 passed=0

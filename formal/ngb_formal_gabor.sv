@@ -1,0 +1,393 @@
+// Gabor filter order proof harness
+
+// The harness plays the frame buffer and the block map around the Gabor filter
+// and leaves the kernel bank, the write master's credits, the coefficients and
+// all read data free. The proof reads it with FORMAL defined, which enables the
+// two one-expression order assertions inside ngb_gabor, and adds the same
+// write-after-read order seen at the ports. Verilator reads it without FORMAL
+// and runs the same properties as concurrent assertions.
+module ngb_formal_gabor
+  import ngb_pkg::*;
+#(
+    parameter int FRAME_WIDTH  = 64,
+    parameter int FRAME_HEIGHT = 64,
+    // The order does not depend on the tree size, only on its empty flag
+    parameter int TREE_PAIRS   = 1
+) (
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
+    // Sequencer
+    input  logic                                                     i_start,
+    input  logic                                                     i_abort,
+    // Frame buffer and block map data
+    input  logic        [       FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] i_tile_data,
+    input  logic                                                     i_bmap_grant,
+    input  logic        [     RECORD_WIDTH-1:0]                      i_bmap_read_data,
+    // Kernel bank
+    input  logic                                                     i_next_ready,
+    input  logic                                                     i_next_loaded,
+    input  logic signed [       COEF_COUNT-1:0][     COEF_WIDTH-1:0] i_coefficients,
+    // Write master
+    input  logic                                                     i_credit_return,
+    // Seen by the Verilator testbench
+    output logic                                                     o_busy,
+    output logic                                                     o_bmap_valid,
+    output logic        [BLOCK_INDEX_WIDTH-1:0]                      o_bmap_address,
+    output logic                                                     o_next_valid,
+    output logic                                                     o_advance,
+    output logic                                                     o_pixel_valid
+);
+
+  localparam int BLOCK_SHIFT = $clog2(BLOCK_SIZE);
+  localparam int BLOCK_ROW_COUNT_WIDTH = ngb_gabor_pkg::BLOCK_ROW_COUNT_WIDTH;
+  localparam int READ_ROW_WIDTH = TILE_ROW_WIDTH + 1;
+
+  typedef logic [BLOCK_ROW_COUNT_WIDTH-1:0] block_row_t;
+
+  // Frame size, fixed for the whole run
+  logic       [SIZE_WIDTH-1:0] frame_width;
+  logic       [SIZE_WIDTH-1:0] frame_height;
+  block_row_t                  block_rows;
+
+`ifdef NGB_FORMAL_ANY_SIZE
+  // Registers that hold their unconstrained initial value
+  logic [SIZE_WIDTH-1:0] free_width_r;
+  logic [SIZE_WIDTH-1:0] free_height_r;
+
+  always_ff @(posedge i_clk) begin
+    free_width_r  <= free_width_r;
+    free_height_r <= free_height_r;
+  end
+
+  assign frame_width  = free_width_r;
+  assign frame_height = free_height_r;
+`else
+  assign frame_width  = SIZE_WIDTH'(FRAME_WIDTH);
+  assign frame_height = SIZE_WIDTH'(FRAME_HEIGHT);
+`endif
+
+  assign block_rows = block_row_t'(frame_height >> BLOCK_SHIFT);
+
+  // Job configuration, the output fields reach only the byte values
+  job_config_t job_config;
+
+  always_comb begin
+    job_config        = '0;
+    job_config.width  = frame_width;
+    job_config.height = frame_height;
+  end
+
+  // Gabor filter
+  logic                                   tile_valid;
+  tile_request_t                          tile_request;
+  logic                                   tile_response_r;
+  logic                                   write_valid;
+  logic          [         ROW_WIDTH-1:0] write_row;
+  logic          [    COL_WORD_WIDTH-1:0] write_col_word;
+  logic          [   FBUF_DATA_WIDTH-1:0] write_data;
+  bmap_request_t                          bmap_request;
+  logic                                   bmap_read_valid_r;
+  logic          [KERNEL_INDEX_WIDTH-1:0] next_kernel;
+  logic          [   TRANSFORM_WIDTH-1:0] next_transform;
+  logic          [       PIXEL_WIDTH-1:0] pixel;
+  logic                                   tree_enable;
+  logic                                   norm_enable;
+
+  ngb_gabor #(
+      .TREE_PAIRS(TREE_PAIRS)
+  ) u_gabor (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_start              (i_start),
+      .i_abort              (i_abort),
+      .i_config             (job_config),
+      .o_busy               (o_busy),
+      .o_tile_valid         (tile_valid),
+      .o_tile_request       (tile_request),
+      .i_tile_valid         (tile_response_r),
+      .i_tile_data          (i_tile_data),
+      .o_fbuf_write_valid   (write_valid),
+      .o_fbuf_write_row     (write_row),
+      .o_fbuf_write_col_word(write_col_word),
+      .o_fbuf_write_data    (write_data),
+      .o_bmap_valid         (o_bmap_valid),
+      .o_bmap_request       (bmap_request),
+      .i_bmap_grant         (i_bmap_grant),
+      .i_bmap_read_valid    (bmap_read_valid_r),
+      .i_bmap_read_data     (i_bmap_read_data),
+      .o_next_valid         (o_next_valid),
+      .o_next_kernel        (next_kernel),
+      .o_next_transform     (next_transform),
+      .i_next_ready         (i_next_ready),
+      .i_next_loaded        (i_next_loaded),
+      .o_advance            (o_advance),
+      .i_coefficients       (i_coefficients),
+      .o_pixel_valid        (o_pixel_valid),
+      .o_pixel              (pixel),
+      .i_credit_return      (i_credit_return),
+      .o_tree_enable        (tree_enable),
+      .o_norm_enable        (norm_enable)
+  );
+
+  assign o_bmap_address = bmap_request.address;
+
+  // Outputs the properties do not read
+  logic unused_signals;
+  assign unused_signals = ^{tile_request.col_word, write_col_word, write_data, bmap_request.write,
+                            bmap_request.write_data, bmap_request.write_mask, next_kernel,
+                            next_transform, pixel, tree_enable, norm_enable};
+
+  // Answer a tile request one cycle later, as the frame buffer does
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tile_response_r <= 1'b0;
+    end else begin
+      tile_response_r <= tile_valid;
+    end
+  end
+
+  // Return block-map read data one cycle after the grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bmap_read_valid_r <= 1'b0;
+    end else begin
+      bmap_read_valid_r <= i_bmap_grant && !bmap_request.write;
+    end
+  end
+
+  // Tell strip reads from pre-pass reads at the port. A strip tile starts on
+  // row 2s - 7, which is odd, and a pre-pass tile on a block edge.
+  logic                             port_strip_read;
+  logic                             port_prenorm_read;
+  logic signed [READ_ROW_WIDTH-1:0] port_read_last_row;
+  block_row_t                       port_read_block_row;
+  block_row_t                       port_write_block_row;
+  block_row_t                       port_read_rows_r;
+
+  assign port_strip_read = tile_valid && tile_request.first_row[0];
+  assign port_prenorm_read = tile_valid && (tile_request.first_row[BLOCK_SHIFT-1:0] == '0) &&
+      (tile_request.first_row >= 0);
+
+  // Find the last block row of a strip tile, clamped to the frame
+  always_comb begin
+    port_read_last_row = READ_ROW_WIDTH'(tile_request.first_row) + READ_ROW_WIDTH'(FBUF_BANKS - 1);
+    if (port_read_last_row > READ_ROW_WIDTH'(frame_height) - 1'b1) begin
+      port_read_last_row = READ_ROW_WIDTH'(frame_height) - 1'b1;
+    end
+    port_read_block_row = block_row_t'(port_read_last_row >>> BLOCK_SHIFT);
+  end
+
+  assign port_write_block_row = block_row_t'(write_row >> BLOCK_SHIFT);
+
+  // Count block rows that strip reads have reached, from the port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      port_read_rows_r <= '0;
+    end else if (port_strip_read && (port_read_block_row >= port_read_rows_r)) begin
+      port_read_rows_r <= port_read_block_row + 1'b1;
+    end
+  end
+
+  // Property terms, true when a property fails
+  logic read_unknown_kind;
+  logic strip_kind_wrong;
+  logic port_write_after_read;
+  logic rows_done_past_frame;
+
+  assign read_unknown_kind = tile_valid && !port_strip_read && !port_prenorm_read;
+  assign strip_kind_wrong = port_strip_read != u_gabor.strips_tile_valid;
+  assign port_write_after_read = write_valid && (port_write_block_row < port_read_rows_r);
+  assign rows_done_past_frame = u_gabor.prenorm_rows_done > block_rows;
+
+  // Helper invariants, one bit each, true when one fails. The pre-pass
+  // pipeline keeps raster order, so every stage holds a block row at or past
+  // the written-back count and at or past every older stage.
+  localparam int HELPERS = 10;
+
+  logic        [       HELPERS-1:0] helper_failures;
+  block_row_t                       rows_done;
+  block_row_t                       product_block;
+  block_row_t                       difference_block;
+  block_row_t                       tile_block;
+  block_row_t                       walk_block;
+  logic                             product_valid;
+  logic                             difference_valid;
+  logic                             tile_busy;
+  logic                             walking;
+  logic                             prenorm_busy;
+  logic signed [TILE_ROW_WIDTH-1:0] strip_first_row;
+
+  assign rows_done = u_gabor.prenorm_rows_done;
+  assign product_block = block_row_t'(u_gabor.u_prenorm.product_row_r >> BLOCK_SHIFT);
+  assign difference_block = block_row_t'(u_gabor.u_prenorm.difference_row_r >> BLOCK_SHIFT);
+  assign tile_block = block_row_t'(u_gabor.u_prenorm.tile_row_r);
+  assign walk_block = block_row_t'(u_gabor.u_prenorm.walk_row_r);
+  assign product_valid = u_gabor.u_prenorm.product_valid_r;
+  assign difference_valid = u_gabor.u_prenorm.difference_valid_r;
+  assign tile_busy = u_gabor.u_prenorm.request_r || u_gabor.u_prenorm.response_r ||
+      u_gabor.u_prenorm.data_active_r;
+  assign walking = u_gabor.u_prenorm.walking_r;
+  assign prenorm_busy = u_gabor.u_prenorm.busy_r;
+  assign strip_first_row = TILE_ROW_WIDTH'({u_gabor.issue_strip, 1'b0}) -
+      TILE_ROW_WIDTH'(ngb_gabor_pkg::KERNEL_RADIUS);
+
+  always_comb begin
+    helper_failures = '0;
+    helper_failures[0] = (walking && walk_block >= block_rows) ||
+        (tile_busy && tile_block >= block_rows) ||
+        (difference_valid && difference_block >= block_rows) ||
+        (product_valid && product_block >= block_rows);
+    helper_failures[1] = !prenorm_busy && (walking || tile_busy || difference_valid ||
+                                           product_valid);
+    helper_failures[2] = product_valid && (product_block < rows_done);
+    helper_failures[3] = difference_valid && ((difference_block < rows_done) ||
+                                              (product_valid && difference_block < product_block));
+    helper_failures[4] = tile_busy && ((tile_block < rows_done) ||
+                                       (difference_valid && tile_block < difference_block) ||
+                                       (product_valid && tile_block < product_block));
+    helper_failures[5] = walking && ((walk_block < rows_done) ||
+                                     (tile_busy && walk_block < tile_block) ||
+                                     (difference_valid && walk_block < difference_block) ||
+                                     (product_valid && walk_block < product_block));
+    helper_failures[6] = u_gabor.u_prenorm.request_r &&
+        (u_gabor.u_prenorm.tile_request_r.first_row !=
+         TILE_ROW_WIDTH'({u_gabor.u_prenorm.tile_row_r, BLOCK_SHIFT'(0)}));
+    helper_failures[7] = u_gabor.strips_tile_valid &&
+        (u_gabor.strips_tile_request.first_row != strip_first_row);
+    helper_failures[8] = port_read_rows_r > rows_done;
+    helper_failures[9] = !u_gabor.strips_busy && u_gabor.strips_tile_valid;
+  end
+
+`ifdef FORMAL
+  // Start in reset
+  logic formal_initial_r = 1'b1;
+
+  always_ff @(posedge i_clk) formal_initial_r <= 1'b0;
+
+  always_comb begin
+    if (formal_initial_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+`ifdef NGB_FORMAL_ANY_SIZE
+  // Keep the frame size legal, a multiple of 16 within the specification's limits
+  always_comb begin
+    assume (frame_width[BLOCK_SHIFT-1:0] == '0);
+    assume (frame_height[BLOCK_SHIFT-1:0] == '0);
+    assume (frame_width >= SIZE_WIDTH'(MIN_FRAME_WIDTH) &&
+            frame_width <= SIZE_WIDTH'(MAX_FRAME_WIDTH));
+    assume (frame_height >= SIZE_WIDTH'(MIN_FRAME_HEIGHT) &&
+            frame_height <= SIZE_WIDTH'(MAX_FRAME_HEIGHT));
+  end
+`endif
+
+  // Start pass 3 only while the filter is idle, never with an abort
+  always_comb begin
+    assume (!i_start || !o_busy);
+    assume (!i_start || !i_abort);
+  end
+
+  // Grant only a waiting block-map request
+  always_comb begin
+    assume (!i_bmap_grant || o_bmap_valid);
+  end
+
+  // Prove every tile read is a strip read or a pre-pass read, told apart by row
+  assert property (@(posedge i_clk) !i_rst_n || !read_unknown_kind);
+  assert property (@(posedge i_clk) !i_rst_n || !strip_kind_wrong);
+
+  // Prove no write-back to a block row after a strip read it, seen at the ports
+  assert property (@(posedge i_clk) !i_rst_n || !port_write_after_read);
+
+  // Prove the written-back count stays inside the frame
+  assert property (@(posedge i_clk) !i_rst_n || !rows_done_past_frame);
+
+`ifndef NGB_FORMAL_NO_HELPERS
+  // Prove the helper invariants, which close the induction
+  for (genvar helper = 0; helper < HELPERS; helper++) begin : g_helper
+    assert property (@(posedge i_clk) !i_rst_n || !helper_failures[helper]);
+  end
+
+  // Relate the port count to the count inside the filter
+  assert property (@(posedge i_clk) !i_rst_n || (port_read_rows_r == u_gabor.formal_read_rows_r));
+`endif
+
+  // Show that strips read and that the pre-pass writes back beside them
+  cover property (@(posedge i_clk) i_rst_n && u_gabor.strips_tile_valid);
+  cover property (@(posedge i_clk) i_rst_n && write_valid && (port_read_rows_r != '0));
+  cover property (@(posedge i_clk) i_rst_n && u_gabor.strips_tile_valid &&
+                 (frame_height == SIZE_WIDTH'(MAX_FRAME_HEIGHT)));
+`else
+  // Count property failures and the cycles that exercise each property
+  localparam int CHECKS = 6;
+  string       check_name    [CHECKS];
+  int unsigned check_failures[CHECKS];
+  int unsigned check_triggers[CHECKS];
+
+  initial begin
+    check_name[0] = "strip reads written-back block rows only";
+    check_name[1] = "no write-back after a strip read";
+    check_name[2] = "no write-back after a strip read, at the ports";
+    check_name[3] = "every tile read told apart by its first row";
+    check_name[4] = "written-back count inside the frame";
+    check_name[5] = "helper invariants";
+    for (int check = 0; check < CHECKS; check++) begin
+      check_failures[check] = 0;
+      check_triggers[check] = 0;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      check_triggers[0] <= check_triggers[0] + 32'(u_gabor.strips_tile_valid);
+      check_triggers[1] <= check_triggers[1] + 32'(write_valid && u_gabor.strips_read_rows_r != '0);
+      check_triggers[2] <= check_triggers[2] + 32'(write_valid && port_read_rows_r != '0);
+      check_triggers[3] <= check_triggers[3] + 32'(tile_valid);
+      check_triggers[4] <= check_triggers[4] + 32'(u_gabor.prenorm_busy);
+      check_triggers[5] <= check_triggers[5] + 32'(prenorm_busy || u_gabor.strips_busy);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   u_gabor.strips_tile_valid |->
+                   u_gabor.strips_tile_block_row < u_gabor.prenorm_rows_done)
+  else begin
+    check_failures[0]++;
+    $display("ngb_formal_gabor: strip reads block row %0d before it is written back",
+             u_gabor.strips_tile_block_row);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   write_valid |-> u_gabor.write_block_row >= u_gabor.strips_read_rows_r)
+  else begin
+    check_failures[1]++;
+    $display("ngb_formal_gabor: write-back to row %0d after a strip read it", write_row);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !port_write_after_read)
+  else begin
+    check_failures[2]++;
+    $display("ngb_formal_gabor: port write to row %0d after a strip read its block row", write_row);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_unknown_kind && !strip_kind_wrong)
+  else begin
+    check_failures[3]++;
+    $display("ngb_formal_gabor: tile read from row %0d not told apart", tile_request.first_row);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rows_done_past_frame)
+  else begin
+    check_failures[4]++;
+    $display("ngb_formal_gabor: written-back count %0d past the frame", u_gabor.prenorm_rows_done);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) helper_failures == '0)
+  else begin
+    check_failures[5]++;
+    $display("ngb_formal_gabor: helper invariants %b fail", helper_failures);
+  end
+`endif
+
+endmodule
