@@ -207,7 +207,9 @@ on.
 ``ngb_gabor`` asserts both sides of the order. A strip tile reads only block
 rows counted as written back, and no word is written back to a block row that
 a strip has read. With ``FORMAL`` defined the same two properties are also
-one-expression assertions for Yosys. No proof harness runs them yet.
+one-expression assertions for Yosys, and the proof ``gabor_order`` of ``make
+formal`` proves them for every legal frame size (see the Gabor filter section
+of Formal proofs).
 
 Block map. The pre-pass and the strips' record fetch share gabor's block-map
 port. The pre-pass goes first until block row 0 is written back, and the strips

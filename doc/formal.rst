@@ -1,17 +1,19 @@
 Formal proofs
 =============
 
-Three units carry SymbiYosys proofs: the write master ``ngb_wdma``, the kernel
-bank ``ngb_kbank`` and the sequencer ``ngb_ctl``. Each proof wraps its unit in a
-small harness in ``formal/``. The harness plays the units around it, keeps a
+Four units carry SymbiYosys proofs: the write master ``ngb_wdma``, the kernel
+bank ``ngb_kbank``, the sequencer ``ngb_ctl`` and the Gabor filter
+``ngb_gabor``. Each proof wraps its unit in a small harness in ``formal/``. The harness plays the units around it, keeps a
 few helper registers and states every property as a one-expression assertion,
 because Yosys takes neither implications nor sequences. The same harness, read
 without ``FORMAL``, states the same properties as concurrent assertions for
 Verilator, and a short random testbench runs them.
 
 All proofs are unbounded. They use k-induction in SymbiYosys prove mode with
-the smtbmc engine. A proof that neither passes nor fails within its time limit
-counts as a failure.
+the smtbmc engine, and the Gabor filter's order is proved a second time with
+the abc pdr engine. The Gabor harness also has a cover task, a bounded search
+of 40 cycles from reset that must reach each of its cover points. A proof that
+neither passes nor fails within its time limit counts as a failure.
 
 Running the proofs
 ------------------
@@ -27,8 +29,14 @@ Running the proofs
      - runs the named proofs only
    * - ``formal/run_sva.sh``
      - builds each harness with its testbench in Verilator and runs it
+   * - ``formal/run_sva.sh NAME ...``
+     - runs the named harnesses only
    * - ``formal/run_mutants.sh``
      - runs proofs on copies of the RTL with deliberate test bugs
+   * - ``formal/run_mutants.sh NAME ...``
+     - runs the named bugs only
+
+Each script fails when names are given and none of them matches.
 
 ``run_formal.sh`` prints one line per proof with the engine, mode, induction
 depth and run time, then ``N passed, N failed``. A proof ends as PASS, as FAIL
@@ -39,14 +47,18 @@ other targets) runs out. Any failure gives a non-zero exit status, except for pr
 that you name in ``FORMAL_KNOWN_ISSUES``, which still print FAIL. Logs and
 counterexample traces are in ``build/formal/NAME``.
 
-The tools are ``sby`` with ``yosys`` (``read_slang``), ``yosys-smtbmc`` and the
-solvers ``bitwuzla`` and ``yices-smt2``.
+The tools are ``sby`` with ``yosys`` (``read_slang``), ``yosys-smtbmc``,
+``yosys-abc``, ``yosys-witness`` and the solvers ``bitwuzla`` and
+``yices-smt2``.
 
 Results
 -------
 
 Measured by ``formal/run_formal.sh``, the script behind ``make formal``, on the
-shared build machine. Times vary with the load of the machine.
+shared build machine. Times vary with the load of the machine. The three
+Gabor rows come from ``FORMAL_JOBS=2 formal/run_formal.sh gabor_order
+gabor_order_pdr gabor_cover``, run on its own beside other jobs with a load
+average near 16, which took 86 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +137,30 @@ shared build machine. Times vary with the load of the machine.
      - smtbmc yices
      - 10
      - 1 s
+     - PASS
+   * - ``gabor_order``
+     - ``ngb_gabor``
+     - a strip reads only block rows that are written back, and no word is
+       written back to a block row after a strip read it, at every legal
+       frame size
+     - smtbmc yices
+     - 4
+     - 7 s
+     - PASS
+   * - ``gabor_order_pdr``
+     - ``ngb_gabor``
+     - the same properties with another engine
+     - abc pdr
+     - none, PDR finds its own invariant
+     - 86 s
+     - PASS
+   * - ``gabor_cover``
+     - ``ngb_gabor``
+     - strips read, including in a 400-row frame, and the pre-pass writes
+       back beside them (a bounded cover, not a proof)
+     - smtbmc yices
+     - cover depth 40
+     - 51 s
      - PASS
 
 Write master
@@ -252,6 +288,101 @@ constrained.
 while the sequencer is idle and not stopped, and also proves the assertions
 written inside ``ngb_ctl``.
 
+Gabor filter
+------------
+
+Pass 3 normalizes the frame in a pre-pass and filters it in strips beside it,
+and both share one tile port and one write port. Strip ``s`` reads rows ``2s -
+7`` to ``2s + 8``, so it may start only after the block row that holds row
+``min(2s + 8, H - 1)`` is written back, and the pre-pass must never write back
+to a block row that a strip has already read. ``ngb_gabor`` states both as
+one-expression assertions under ``FORMAL``, and the harness
+``ngb_formal_gabor`` proves them. The harness adds the write-after-read order
+seen at the ports, where it tells strip reads from pre-pass reads by their
+first row, and counts the block rows that strips have read on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - strip reads written-back rows (inside ``ngb_gabor``)
+     - a strip tile read covers only block rows that the pre-pass counts as
+       written back
+   * - no write-back after a strip read (inside ``ngb_gabor``)
+     - a word is written back only to a block row at or past every block row
+       that a strip tile of the job has read
+   * - no write-back after a strip read, at the ports
+     - the same, with the strip reads and their block rows taken from the tile
+       port by the harness
+   * - tile reads told apart
+     - every tile read starts on an odd row or on a block edge, and it starts
+       on an odd row exactly when the strips read
+   * - count inside the frame
+     - the written-back count never passes ``H / 16``
+
+The harness drives the filter as the engine does, or more freely.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Rule
+   * - frame size
+     - free and fixed for the run, width 64 to 256 and height 64 to 400, each
+       a multiple of 16. The output fields of the configuration are 0.
+   * - ``i_rst_n``, ``i_abort``
+     - any cycle. The run begins in reset.
+   * - ``i_start``
+     - only while ``o_busy`` is low, never with ``i_abort``, because the
+       sequencer starts pass 3 only when every unit is idle
+   * - tile port
+     - every request is answered one cycle later with free data, as the frame
+       buffer answers
+   * - block map
+     - a grant only for a waiting request, and read data one cycle after the
+       grant. The data is free in every cycle, so two reads of one record may
+       differ.
+   * - kernel bank
+     - ``i_next_ready`` and ``i_next_loaded`` free in every cycle
+   * - coefficients, ``i_credit_return``
+     - free in every cycle
+
+The abstractions cannot hide an order fault, for these reasons.
+
+- Free data, records, kernel flags and credits give the filter every timing
+  and every block map that the engine can give it, and more. They decide
+  only which steps the strips issue, when, and which tiles the pre-pass
+  visits. The properties compare row numbers of the reads and writes that
+  happen, whatever the design chose, so a fault in that choice still shows.
+- The multiply and add tree is built with one pair (``TREE_PAIRS=1``).
+  Only its control reaches the order, through the empty flag that ends the
+  drain, and that control does not depend on the pair count. This rests on
+  reading ``ngb_gabor_tree.sv``, not on a proof.
+- ``formalff -declockgate`` turns each ``ngb_clock_gate`` into an enable on
+  the flops behind it. The gate model latches its enable while the clock is
+  low, so a flop behind it takes its input at exactly the edges where the
+  enable was high, as the enabled flop does. The row registers of the
+  pre-pass pipeline sit behind such gates.
+- Yosys removes the logic that nothing observes, the bytes, the window and
+  the written data among it. Arrays are read as flops, which changes nothing
+  but the names in traces.
+
+The induction closes at depth 4 through helper invariants, which are proved
+with the properties. The pre-pass pipeline keeps raster order: the walk, the
+tile in the buffer, the difference stage and the product stage each hold a
+block row inside the frame, at or past every older stage and at or past the
+written-back count, and an idle pre-pass holds nothing. A waiting pre-pass
+request names the first row of its block row, a strip tile request names row
+``2s - 7`` of the strip being issued, strips read only while busy, and the
+harness count of block rows read equals the filter's own count and never
+passes the written-back count. ``gabor_order_pdr`` proves the same set with
+abc pdr. The task ``bare`` of ``formal/gabor.sby`` leaves the helpers out, so
+that a counterexample ends on an order property. Only
+``formal/run_mutants.sh`` runs it, because without the helpers abc pdr took 2
+to 7 minutes to decide the correct design in trial runs on an earlier version
+of the harness fixed at 64 x 64.
+
 Verilator runs
 --------------
 
@@ -260,7 +391,8 @@ Verilator runs
 fixed seed. Each testbench drives legal random traffic, and the harness counts
 for every property the cycles that exercise it and its failures. A property
 that is never exercised counts as failed. The write-master run also checks the
-environment rules and every helper invariant.
+environment rules and every helper invariant, and the Gabor filter run checks
+its helper invariants and that every job ends within 60,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -280,6 +412,12 @@ environment rules and every helper invariant.
      - 20,000 cycles of random commands, unit busy times, errors and
        Q-channel requests
      - 8
+   * - ``gabor``
+     - 16 jobs of 64 x 64 with an all-foreground, all-background or mixed
+       block map, random grants, a kernel bank that loads in a random time,
+       credits returned after a random delay, and some aborts and resets in
+       mid-job
+     - 7
 
 Deliberate test bugs
 --------------------
@@ -312,9 +450,18 @@ These are deliberate test bugs, never part of the design.
    * - the data channel ends each burst one beat early
      - ``wdma_write``
      - induction fails
+   * - a strip starts while the block row of its last row is still being
+       normalized (``>`` becomes ``>=`` in ``ngb_gabor``)
+     - ``gabor.sby`` task ``bare``
+     - counterexample, a strip reads a block row before it is written back
+   * - the pre-pass counts a block row as written back as soon as its first
+       word reaches the product stage
+     - ``gabor.sby`` task ``bare``
+     - counterexample, a word is written back after a strip read its block row
 
 The write-master bugs show up only after hundreds of cycles, deeper than the
-base case, so they make the induction fail instead of giving a trace.
+base case, so they make the induction fail instead of giving a trace. The
+Gabor bugs give traces that fail at steps 17 and 22.
 
 Limits
 ------
@@ -336,3 +483,18 @@ Limits
 - The sequencer proofs check the handshake at the sequencer's ports, after
   the synchronizer. They do not cover the synchronizer or the register
   block.
+- The Gabor proofs speak of the block rows that the pre-pass counts as
+  written back. Whether the pre-pass normalizes every tile that a foreground
+  output reads depends on the block map, which is free here, and only the
+  simulation tests check it.
+- The Gabor proofs assume that pass 3 starts only while the filter is idle.
+  They say nothing about a start while it is busy.
+- The Gabor proofs replace each clock gate by an enable and do not check the
+  gate model itself.
+- The Gabor harness reads registers inside ``ngb_gabor`` and
+  ``ngb_gabor_prenorm`` by name. When one is renamed the harness no longer
+  builds, and the proof fails.
+- The Gabor cover task searches 40 cycles from reset, so its traces show only
+  the first strip reads and write-backs of a job. The bottom strips, where
+  row ``2s + 8`` is clamped to ``H - 1``, are reached by the unbounded proofs
+  and by the Verilator run at 64 x 64, not by a cover trace.

@@ -156,7 +156,8 @@ Features, tests and cover points
    * - Pass 3 normalization beside the strips (Pass 3, Counters)
      - ``budget_256x400``, ``pass3_shapes``, ``pass3_abort``,
        ``pass3_reset``, ``pass3_stalls``, their ``stream_`` twins, unit test
-       ``gabor``
+       ``gabor``, the order proofs ``gabor_order`` and ``gabor_order_pdr``
+       and the harness run ``gabor`` of ``make formal``
      - ``cover_frame.cp_width`` and ``cp_height``, ``cover_map.cp_shape``
    * - Reset with random inputs and the first cycle after it (Clock, reset
        and power)

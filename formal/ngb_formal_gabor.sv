@@ -1,11 +1,18 @@
 // Gabor filter order proof harness
 
-// The harness plays the frame buffer and the block map around the Gabor filter
-// and leaves the kernel bank, the write master's credits, the coefficients and
-// all read data free. The proof reads it with FORMAL defined, which enables the
-// two one-expression order assertions inside ngb_gabor, and adds the same
-// write-after-read order seen at the ports. Verilator reads it without FORMAL
-// and runs the same properties as concurrent assertions.
+// The harness plays the frame buffer and the block map around the Gabor filter.
+// Tile data, block-map records, coefficients, the kernel bank's ready and
+// loaded flags and the write credits are free in every cycle, so the proof
+// covers every block map, kernel load time and credit pattern, and more than
+// the engine can produce. These values reach the order only through the steps
+// the strips issue and the tiles the pre-pass visits, and the order is checked
+// against whichever they choose. The tree is built with one pair, since only
+// its empty flag reaches the order and its control does not depend on the pair
+// count. The proof reads this file with FORMAL defined, which enables the two
+// order assertions inside ngb_gabor, and adds the same write-after-read order
+// seen at the ports and helper invariants that close the induction. Verilator
+// reads it without FORMAL and runs the same properties as concurrent
+// assertions.
 module ngb_formal_gabor
   import ngb_pkg::*;
 #(
