@@ -461,7 +461,10 @@ These are deliberate test bugs, never part of the design.
 
 The write-master bugs show up only after hundreds of cycles, deeper than the
 base case, so they make the induction fail instead of giving a trace. The
-Gabor bugs give traces that fail at steps 17 and 22.
+Gabor bugs give traces that fail at steps 17 and 22. Each Gabor bug was
+also built once by hand into the Verilator run of ``ngb_formal_gabor``, and
+both runs stopped in the first job at an assertion of the filter itself.
+``formal/run_sva.sh`` does not repeat that.
 
 Limits
 ------
