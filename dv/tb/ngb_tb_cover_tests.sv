@@ -10,18 +10,16 @@ package ngb_tb_cover_tests_pkg;
     virtual ngb_tb_if vif;
     ngb_env env;
     ngb_log log;
-    string case_directory;
 
     // Write bursts seen on the bus, and the count outstanding at the last error response
     int unsigned aw_handshakes;
     int unsigned b_handshakes;
     int error_outstanding;
 
-    function new(virtual ngb_tb_if vif, ngb_env env, string case_directory);
+    function new(virtual ngb_tb_if vif, ngb_env env);
       this.vif = vif;
       this.env = env;
       this.log = env.log;
-      this.case_directory = case_directory;
     endfunction
 
     // Dispatch on the test name
@@ -34,34 +32,6 @@ package ngb_tb_cover_tests_pkg;
         "cover_qchannel_end": test_qchannel_end();
         default: log.fail($sformatf("unknown coverage test '%s'", name));
       endcase
-    endtask
-
-    function ngb_case load_case(string name);
-      ngb_case frame_case = new();
-      if (!frame_case.load(case_directory, name, log)) env.finish();
-      return frame_case;
-    endfunction
-
-    // Reset and load the kernels
-    task automatic bring_up(ngb_job_t job);
-      env.reset(8);
-      env.load_kernels(job, env.board.kernels);
-    endtask
-
-    // Full job on a case, bit exact
-    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
-      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.run_job(job, IRQ_DONE, what);
-      env.check_done(job, what);
-      log.note($sformatf(
-               "%s: done, %0d foreground blocks of %0d",
-               what,
-               env.board.foreground_blocks(),
-               (job.width / 16) * (job.height / 16)
-               ));
     endtask
 
     // Count write bursts on the bus, as the next rising edge sees them
@@ -87,14 +57,14 @@ package ngb_tb_cover_tests_pkg;
     // Frames for the data cover points
     //-------------------------------------------------------------------------
     task automatic frame_job(string name);
-      ngb_case  frame_case = load_case(name);
+      ngb_case  frame_case = env.load_case(name);
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      job_on_case(frame_case, job, name);
+      env.job_on_case(frame_case, job, name);
     endtask
 
     task automatic test_frames();
       ngb_job_t job = env.default_job(64, 64);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       frame_job("cover_edges_64x64");
       frame_job("cover_fill_in_128x128");
@@ -135,13 +105,13 @@ package ngb_tb_cover_tests_pkg;
     endtask
 
     task automatic test_write_errors();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       bit [1:0] responses[2] = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
       int unsigned latencies[WRITE_LIMIT] = '{1, 100, 200, 500};
       bit seen[WRITE_LIMIT+1];
       int outstanding;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       fork
         watch_writes();
@@ -166,18 +136,18 @@ package ngb_tb_cover_tests_pkg;
       env.writer.error_ranges.delete();
       env.writer.latency_min = 1;
       env.writer.latency_max = 1;
-      job_on_case(frame_case, job, "job after the write errors");
+      env.job_on_case(frame_case, job, "job after the write errors");
     endtask
 
     //-------------------------------------------------------------------------
     // DECERR on reads of the frame and of the kernels
     //-------------------------------------------------------------------------
     task automatic test_read_errors();
-      ngb_case frame_case = load_case("small_80x80");
+      ngb_case frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(80, 80);
       ngb_error_range_t range;
       bit [31:0] value;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
 
       log.note("frame read with DECERR");
@@ -209,7 +179,7 @@ package ngb_tb_cover_tests_pkg;
 
       log.note("reload the kernels and run a job");
       env.load_kernels(job, env.board.kernels);
-      job_on_case(frame_case, job, "job after the read errors");
+      env.job_on_case(frame_case, job, "job after the read errors");
     endtask
 
     //-------------------------------------------------------------------------
@@ -239,13 +209,13 @@ package ngb_tb_cover_tests_pkg;
     endtask
 
     task automatic test_ignored_commands();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       ngb_error_range_t range;
       bit [31:0] status;
       bit accepted;
       int unsigned start;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
 
       log.note("ABORT and a Q-channel request during a kernel load");
@@ -296,7 +266,7 @@ package ngb_tb_cover_tests_pkg;
       log.note("ABORT when idle");
       env.write(REG_CTRL, CMD_ABORT);
       env.expect_read(REG_IRQ_STATUS, 0, "ABORT with no job is ignored");
-      job_on_case(frame_case, job, "job after the ignored commands");
+      env.job_on_case(frame_case, job, "job after the ignored commands");
     endtask
 
     //-------------------------------------------------------------------------
@@ -305,7 +275,7 @@ package ngb_tb_cover_tests_pkg;
     // A request decided in the cycle a job ends must be denied, and an
     // accepted request must never see a status bit set after it
     task automatic test_qchannel_end();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int unsigned start;
       int unsigned length;
@@ -313,7 +283,7 @@ package ngb_tb_cover_tests_pkg;
       bit accepted;
       bit [31:0] status;
       string answer;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       void'(env.board.predict(frame_case, job));
 
@@ -352,7 +322,7 @@ package ngb_tb_cover_tests_pkg;
         env.check_done(job, $sformatf("job with a request at offset %0d", offset));
         env.expect_irq_status(IRQ_DONE, "job with a request near its end");
       end
-      job_on_case(frame_case, job, "job after the requests");
+      env.job_on_case(frame_case, job, "job after the requests");
     endtask
   endclass
 

@@ -1305,6 +1305,7 @@ package ngb_tb_pkg;
     ngb_axi_write_slave writer;
     ngb_axis_source stream;
     ngb_scoreboard board;
+    string case_directory;
     int unsigned cycle_limit;
     bit reset_at_edge;
     bit reset_before;
@@ -1317,8 +1318,9 @@ package ngb_tb_pkg;
     // Leave every input pin to the test, the bus models paused
     bit hold_pins;
 
-    function new(virtual ngb_tb_if vif, int unsigned seed);
+    function new(virtual ngb_tb_if vif, int unsigned seed, string case_directory);
       this.vif = vif;
+      this.case_directory = case_directory;
       log = new(seed);
       memory = new();
       apb = new(vif, log);
@@ -1653,6 +1655,36 @@ package ngb_tb_pkg;
             $sformatf(
             "%s: %0d write responses not collected when the job ended", what, writer.outstanding));
     endfunction
+
+    // Load a case from the case directory, end the test if it is missing
+    function ngb_case load_case(string name);
+      ngb_case frame_case = new();
+      if (!frame_case.load(case_directory, name, log)) finish();
+      return frame_case;
+    endfunction
+
+    // Reset and load the kernels
+    task automatic bring_up(ngb_job_t job);
+      reset(8);
+      load_kernels(job, board.kernels);
+    endtask
+
+    // Full job on a case, bit exact
+    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
+      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
+      void'(board.predict(frame_case, job));
+      arm_job(frame_case, job);
+      write_job(job);
+      run_job(job, IRQ_DONE, what);
+      check_done(job, what);
+      expect_read(REG_STATUS, 0, "STATUS after the job", STATUS_BUSY | STATUS_KLOAD_BUSY);
+      log.note($sformatf(
+               "%s: done, %0d foreground blocks of %0d",
+               what,
+               board.foreground_blocks(),
+               (job.width / 16) * (job.height / 16)
+               ));
+    endtask
 
     // Set random backpressure on every channel
     function void backpressure(int unsigned level);

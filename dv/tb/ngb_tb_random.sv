@@ -30,7 +30,6 @@ package ngb_tb_random_pkg;
     virtual ngb_tb_if vif;
     ngb_env env;
     ngb_log log;
-    string case_directory;
     ngb_case sources[$];
     ngb_case frame_case;
     bit [31:0] kernel_base;
@@ -49,11 +48,10 @@ package ngb_tb_random_pkg;
     int abort_after_error = -1;
     ngb_job_t queued_registers;
 
-    function new(virtual ngb_tb_if vif, ngb_env env, string case_directory);
+    function new(virtual ngb_tb_if vif, ngb_env env);
       this.vif = vif;
       this.env = env;
       this.log = env.log;
-      this.case_directory = case_directory;
       frame_case = new();
       kernel_base = 32'h0002_0F10;
     endfunction
@@ -63,11 +61,7 @@ package ngb_tb_random_pkg;
     //-------------------------------------------------------------------------
     // Load the prints that frames are cropped from
     function void load_sources(string names[$]);
-      foreach (names[i]) begin
-        ngb_case source = new();
-        if (!source.load(case_directory, names[i], log)) env.finish();
-        sources.push_back(source);
-      end
+      foreach (names[i]) sources.push_back(env.load_case(names[i]));
     endfunction
 
     // Mix the tests' kernels with negated, random, extreme and tiny ones, and put junk in the

@@ -10,17 +10,17 @@ package ngb_tb_tests_pkg;
     ngb_env env;
     ngb_log log;
     string test_name;
-    string case_directory;
     string dump_directory;
     int unsigned seed;
 
     function new(virtual ngb_tb_if vif);
+      string case_directory;
       this.vif = vif;
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
       if (!$value$plusargs("CASES=%s", case_directory)) case_directory = "dv/tests/cases";
       if (!$value$plusargs("DUMP=%s", dump_directory)) dump_directory = "";
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-      env = new(vif, seed);
+      env = new(vif, seed, case_directory);
       log = env.log;
     endfunction
 
@@ -30,7 +30,7 @@ package ngb_tb_tests_pkg;
         env.run_clock();
       join_none
       log.note($sformatf("test %s, seed %0d", test_name, seed));
-      if (!env.board.load_kernels({case_directory, "/kernels.hex"})) env.finish();
+      if (!env.board.load_kernels({env.case_directory, "/kernels.hex"})) env.finish();
       case (test_name)
         "regs_reset": test_regs_reset();
         "shadow": test_shadow();
@@ -100,7 +100,7 @@ package ngb_tb_tests_pkg;
 
     // Random tests, in their own class
     task automatic run_random();
-      ngb_random_tests random_tests = new(vif, env, case_directory);
+      ngb_random_tests random_tests = new(vif, env);
       case (test_name)
         "random_jobs": random_tests.test_random_jobs(12);
         "random_jobs_stream": random_tests.test_random_jobs(6);
@@ -115,45 +115,16 @@ package ngb_tb_tests_pkg;
 
     // Coverage tests, in their own class
     task automatic run_cover();
-      ngb_cover_tests cover_tests = new(vif, env, case_directory);
+      ngb_cover_tests cover_tests = new(vif, env);
       cover_tests.run(test_name);
     endtask
 
-    // Reset and load the kernels
-    task automatic bring_up(ngb_job_t job);
-      env.reset(8);
-      env.load_kernels(job, env.board.kernels);
-    endtask
-
-    function ngb_case load_case(string name);
-      ngb_case frame_case = new();
-      if (!frame_case.load(case_directory, name, log)) env.finish();
-      return frame_case;
-    endfunction
-
-    // Full job on a case, bit exact
-    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
-      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.run_job(job, IRQ_DONE, what);
-      env.check_done(job, what);
-      env.expect_read(REG_STATUS, 0, "STATUS after the job", STATUS_BUSY | STATUS_KLOAD_BUSY);
-      log.note($sformatf(
-               "%s: done, %0d foreground blocks of %0d",
-               what,
-               env.board.foreground_blocks(),
-               (job.width / 16) * (job.height / 16)
-               ));
-    endtask
-
     task automatic test_data_job(string name, int unsigned level, bit dump);
-      ngb_case  frame_case = load_case(name);
+      ngb_case  frame_case = env.load_case(name);
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       env.backpressure(level);
-      if (env.reset_edges == 0) bring_up(job);
-      job_on_case(frame_case, job, name);
+      if (env.reset_edges == 0) env.bring_up(job);
+      env.job_on_case(frame_case, job, name);
       if (dump && dump_directory != "") env.board.dump(job, dump_directory);
     endtask
 
@@ -431,7 +402,7 @@ package ngb_tb_tests_pkg;
     // Kernel load
     //-------------------------------------------------------------------------
     task automatic test_kernel_load();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       bit [31:0] status;
       env.reset(8);
@@ -454,7 +425,7 @@ package ngb_tb_tests_pkg;
       env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
       if (env.reader.unread_kernel_bytes() != 0)
         log.fail($sformatf("%0d kernel bytes not read", env.reader.unread_kernel_bytes()));
-      job_on_case(frame_case, job, "job after the kernel load");
+      env.job_on_case(frame_case, job, "job after the kernel load");
     endtask
 
     task automatic test_kernel_load_error();
@@ -462,7 +433,7 @@ package ngb_tb_tests_pkg;
       ngb_error_range_t range;
       bit [31:0] value;
       bit [31:0] burst_address;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       env.reader.latency_min = 20;
       env.reader.latency_max = 40;
@@ -500,11 +471,11 @@ package ngb_tb_tests_pkg;
     // Read error during the fill
     //-------------------------------------------------------------------------
     task automatic test_fill_read_error();
-      ngb_case frame_case = load_case("small_80x80");
+      ngb_case frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(80, 80);
       ngb_error_range_t range;
       int unsigned aw_before;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       env.reader.latency_min = 10;
       env.reader.latency_max = 40;
@@ -526,7 +497,7 @@ package ngb_tb_tests_pkg;
       env.expect_read(REG_STATUS, 0, "STATUS after the error", STATUS_BUSY | 32'hF0);
       env.write(REG_ERR_CAUSE, 0);
       env.reader.error_ranges.delete();
-      job_on_case(frame_case, job, "job after the read error");
+      env.job_on_case(frame_case, job, "job after the read error");
     endtask
 
     //-------------------------------------------------------------------------
@@ -577,7 +548,7 @@ package ngb_tb_tests_pkg;
     endtask
 
     task automatic test_abort_phases();
-      ngb_case frame_case = load_case("noisy_160x240");
+      ngb_case frame_case = env.load_case("noisy_160x240");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       phase_e phases[7] = '{
           PHASE_FILL,
@@ -588,34 +559,34 @@ package ngb_tb_tests_pkg;
           PHASE_PASS3,
           PHASE_DRAIN
       };
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       void'(env.board.predict(frame_case, job));
       foreach (phases[i]) abort_in_phase(frame_case, job, phases[i], 1'b0);
-      job_on_case(frame_case, job, "job after the aborts");
+      env.job_on_case(frame_case, job, "job after the aborts");
     endtask
 
     task automatic test_abort_writes();
-      ngb_case  frame_case = load_case("small_80x80");
+      ngb_case  frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(2);
       env.writer.latency_min = 20;
       env.writer.latency_max = 60;
       void'(env.board.predict(frame_case, job));
       abort_in_phase(frame_case, job, PHASE_PASS3, 1'b1);
-      job_on_case(frame_case, job, "job after the abort");
+      env.job_on_case(frame_case, job, "job after the abort");
     endtask
 
     //-------------------------------------------------------------------------
     // Write errors
     //-------------------------------------------------------------------------
     task automatic test_write_error(bit [1:0] resp);
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       ngb_error_range_t range;
       string what = resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR";
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       env.writer.latency_min = 10;
       env.writer.latency_max = 40;
@@ -638,20 +609,20 @@ package ngb_tb_tests_pkg;
                ));
       env.write(REG_ERR_CAUSE, 0);
       env.writer.error_ranges.delete();
-      job_on_case(frame_case, job, "job after the write error");
+      env.job_on_case(frame_case, job, "job after the write error");
     endtask
 
     //-------------------------------------------------------------------------
     // Reset and random initial state
     //-------------------------------------------------------------------------
     task automatic test_reset_mid_job();
-      ngb_case frame_case = load_case("small_80x80");
+      ngb_case frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       bit reached;
       bit [31:0] data;
       bit error;
       int unsigned start;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       env.writer.latency_min = 10;
       env.writer.latency_max = 40;
@@ -674,11 +645,11 @@ package ngb_tb_tests_pkg;
       env.expect_read(REG_IRQ_STATUS, 0, "IRQ_STATUS after reset");
       env.expect_read(REG_WIDTH, 0, "WIDTH after reset");
       env.load_kernels(job, env.board.kernels);
-      job_on_case(frame_case, job, "job after the reset");
+      env.job_on_case(frame_case, job, "job after the reset");
     endtask
 
     task automatic test_random_init();
-      ngb_case  frame_case = load_case("small_80x80");
+      ngb_case  frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       env.reset(5);
       log.note("idle for 1,000 cycles after reset");
@@ -690,18 +661,18 @@ package ngb_tb_tests_pkg;
       env.expect_read(REG_STATUS, 0, "STATUS after reset");
       env.backpressure(1);
       env.load_kernels(job, env.board.kernels);
-      job_on_case(frame_case, job, "job from random initial state");
+      env.job_on_case(frame_case, job, "job from random initial state");
     endtask
 
     //-------------------------------------------------------------------------
     // Commands while busy, shadowed registers
     //-------------------------------------------------------------------------
     task automatic test_start_busy();
-      ngb_case frame_case = load_case("small_80x80");
+      ngb_case frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       bit [31:0] status_before;
       bit [31:0] status_after;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       void'(env.board.predict(frame_case, job));
       env.arm_job(frame_case, job);
@@ -731,14 +702,14 @@ package ngb_tb_tests_pkg;
       env.expect_irq_status(IRQ_KLOAD_DONE, "kernel load with refused commands");
       env.expect_read(REG_STATUS, STATUS_KVALID, "STATUS after the kernel load");
 `endif
-      job_on_case(frame_case, job, "job after the refused commands");
+      env.job_on_case(frame_case, job, "job after the refused commands");
     endtask
 
     task automatic test_shadow();
-      ngb_case  frame_case = load_case("small_80x80");
+      ngb_case  frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       ngb_job_t other = env.default_job(64, 64);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       other.variance_threshold = 7;
       other.coherence_threshold = 3;
@@ -813,13 +784,13 @@ package ngb_tb_tests_pkg;
     endtask
 
     task automatic test_qchannel();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       bit accepted;
       bit denied;
       bit error;
       bit [31:0] data;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       void'(env.board.predict(frame_case, job));
       if (vif.qactive) log.fail("QACTIVE high while idle");
@@ -927,12 +898,12 @@ package ngb_tb_tests_pkg;
     // Kernel reload
     //-------------------------------------------------------------------------
     task automatic test_kernel_reload();
-      ngb_case frame_case = load_case("mixed_64x64");
+      ngb_case frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(64, 64);
       byte unsigned second[KERNEL_BYTES];
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
-      job_on_case(frame_case, job, "job with the first kernel set");
+      env.job_on_case(frame_case, job, "job with the first kernel set");
       // Negate every coefficient for the second set
       for (int word = 0; word < KERNEL_BYTES / 16; word++) begin
         bit [127:0] bits;
@@ -946,14 +917,14 @@ package ngb_tb_tests_pkg;
       env.board.kernels = second;
       log.note("reload with every coefficient negated");
       env.load_kernels(job, second);
-      job_on_case(frame_case, job, "job with the second kernel set");
+      env.job_on_case(frame_case, job, "job with the second kernel set");
     endtask
 
     //-------------------------------------------------------------------------
     // Budget and gating
     //-------------------------------------------------------------------------
     task automatic test_budget();
-      ngb_case frame_case = load_case("allfg_256x400");
+      ngb_case frame_case = env.load_case("allfg_256x400");
       ngb_job_t job = env.default_job(256, 400);
       bit [31:0] cycles[8];
       // Pass 3 may take 2% more than the requirements' figure of about 108,000 cycles
@@ -962,9 +933,9 @@ package ngb_tb_tests_pkg;
       int unsigned budgets[8] = '{0, 0, 25700, 2000, 53000, 2000, 110160, 500};
       string names[8] = '{"job", "fill", "pass 1", "field", "pass 2", "fill-in", "pass 3", "drain"};
       int unsigned total;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
-      job_on_case(frame_case, job, "budget");
+      env.job_on_case(frame_case, job, "budget");
       if (env.board.foreground_blocks() != 400)
         log.fail($sformatf(
                  "budget frame has %0d foreground blocks, needs 400", env.board.foreground_blocks()
@@ -989,7 +960,7 @@ package ngb_tb_tests_pkg;
     endtask
 
     task automatic test_gating(string name);
-      ngb_case frame_case = load_case(name);
+      ngb_case frame_case = env.load_case(name);
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       bit [31:0] pass3;
       bit [31:0] tree;
@@ -997,9 +968,9 @@ package ngb_tb_tests_pkg;
       real tree_ratio;
       real norm_ratio;
       int unsigned blocks = (job.width / 16) * (job.height / 16);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
-      job_on_case(frame_case, job, name);
+      env.job_on_case(frame_case, job, name);
       env.read(REG_CYCLES + 4 * 6, pass3);
       env.read(REG_TREE_ENABLES, tree);
       env.read(REG_NORM_ENABLES, norm);
@@ -1050,13 +1021,13 @@ package ngb_tb_tests_pkg;
       };
       int unsigned levels[2] = '{0, 2};
       foreach (names[i]) begin
-        ngb_case  frame_case = load_case(names[i]);
+        ngb_case  frame_case = env.load_case(names[i]);
         ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-        if (env.reset_edges == 0) bring_up(job);
+        if (env.reset_edges == 0) env.bring_up(job);
         foreach (levels[l]) begin
           string what = $sformatf("%s, backpressure %0d", names[i], levels[l]);
           env.backpressure(levels[l]);
-          job_on_case(frame_case, job, what);
+          env.job_on_case(frame_case, job, what);
           note_pass3(what);
         end
       end
@@ -1134,12 +1105,12 @@ package ngb_tb_tests_pkg;
       end
       log.note($sformatf("%s: %0d bytes written before the stop", what, env.writer.written_bytes()
                ));
-      job_on_case(frame_case, job, {"clean job after ", what});
+      env.job_on_case(frame_case, job, {"clean job after ", what});
     endtask
 
     // Stop points in the first block rows, at the first write and late in pass 3
     task automatic test_pass3_stops(bit use_reset);
-      ngb_case frame_case = load_case("bandsfb_256x128");
+      ngb_case frame_case = env.load_case("bandsfb_256x128");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       string action = use_reset ? "reset" : "abort";
       int unsigned delays[$];
@@ -1156,9 +1127,9 @@ package ngb_tb_tests_pkg;
         percents = '{25, 50, 75, 95};
       end
       env.cycle_limit = 5_000_000;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
-      job_on_case(frame_case, job, "job to measure pass 3");
+      env.job_on_case(frame_case, job, "job to measure pass 3");
       env.read(REG_CYCLES + 4 * 6, pass3);
       log.note($sformatf("pass 3 takes %0d cycles on %s", pass3, frame_case.name));
       foreach (delays[i])
@@ -1233,7 +1204,7 @@ package ngb_tb_tests_pkg;
       if (env.aw_valid_cycles + env.w_valid_cycles != writes_before)
         log.fail($sformatf("%s: writes after a frame read error", what));
       check_protocol_error(job, 1'b1, what);
-      job_on_case(frame_case, job, {"clean job after ", what});
+      env.job_on_case(frame_case, job, {"clean job after ", what});
     endtask
 
     // Kernel load with one protocol fault, a START refused, a clean load and a clean job
@@ -1272,14 +1243,14 @@ package ngb_tb_tests_pkg;
       env.write(REG_IRQ_STATUS, 32'hF);
       log.note($sformatf("%s: clean kernel load", what));
       env.load_kernels(job, env.board.kernels);
-      job_on_case(frame_case, job, {"clean job after ", what});
+      env.job_on_case(frame_case, job, {"clean job after ", what});
     endtask
 
     // One fault in a frame fill or a kernel load, alone and with SLVERR on the same beat
     task automatic test_read_protocol(bit kernel_load, read_fault_e mode);
-      ngb_case  frame_case = load_case(kernel_load ? "mixed_64x64" : "corners_128x112");
+      ngb_case  frame_case = env.load_case(kernel_load ? "mixed_64x64" : "corners_128x112");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       for (int with_slverr = 0; with_slverr < 2; with_slverr++) begin
         if (kernel_load) protocol_kload_case(frame_case, job, mode, with_slverr[0]);
@@ -1359,7 +1330,7 @@ package ngb_tb_tests_pkg;
 
     // Power-up and resets with random inputs, an access on every slave port just after each
     task automatic test_reset_ports();
-      ngb_case frame_case = load_case("mixed_64x64");
+      ngb_case frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       bit [13:0] write_addresses[4] = '{REG_WIDTH, REG_IRQ_ENABLE, REG_FILL_VALUE, REG_OUT_SHIFT};
       bit [31:0] write_masks[4] = '{32'h1FF, 32'hF, 32'hFF, 32'h1F};
@@ -1490,16 +1461,16 @@ package ngb_tb_tests_pkg;
       log.note("clean job after the resets");
       env.backpressure(1);
       env.load_kernels(job, env.board.kernels);
-      job_on_case(frame_case, job, "job after the resets");
+      env.job_on_case(frame_case, job, "job after the resets");
     endtask
 
     //-------------------------------------------------------------------------
     // Stream build
     //-------------------------------------------------------------------------
     task automatic test_stream_job();
-      ngb_case  frame_case = load_case("mixed_80x80");
+      ngb_case  frame_case = env.load_case("mixed_80x80");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(2);
       log.note("beats offered before START are not taken");
       env.arm_job(frame_case, job);
@@ -1520,9 +1491,9 @@ package ngb_tb_tests_pkg;
     endtask
 
     task automatic test_stream_before_tuser();
-      ngb_case  frame_case = load_case("mixed_64x64");
+      ngb_case  frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       void'(env.board.predict(frame_case, job));
       env.arm_job(frame_case, job);
@@ -1535,11 +1506,11 @@ package ngb_tb_tests_pkg;
     endtask
 
     task automatic test_stream_malformed(string fault);
-      ngb_case frame_case = load_case("mixed_64x64");
+      ngb_case frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       int unsigned aw_before;
       int unsigned index;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       void'(env.board.predict(frame_case, job));
       env.arm_job(frame_case, job);
@@ -1562,11 +1533,11 @@ package ngb_tb_tests_pkg;
       env.write(REG_ERR_CAUSE, 0);
       env.stream.clear();
       env.stream.taken = 0;
-      job_on_case(frame_case, job, "job after the malformed frame");
+      env.job_on_case(frame_case, job, "job after the malformed frame");
     endtask
 
     task automatic test_window_busy();
-      ngb_case frame_case = load_case("noisy_160x240");
+      ngb_case frame_case = env.load_case("noisy_160x240");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       phase_e phases[7] = '{
           PHASE_FILL,
@@ -1580,7 +1551,7 @@ package ngb_tb_tests_pkg;
       bit reached;
       bit error;
       bit [31:0] data;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       void'(env.board.predict(frame_case, job));
       env.arm_job(frame_case, job);
@@ -1604,11 +1575,11 @@ package ngb_tb_tests_pkg;
       env.expect_irq_status(IRQ_DONE, "window busy");
       env.check_done(job, "window busy");
       env.expect_read(REG_KVALID, 1, "KVALID after refused writes");
-      job_on_case(frame_case, job, "job after the refused window writes");
+      env.job_on_case(frame_case, job, "job after the refused window writes");
     endtask
 
     task automatic test_window_idle();
-      ngb_case frame_case = load_case("mixed_64x64");
+      ngb_case frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
       bit [31:0] expected[int];
       bit [31:0] data;
@@ -1671,7 +1642,7 @@ package ngb_tb_tests_pkg;
       log.note("restore the kernels and run a job");
       env.write_window(env.board.kernels);
       env.write(REG_KVALID, 1);
-      job_on_case(frame_case, job, "job after window accesses");
+      env.job_on_case(frame_case, job, "job after window accesses");
     endtask
 
   endclass
