@@ -136,7 +136,6 @@ package ngb_tb_pkg;
     endfunction
   endclass
 
-  // Sparse memory of 64-bit words
   // Check one burst address against the rules both AXI channels share
   function automatic void check_burst_rules(ngb_log log, string channel, bit [31:0] address,
                                             int unsigned length, logic [2:0] size,
@@ -163,6 +162,51 @@ package ngb_tb_pkg;
       log.fail($sformatf("%s 0x%08h: a fifth burst outstanding", channel, address));
   endfunction
 
+  // Error response over the one beat at an address
+  function automatic ngb_error_range_t beat_error(bit [31:0] address, bit [1:0] resp);
+    ngb_error_range_t range;
+    range.low  = address;
+    range.high = address + 7;
+    range.resp = resp;
+    return range;
+  endfunction
+
+  // Response to a burst: that of the first error range it touches, else OKAY
+  function automatic bit [1:0] range_response(ngb_error_range_t ranges[$], bit [31:0] address,
+                                              int unsigned length);
+    bit [31:0] last = address + 8 * (length + 1) - 1;
+    foreach (ranges[i]) begin
+      if (address <= ranges[i].high && last >= ranges[i].low) return ranges[i].resp;
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  // Start a stall now and then, return the cycle the current stall ends
+  function automatic int unsigned draw_stall(ngb_log log, int unsigned stall_until,
+                                             int unsigned percent, int unsigned low,
+                                             int unsigned high);
+    if (log.cycle >= stall_until && log.chance(percent) && log.chance(10))
+      return log.cycle + log.between(low, high);
+    return stall_until;
+  endfunction
+
+  // Read a file of 64-bit hex words, one a line, skipping lines without one
+  function automatic bit read_hex_words(ngb_log log, string path, output bit [63:0] words[$]);
+    int file;
+    string line;
+    bit [63:0] word;
+    words.delete();
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      log.fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fgets(line, file) > 0) if ($sscanf(line, "%h", word) == 1) words.push_back(word);
+    $fclose(file);
+    return 1;
+  endfunction
+
+  // Sparse memory of 64-bit words
   class ngb_memory;
     bit [63:0] words[bit [28:0]];
 
@@ -432,12 +476,7 @@ package ngb_tb_pkg;
     endfunction
 
     function bit [1:0] response_of(bit [31:0] address, int unsigned length);
-      bit [31:0] last = address + 8 * (length + 1) - 1;
-      foreach (error_ranges[i]) begin
-        if (address <= error_ranges[i].high && last >= error_ranges[i].low)
-          return error_ranges[i].resp;
-      end
-      return AXI_RESP_OKAY;
+      return range_response(error_ranges, address, length);
     endfunction
 
     // Drive the inputs for the next edge
@@ -446,10 +485,8 @@ package ngb_tb_pkg;
         reset();
         return;
       end
-      if (log.cycle >= ar_stall_until && log.chance(stall_percent) && log.chance(10))
-        ar_stall_until = log.cycle + log.between(stall_min, stall_max);
-      if (log.cycle >= r_stall_until && log.chance(stall_percent) && log.chance(10))
-        r_stall_until = log.cycle + log.between(stall_min, stall_max);
+      ar_stall_until = draw_stall(log, ar_stall_until, stall_percent, stall_min, stall_max);
+      r_stall_until = draw_stall(log, r_stall_until, stall_percent, stall_min, stall_max);
       vif.arready = log.cycle >= ar_stall_until && log.chance(ar_ready_percent);
       // Hold AR while a stray beat waits, so that no burst is outstanding when it arrives
       if (stray_pending) vif.arready = 1'b0;
@@ -754,12 +791,7 @@ package ngb_tb_pkg;
     endfunction
 
     function bit [1:0] response_of(bit [31:0] address, int unsigned length);
-      bit [31:0] last = address + 8 * (length + 1) - 1;
-      foreach (error_ranges[i]) begin
-        if (address <= error_ranges[i].high && last >= error_ranges[i].low)
-          return error_ranges[i].resp;
-      end
-      return AXI_RESP_OKAY;
+      return range_response(error_ranges, address, length);
     endfunction
 
     // Count unwritten bytes of the image and the map
@@ -783,12 +815,10 @@ package ngb_tb_pkg;
         reset();
         return;
       end
-      if (log.cycle >= aw_stall_until && log.chance(stall_percent) && log.chance(10))
-        aw_stall_until = log.cycle + log.between(stall_min, stall_max);
-      if (log.cycle >= w_stall_until && log.chance(stall_percent) && log.chance(10))
-        w_stall_until = log.cycle + log.between(stall_min, stall_max);
+      aw_stall_until = draw_stall(log, aw_stall_until, stall_percent, stall_min, stall_max);
+      w_stall_until = draw_stall(log, w_stall_until, stall_percent, stall_min, stall_max);
       vif.awready = log.cycle >= aw_stall_until && log.chance(aw_ready_percent);
-      vif.wready  = log.cycle >= w_stall_until && log.chance(w_ready_percent);
+      vif.wready = log.cycle >= w_stall_until && log.chance(w_ready_percent);
       if (b_valid) return;
       if (responses.size() > 0 && responses[0].ready_cycle <= log.cycle &&
           log.cycle >= b_stall_until) begin
@@ -1096,8 +1126,7 @@ package ngb_tb_pkg;
       int file;
       string line;
       string text = "";
-      int unsigned words = 0;
-      bit [63:0] word;
+      bit [63:0] words[$];
       name = case_name;
       file = $fopen({directory, "/", case_name, ".json"}, "r");
       if (file == 0) begin
@@ -1112,27 +1141,17 @@ package ngb_tb_pkg;
         log.fail($sformatf("%s.json: bad size %0d x %0d", case_name, width, height));
         return 0;
       end
-      file = $fopen({directory, "/", case_name, ".frame.hex"}, "r");
-      if (file == 0) begin
-        log.fail($sformatf("cannot open %s/%s.frame.hex", directory, case_name));
-        return 0;
-      end
-      while ($fgets(
-          line, file
-      ) > 0) begin
-        if ($sscanf(line, "%h", word) != 1) continue;
-        if (words < width * height / 8) begin
-          for (int i = 0; i < 8; i++) frame[8*words+i] = word[8*i+:8];
-        end
-        words++;
-      end
-      $fclose(file);
-      if (words != width * height / 8) begin
+      if (!read_hex_words(log, {directory, "/", case_name, ".frame.hex"}, words)) return 0;
+      if (words.size() != width * height / 8) begin
         log.fail($sformatf(
-                 "%s.frame.hex holds %0d words, expected %0d", case_name, words, width * height / 8
+                 "%s.frame.hex holds %0d words, expected %0d",
+                 case_name,
+                 words.size(),
+                 width * height / 8
                  ));
         return 0;
       end
+      foreach (words[w]) for (int i = 0; i < 8; i++) frame[8*w+i] = words[w][8*i+:8];
       return 1;
     endfunction
   endclass
@@ -1153,27 +1172,14 @@ package ngb_tb_pkg;
     endfunction
 
     function bit load_kernels(string path);
-      int file;
-      string line;
-      int unsigned words = 0;
-      bit [63:0] word;
-      file = $fopen(path, "r");
-      if (file == 0) begin
-        log.fail($sformatf("cannot open %s", path));
+      bit [63:0] words[$];
+      if (!read_hex_words(log, path, words)) return 0;
+      if (words.size() != KERNEL_BYTES / 8) begin
+        log.fail($sformatf("%s holds %0d words, expected %0d", path, words.size(), KERNEL_BYTES / 8
+                 ));
         return 0;
       end
-      while ($fgets(
-          line, file
-      ) > 0) begin
-        if ($sscanf(line, "%h", word) != 1) continue;
-        if (words < KERNEL_BYTES / 8) for (int i = 0; i < 8; i++) kernels[8*words+i] = word[8*i+:8];
-        words++;
-      end
-      $fclose(file);
-      if (words != KERNEL_BYTES / 8) begin
-        log.fail($sformatf("%s holds %0d words, expected %0d", path, words, KERNEL_BYTES / 8));
-        return 0;
-      end
+      foreach (words[w]) for (int i = 0; i < 8; i++) kernels[8*w+i] = words[w][8*i+:8];
       return 1;
     endfunction
 
@@ -1669,12 +1675,37 @@ package ngb_tb_pkg;
       load_kernels(job, board.kernels);
     endtask
 
-    // Full job on a case, bit exact
-    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
-      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
+    // Predict a job on a case, arm the bus models and write the job registers
+    task automatic prepare_job(ngb_case frame_case, ngb_job_t job);
       void'(board.predict(frame_case, job));
       arm_job(frame_case, job);
       write_job(job);
+    endtask
+
+    // Prepare a job and start it with every interrupt enabled, without waiting
+    task automatic start_job(ngb_case frame_case, ngb_job_t job);
+      prepare_job(frame_case, job);
+      write(REG_IRQ_ENABLE, 32'hF);
+      write(REG_CTRL, CMD_START);
+    endtask
+
+    // START a job that the configuration check refuses, expect the error at once
+    task automatic start_with_config_error(string what);
+      int unsigned start;
+      write(REG_IRQ_ENABLE, 32'hF);
+      start = log.cycle;
+      write(REG_CTRL, CMD_START);
+      wait_irq(20, what);
+      if (log.cycle - start > 8)
+        log.fail($sformatf("%s: interrupt %0d cycles after the START write", what, log.cycle - start
+                 ));
+      expect_irq_status(IRQ_ERROR, what);
+    endtask
+
+    // Full job on a case, bit exact
+    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
+      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
+      prepare_job(frame_case, job);
       run_job(job, IRQ_DONE, what);
       check_done(job, what);
       expect_read(REG_STATUS, 0, "STATUS after the job", STATUS_BUSY | STATUS_KLOAD_BUSY);

@@ -1243,7 +1243,6 @@ package ngb_tb_random_pkg;
     task automatic config_error(ngb_job_t job, string what);
       int unsigned ar_before = env.ar_valid_cycles;
       int unsigned aw_before = env.aw_valid_cycles + env.w_valid_cycles;
-      int unsigned start;
       bit [3:0] cause = CAUSE_ALIGN;
       int unsigned roll = log.below(6);
       if (roll == 0) job.width = 16 * log.between(4, 15) + log.between(1, 15);
@@ -1274,14 +1273,7 @@ package ngb_tb_random_pkg;
                cause
                ));
       env.write_job(job);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      start = log.cycle;
-      env.write(REG_CTRL, CMD_START);
-      env.wait_irq(20, what);
-      if (log.cycle - start > 8)
-        log.fail($sformatf("%s: interrupt %0d cycles after the START write", what, log.cycle - start
-                 ));
-      env.expect_irq_status(IRQ_ERROR, what);
+      env.start_with_config_error(what);
       expect_log(cause, 0, 1, what);
       if (env.ar_valid_cycles != ar_before || env.aw_valid_cycles + env.w_valid_cycles != aw_before)
         log.fail($sformatf("%s: bus traffic after a configuration error", what));

@@ -6,6 +6,17 @@ package ngb_tb_tests_pkg;
   import ngb_tb_cover_tests_pkg::*;
 
   class ngb_tests;
+    // Phases of a running job, in order
+    localparam phase_e JOB_PHASES[7] = '{
+        PHASE_FILL,
+        PHASE_PASS1,
+        PHASE_FIELD,
+        PHASE_PASS2,
+        PHASE_FILLIN,
+        PHASE_PASS3,
+        PHASE_DRAIN
+    };
+
     virtual ngb_tb_if vif;
     ngb_env env;
     ngb_log log;
@@ -290,20 +301,11 @@ package ngb_tb_tests_pkg;
     task automatic config_case(ngb_job_t job, bit kernels_valid, bit [3:0] cause, string what);
       int unsigned ar_before = env.ar_valid_cycles;
       int unsigned aw_before = env.aw_valid_cycles + env.w_valid_cycles;
-      int unsigned start;
-      bit [31:0] status;
       env.write(REG_IRQ_STATUS, 32'hF);
       env.write(REG_ERR_CAUSE, 0);
       env.write_job(job);
       env.write(REG_KVALID, kernels_valid);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      start = log.cycle;
-      env.write(REG_CTRL, CMD_START);
-      env.wait_irq(20, what);
-      if (log.cycle - start > 8)
-        log.fail($sformatf("%s: interrupt %0d cycles after the START write", what, log.cycle - start
-                 ));
-      env.expect_irq_status(IRQ_ERROR, what);
+      env.start_with_config_error(what);
       env.expect_error(cause, 0, what);
       env.expect_read(REG_STATUS, 0, {what, ": STATUS idle"}, STATUS_BUSY | 32'hF0);
       if (env.ar_valid_cycles != ar_before || env.aw_valid_cycles + env.w_valid_cycles != aw_before)
@@ -430,7 +432,6 @@ package ngb_tb_tests_pkg;
 
     task automatic test_kernel_load_error();
       ngb_job_t job = env.default_job(64, 64);
-      ngb_error_range_t range;
       bit [31:0] value;
       bit [31:0] burst_address;
       env.bring_up(job);
@@ -438,10 +439,7 @@ package ngb_tb_tests_pkg;
       env.reader.latency_min = 20;
       env.reader.latency_max = 40;
       log.note("kernel load with SLVERR in its middle");
-      range.low  = job.kernel_base + 3000;
-      range.high = job.kernel_base + 3007;
-      range.resp = AXI_RESP_SLVERR;
-      env.reader.error_ranges.push_back(range);
+      env.reader.error_ranges.push_back(beat_error(job.kernel_base + 3000, AXI_RESP_SLVERR));
       env.reader.set_kernels(job.kernel_base);
       env.write(REG_CTRL, CMD_KLOAD);
       env.wait_irq(40000, "failed kernel load");
@@ -473,19 +471,13 @@ package ngb_tb_tests_pkg;
     task automatic test_fill_read_error();
       ngb_case frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(80, 80);
-      ngb_error_range_t range;
       int unsigned aw_before;
       env.bring_up(job);
       env.backpressure(1);
       env.reader.latency_min = 10;
       env.reader.latency_max = 40;
-      range.low = job.frame_base + 80 * 37 + 16;
-      range.high = range.low + 7;
-      range.resp = AXI_RESP_SLVERR;
-      env.reader.error_ranges.push_back(range);
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
+      env.reader.error_ranges.push_back(beat_error(job.frame_base + 80 * 37 + 16, AXI_RESP_SLVERR));
+      env.prepare_job(frame_case, job);
       aw_before = env.aw_valid_cycles + env.w_valid_cycles;
       env.run_job(job, IRQ_ERROR, "frame read error");
       env.expect_error(CAUSE_READ, env.reader.first_error_address, "frame read error");
@@ -548,21 +540,12 @@ package ngb_tb_tests_pkg;
     endtask
 
     task automatic test_abort_phases();
-      ngb_case frame_case = env.load_case("noisy_160x240");
+      ngb_case  frame_case = env.load_case("noisy_160x240");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      phase_e phases[7] = '{
-          PHASE_FILL,
-          PHASE_PASS1,
-          PHASE_FIELD,
-          PHASE_PASS2,
-          PHASE_FILLIN,
-          PHASE_PASS3,
-          PHASE_DRAIN
-      };
       env.bring_up(job);
       env.backpressure(1);
       void'(env.board.predict(frame_case, job));
-      foreach (phases[i]) abort_in_phase(frame_case, job, phases[i], 1'b0);
+      foreach (JOB_PHASES[i]) abort_in_phase(frame_case, job, JOB_PHASES[i], 1'b0);
       env.job_on_case(frame_case, job, "job after the aborts");
     endtask
 
@@ -584,19 +567,13 @@ package ngb_tb_tests_pkg;
     task automatic test_write_error(bit [1:0] resp);
       ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
-      ngb_error_range_t range;
       string what = resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR";
       env.bring_up(job);
       env.backpressure(1);
       env.writer.latency_min = 10;
       env.writer.latency_max = 40;
-      range.low = job.image_base + 64 * 30 + 8;
-      range.high = range.low + 7;
-      range.resp = resp;
-      env.writer.error_ranges.push_back(range);
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
+      env.writer.error_ranges.push_back(beat_error(job.image_base + 64 * 30 + 8, resp));
+      env.prepare_job(frame_case, job);
       env.run_job(job, IRQ_ERROR, what);
       if (env.writer.error_responses == 0) log.fail($sformatf("%s: never injected", what));
       env.expect_error(CAUSE_WRITE, env.writer.first_error_address, what);
@@ -626,9 +603,7 @@ package ngb_tb_tests_pkg;
       env.backpressure(1);
       env.writer.latency_min = 10;
       env.writer.latency_max = 40;
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
+      env.prepare_job(frame_case, job);
       env.write(REG_CTRL, CMD_START);
       wait_phase(PHASE_PASS3, env.job_bound(job), reached);
       if (!reached) log.fail("pass 3 not seen before the reset");
@@ -674,11 +649,7 @@ package ngb_tb_tests_pkg;
       bit [31:0] status_after;
       env.bring_up(job);
       env.backpressure(1);
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      env.write(REG_CTRL, CMD_START);
+      env.start_job(frame_case, job);
       env.wait_cycles(200);
       env.read(REG_STATUS, status_before);
       env.write_refused(REG_CTRL, CMD_START, "START while busy");
@@ -721,11 +692,7 @@ package ngb_tb_tests_pkg;
       other.frame_base = 32'h0030_0000;
       other.image_base = 32'h0031_0000;
       other.map_base = 32'h0032_0000;
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      env.write(REG_CTRL, CMD_START);
+      env.start_job(frame_case, job);
       log.note("rewrite every job register at several points of the job");
       for (int i = 0; i < 4; i++) begin
         env.wait_cycles(i == 0 ? 1 : 1500);
@@ -1539,37 +1506,24 @@ package ngb_tb_tests_pkg;
     task automatic test_window_busy();
       ngb_case frame_case = env.load_case("noisy_160x240");
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      phase_e phases[7] = '{
-          PHASE_FILL,
-          PHASE_PASS1,
-          PHASE_FIELD,
-          PHASE_PASS2,
-          PHASE_FILLIN,
-          PHASE_PASS3,
-          PHASE_DRAIN
-      };
       bit reached;
       bit error;
       bit [31:0] data;
       env.bring_up(job);
       env.backpressure(1);
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      env.write(REG_CTRL, CMD_START);
-      foreach (phases[i]) begin
-        wait_phase(phases[i], env.job_bound(job), reached);
+      env.start_job(frame_case, job);
+      foreach (JOB_PHASES[i]) begin
+        wait_phase(JOB_PHASES[i], env.job_bound(job), reached);
         if (!reached) begin
-          log.fail($sformatf("phase %0d not seen in STATUS", phases[i]));
+          log.fail($sformatf("phase %0d not seen in STATUS", JOB_PHASES[i]));
           continue;
         end
         env.apb.write(WINDOW_BASE + 16 * (i * 37 % 400), 32'hDEAD_BEEF, error);
-        if (!error) log.fail($sformatf("window write in phase %0d not refused", phases[i]));
+        if (!error) log.fail($sformatf("window write in phase %0d not refused", JOB_PHASES[i]));
         env.apb.read(WINDOW_BASE + 4 * i, data, error);
-        if (!error) log.fail($sformatf("window read in phase %0d not refused", phases[i]));
+        if (!error) log.fail($sformatf("window read in phase %0d not refused", JOB_PHASES[i]));
         env.apb.write(REG_KVALID, 0, error);
-        if (!error) log.fail($sformatf("KVALID write in phase %0d not refused", phases[i]));
+        if (!error) log.fail($sformatf("KVALID write in phase %0d not refused", JOB_PHASES[i]));
       end
       env.wait_irq(env.job_bound(job), "window busy");
       env.expect_irq_status(IRQ_DONE, "window busy");
