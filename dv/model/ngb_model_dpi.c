@@ -41,6 +41,25 @@ static void copy_bytes_in(const svOpenArrayHandle handle, uint8_t *bytes, int co
   }
 }
 
+/* Job registers of a DPI call */
+static ngb_config_t make_config(unsigned int width, unsigned int height,
+                                unsigned int variance_threshold, unsigned int coherence_threshold,
+                                unsigned int target_deviation, unsigned int default_frequency,
+                                unsigned int output_shift, unsigned int output_offset,
+                                unsigned int fill_value) {
+  ngb_config_t config;
+  config.width = width;
+  config.height = height;
+  config.variance_threshold = variance_threshold;
+  config.coherence_threshold = coherence_threshold;
+  config.target_deviation = target_deviation;
+  config.default_frequency = default_frequency;
+  config.output_shift = output_shift;
+  config.output_offset = output_offset;
+  config.fill_value = fill_value;
+  return config;
+}
+
 NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
                             unsigned int variance_threshold, unsigned int coherence_threshold,
                             unsigned int target_deviation, unsigned int default_frequency,
@@ -58,15 +77,8 @@ NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
   int status;
   int i;
 
-  config.width = width;
-  config.height = height;
-  config.variance_threshold = variance_threshold;
-  config.coherence_threshold = coherence_threshold;
-  config.target_deviation = target_deviation;
-  config.default_frequency = default_frequency;
-  config.output_shift = output_shift;
-  config.output_offset = output_offset;
-  config.fill_value = fill_value;
+  config = make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
+                       default_frequency, output_shift, output_offset, fill_value);
 
   /* Check the array sizes against the register field bits */
   pixels = (int)((width & 0x1FF) * (height & 0x1FF));
@@ -403,16 +415,9 @@ NGB_DPI int ngb_dpi_run_set_job(unsigned int width, unsigned int height,
                                 unsigned int target_deviation, unsigned int default_frequency,
                                 unsigned int output_shift, unsigned int output_offset,
                                 unsigned int fill_value) {
-  ngb_config_t config;
-  config.width = width;
-  config.height = height;
-  config.variance_threshold = variance_threshold;
-  config.coherence_threshold = coherence_threshold;
-  config.target_deviation = target_deviation;
-  config.default_frequency = default_frequency;
-  config.output_shift = output_shift;
-  config.output_offset = output_offset;
-  config.fill_value = fill_value;
+  ngb_config_t config =
+      make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
+                  default_frequency, output_shift, output_offset, fill_value);
   if (!last_trace) {
     last_trace = (ngb_trace_t *)calloc(1, sizeof(ngb_trace_t));
     if (!last_trace) {
