@@ -597,24 +597,9 @@ uint32_t ngb_record(int orientation_bin, int frequency_bin, int foreground, uint
          ((mean & 255) << NGB_RECORD_MEAN_SHIFT) | ((gain & 255) << NGB_RECORD_GAIN_SHIFT);
 }
 
-/* Working state of one job */
+/* Working state of one job: the traced values of every block, then the filter inputs */
 typedef struct {
-  ngb_sums_t sums[NGB_MAX_BLOCKS];
-  int32_t vx[NGB_MAX_BLOCKS];
-  int32_t vy[NGB_MAX_BLOCKS];
-  uint32_t t[NGB_MAX_BLOCKS];
-  uint32_t coherence[NGB_MAX_BLOCKS];
-  int64_t sx[NGB_MAX_BLOCKS];
-  int64_t sy[NGB_MAX_BLOCKS];
-  uint8_t orientation[NGB_MAX_BLOCKS];
-  uint32_t mean[NGB_MAX_BLOCKS];
-  uint32_t variance[NGB_MAX_BLOCKS];
-  uint32_t gain[NGB_MAX_BLOCKS];
-  uint8_t raw_mask[NGB_MAX_BLOCKS];
-  uint8_t final_mask[NGB_MAX_BLOCKS];
-  uint32_t signature[NGB_MAX_BLOCKS][NGB_SIGNATURE_LENGTH];
-  int8_t measured_frequency[NGB_MAX_BLOCKS];
-  uint8_t frequency[NGB_MAX_BLOCKS];
+  ngb_trace_t values;
   int16_t kernel[NGB_MAX_BLOCKS][NGB_KERNEL_WINDOW];
   int8_t normalized[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
 } job_state_t;
@@ -636,6 +621,7 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
   uint32_t output_offset = config->output_offset & 0xFF;
   uint32_t fill_value = config->fill_value & 0xFF;
   job_state_t *state;
+  ngb_trace_t *values;
   int w;
   int h;
   int bw;
@@ -659,45 +645,46 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
   if (!state) {
     return -1;
   }
+  values = &state->values;
 
   /* Pass 1 sums, vector, coherence, mean, variance and gain */
   for (b = 0; b < blocks; b++) {
-    ngb_block_sums(frame, w, h, b / bw, b % bw, &state->sums[b]);
-    ngb_block_vector(&state->sums[b], &state->vx[b], &state->vy[b], &state->t[b]);
-    state->coherence[b] = ngb_coherence_of_vector(state->vx[b], state->vy[b], state->t[b]);
-    state->mean[b] = ngb_mean(state->sums[b].pixel_sum);
-    state->variance[b] = ngb_variance(state->sums[b].pixel_sum, state->sums[b].square_sum);
-    state->gain[b] = ngb_gain(state->variance[b], target_deviation);
-    state->raw_mask[b] = (uint8_t)ngb_raw_foreground(state->variance[b], state->coherence[b],
-                                                     variance_threshold, coherence_threshold);
+    ngb_block_sums(frame, w, h, b / bw, b % bw, &values->sums[b]);
+    ngb_block_vector(&values->sums[b], &values->vx[b], &values->vy[b], &values->t[b]);
+    values->coherence[b] = ngb_coherence_of_vector(values->vx[b], values->vy[b], values->t[b]);
+    values->mean[b] = ngb_mean(values->sums[b].pixel_sum);
+    values->variance[b] = ngb_variance(values->sums[b].pixel_sum, values->sums[b].square_sum);
+    values->gain[b] = ngb_gain(values->variance[b], target_deviation);
+    values->raw_mask[b] = (uint8_t)ngb_raw_foreground(values->variance[b], values->coherence[b],
+                                                      variance_threshold, coherence_threshold);
   }
 
   /* Smooth and bin the orientation */
   for (b = 0; b < blocks; b++) {
-    ngb_smooth(state->vx, state->vy, bw, bh, b / bw, b % bw, &state->sx[b], &state->sy[b]);
-    state->orientation[b] = (uint8_t)ngb_orientation_bin(state->sx[b], state->sy[b]);
+    ngb_smooth(values->vx, values->vy, bw, bh, b / bw, b % bw, &values->sx[b], &values->sy[b]);
+    values->orientation[b] = (uint8_t)ngb_orientation_bin(values->sx[b], values->sy[b]);
   }
 
   /* Close and open the mask */
-  ngb_morphology(state->raw_mask, bw, bh, state->final_mask);
+  ngb_morphology(values->raw_mask, bw, bh, values->final_mask);
 
   /* Pass 2 over foreground blocks, then fill-in */
   for (b = 0; b < blocks; b++) {
-    if (!state->final_mask[b]) {
-      state->measured_frequency[b] = NGB_FREQUENCY_NOT_VISITED;
+    if (!values->final_mask[b]) {
+      values->measured_frequency[b] = NGB_FREQUENCY_NOT_VISITED;
       continue;
     }
-    ngb_frequency_signature(frame, w, h, b / bw, b % bw, state->orientation[b],
-                            state->signature[b]);
-    state->measured_frequency[b] = (int8_t)ngb_frequency_bin(state->signature[b]);
+    ngb_frequency_signature(frame, w, h, b / bw, b % bw, values->orientation[b],
+                            values->signature[b]);
+    values->measured_frequency[b] = (int8_t)ngb_frequency_bin(values->signature[b]);
   }
-  ngb_fill_in(state->final_mask, state->measured_frequency, bw, bh, default_frequency,
-              state->frequency);
+  ngb_fill_in(values->final_mask, values->measured_frequency, bw, bh, default_frequency,
+              values->frequency);
 
   /* Write the records */
   for (b = 0; b < blocks; b++) {
-    records[b] = ngb_record(state->orientation[b], state->frequency[b], state->final_mask[b],
-                            state->coherence[b], state->mean[b], state->gain[b]);
+    records[b] = ngb_record(values->orientation[b], values->frequency[b], values->final_mask[b],
+                            values->coherence[b], values->mean[b], values->gain[b]);
   }
 
   /* Normalize every pixel with its own block */
@@ -705,14 +692,15 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
     for (x = 0; x < w; x++) {
       int block = (y / 16) * bw + x / 16;
       state->normalized[y * w + x] =
-          (int8_t)ngb_normalize(frame[y * w + x], state->mean[block], state->gain[block]);
+          (int8_t)ngb_normalize(frame[y * w + x], values->mean[block], values->gain[block]);
     }
   }
 
   /* Choose each foreground block's kernel */
   for (b = 0; b < blocks; b++) {
-    if (state->final_mask[b]) {
-      ngb_block_kernel(kernel_bytes, state->orientation[b], state->frequency[b], state->kernel[b]);
+    if (values->final_mask[b]) {
+      ngb_block_kernel(kernel_bytes, values->orientation[b], values->frequency[b],
+                       state->kernel[b]);
     }
   }
 
@@ -720,7 +708,7 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
   for (y = 0; y < h; y++) {
     for (x = 0; x < w; x++) {
       int block = (y / 16) * bw + x / 16;
-      if (!state->final_mask[block]) {
+      if (!values->final_mask[block]) {
         image[y * w + x] = (uint8_t)fill_value;
       } else {
         int64_t acc = ngb_correlate(state->normalized, w, h, y, x, state->kernel[block]);
@@ -731,27 +719,10 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
 
   /* Copy the intermediate values */
   if (trace) {
-    memset(trace, 0, sizeof(*trace));
-    trace->block_width = bw;
-    trace->block_height = bh;
-    memcpy(trace->sums, state->sums, sizeof(trace->sums));
-    memcpy(trace->vx, state->vx, sizeof(trace->vx));
-    memcpy(trace->vy, state->vy, sizeof(trace->vy));
-    memcpy(trace->t, state->t, sizeof(trace->t));
-    memcpy(trace->coherence, state->coherence, sizeof(trace->coherence));
-    memcpy(trace->sx, state->sx, sizeof(trace->sx));
-    memcpy(trace->sy, state->sy, sizeof(trace->sy));
-    memcpy(trace->orientation, state->orientation, sizeof(trace->orientation));
-    memcpy(trace->mean, state->mean, sizeof(trace->mean));
-    memcpy(trace->variance, state->variance, sizeof(trace->variance));
-    memcpy(trace->gain, state->gain, sizeof(trace->gain));
-    memcpy(trace->raw_mask, state->raw_mask, sizeof(trace->raw_mask));
-    memcpy(trace->final_mask, state->final_mask, sizeof(trace->final_mask));
-    memcpy(trace->signature, state->signature, sizeof(trace->signature));
-    memcpy(trace->measured_frequency, state->measured_frequency,
-           sizeof(trace->measured_frequency));
-    memcpy(trace->frequency, state->frequency, sizeof(trace->frequency));
-    memcpy(trace->records, records, sizeof(uint32_t) * (size_t)blocks);
+    values->block_width = bw;
+    values->block_height = bh;
+    memcpy(values->records, records, sizeof(uint32_t) * (size_t)blocks);
+    memcpy(trace, values, sizeof(*trace));
   }
 
   free(state);
