@@ -10,18 +10,16 @@ package ngb_tb_cover_tests_pkg;
     virtual ngb_tb_if vif;
     ngb_env env;
     ngb_log log;
-    string case_directory;
 
     // Write bursts seen on the bus, and the count outstanding at the last error response
     int unsigned aw_handshakes;
     int unsigned b_handshakes;
     int error_outstanding;
 
-    function new(virtual ngb_tb_if vif, ngb_env env, string case_directory);
+    function new(virtual ngb_tb_if vif, ngb_env env);
       this.vif = vif;
       this.env = env;
       this.log = env.log;
-      this.case_directory = case_directory;
     endfunction
 
     // Dispatch on the test name
@@ -34,34 +32,6 @@ package ngb_tb_cover_tests_pkg;
         "cover_qchannel_end": test_qchannel_end();
         default: log.fail($sformatf("unknown coverage test '%s'", name));
       endcase
-    endtask
-
-    function ngb_case load_case(string name);
-      ngb_case frame_case = new();
-      if (!frame_case.load(case_directory, name, log)) env.finish();
-      return frame_case;
-    endfunction
-
-    // Reset and load the kernels
-    task automatic bring_up(ngb_job_t job);
-      env.reset(8);
-      env.load_kernels(job, env.board.kernels);
-    endtask
-
-    // Full job on a case, bit exact
-    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
-      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.run_job(job, IRQ_DONE, what);
-      env.check_done(job, what);
-      log.note($sformatf(
-               "%s: done, %0d foreground blocks of %0d",
-               what,
-               env.board.foreground_blocks(),
-               (job.width / 16) * (job.height / 16)
-               ));
     endtask
 
     // Count write bursts on the bus, as the next rising edge sees them
@@ -87,14 +57,14 @@ package ngb_tb_cover_tests_pkg;
     // Frames for the data cover points
     //-------------------------------------------------------------------------
     task automatic frame_job(string name);
-      ngb_case  frame_case = load_case(name);
+      ngb_case  frame_case = env.load_case(name);
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      job_on_case(frame_case, job, name);
+      env.job_on_case(frame_case, job, name);
     endtask
 
     task automatic test_frames();
       ngb_job_t job = env.default_job(64, 64);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
       frame_job("cover_edges_64x64");
       frame_job("cover_fill_in_128x128");
@@ -108,7 +78,6 @@ package ngb_tb_cover_tests_pkg;
     task automatic write_error_job(ngb_case frame_case, bit [1:0] resp, int unsigned row,
                                    int unsigned latency, output int outstanding);
       ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
-      ngb_error_range_t range;
       string what = $sformatf(
           "%s at row %0d, response latency %0d",
           resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR",
@@ -118,14 +87,9 @@ package ngb_tb_cover_tests_pkg;
       env.writer.latency_min = latency;
       env.writer.latency_max = latency;
       env.writer.error_ranges.delete();
-      range.low  = job.image_base + job.width * row;
-      range.high = range.low + 7;
-      range.resp = resp;
-      env.writer.error_ranges.push_back(range);
+      env.writer.error_ranges.push_back(beat_error(job.image_base + job.width * row, resp));
       error_outstanding = -1;
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
+      env.prepare_job(frame_case, job);
       env.run_job(job, IRQ_ERROR, what);
       env.expect_error(CAUSE_WRITE, env.writer.first_error_address, what);
       env.check_partial(job, what);
@@ -135,13 +99,13 @@ package ngb_tb_cover_tests_pkg;
     endtask
 
     task automatic test_write_errors();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       bit [1:0] responses[2] = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
       int unsigned latencies[WRITE_LIMIT] = '{1, 100, 200, 500};
       bit seen[WRITE_LIMIT+1];
       int outstanding;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       fork
         watch_writes();
@@ -166,38 +130,29 @@ package ngb_tb_cover_tests_pkg;
       env.writer.error_ranges.delete();
       env.writer.latency_min = 1;
       env.writer.latency_max = 1;
-      job_on_case(frame_case, job, "job after the write errors");
+      env.job_on_case(frame_case, job, "job after the write errors");
     endtask
 
     //-------------------------------------------------------------------------
     // DECERR on reads of the frame and of the kernels
     //-------------------------------------------------------------------------
     task automatic test_read_errors();
-      ngb_case frame_case = load_case("small_80x80");
+      ngb_case frame_case = env.load_case("small_80x80");
       ngb_job_t job = env.default_job(80, 80);
-      ngb_error_range_t range;
       bit [31:0] value;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
 
       log.note("frame read with DECERR");
-      range.low  = job.frame_base + 80 * 41 + 24;
-      range.high = range.low + 7;
-      range.resp = AXI_RESP_DECERR;
-      env.reader.error_ranges.push_back(range);
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
+      env.reader.error_ranges.push_back(beat_error(job.frame_base + 80 * 41 + 24, AXI_RESP_DECERR));
+      env.prepare_job(frame_case, job);
       env.run_job(job, IRQ_ERROR, "frame read DECERR");
       env.expect_error(CAUSE_READ, env.reader.first_error_address, "frame read DECERR");
       env.write(REG_ERR_CAUSE, 0);
       env.reader.error_ranges.delete();
 
       log.note("kernel load with DECERR");
-      range.low  = job.kernel_base + 5000;
-      range.high = range.low + 7;
-      range.resp = AXI_RESP_DECERR;
-      env.reader.error_ranges.push_back(range);
+      env.reader.error_ranges.push_back(beat_error(job.kernel_base + 5000, AXI_RESP_DECERR));
       env.reader.set_kernels(job.kernel_base);
       env.write(REG_CTRL, CMD_KLOAD);
       env.wait_irq(40000, "kernel load DECERR");
@@ -209,7 +164,7 @@ package ngb_tb_cover_tests_pkg;
 
       log.note("reload the kernels and run a job");
       env.load_kernels(job, env.board.kernels);
-      job_on_case(frame_case, job, "job after the read errors");
+      env.job_on_case(frame_case, job, "job after the read errors");
     endtask
 
     //-------------------------------------------------------------------------
@@ -239,13 +194,12 @@ package ngb_tb_cover_tests_pkg;
     endtask
 
     task automatic test_ignored_commands();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
-      ngb_error_range_t range;
       bit [31:0] status;
       bit accepted;
       int unsigned start;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
 
       log.note("ABORT and a Q-channel request during a kernel load");
@@ -267,15 +221,8 @@ package ngb_tb_cover_tests_pkg;
       log.note("ABORT during the abort drain of a write error");
       env.writer.latency_min = 150;
       env.writer.latency_max = 150;
-      range.low = job.image_base + 64 * 20;
-      range.high = range.low + 7;
-      range.resp = AXI_RESP_SLVERR;
-      env.writer.error_ranges.push_back(range);
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      env.write(REG_CTRL, CMD_START);
+      env.writer.error_ranges.push_back(beat_error(job.image_base + 64 * 20, AXI_RESP_SLVERR));
+      env.start_job(frame_case, job);
       start = log.cycle;
       do begin
         env.read(REG_STATUS, status);
@@ -296,7 +243,7 @@ package ngb_tb_cover_tests_pkg;
       log.note("ABORT when idle");
       env.write(REG_CTRL, CMD_ABORT);
       env.expect_read(REG_IRQ_STATUS, 0, "ABORT with no job is ignored");
-      job_on_case(frame_case, job, "job after the ignored commands");
+      env.job_on_case(frame_case, job, "job after the ignored commands");
     endtask
 
     //-------------------------------------------------------------------------
@@ -305,7 +252,7 @@ package ngb_tb_cover_tests_pkg;
     // A request decided in the cycle a job ends must be denied, and an
     // accepted request must never see a status bit set after it
     task automatic test_qchannel_end();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int unsigned start;
       int unsigned length;
@@ -313,7 +260,7 @@ package ngb_tb_cover_tests_pkg;
       bit accepted;
       bit [31:0] status;
       string answer;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       void'(env.board.predict(frame_case, job));
 
@@ -352,7 +299,7 @@ package ngb_tb_cover_tests_pkg;
         env.check_done(job, $sformatf("job with a request at offset %0d", offset));
         env.expect_irq_status(IRQ_DONE, "job with a request near its end");
       end
-      job_on_case(frame_case, job, "job after the requests");
+      env.job_on_case(frame_case, job, "job after the requests");
     endtask
   endclass
 

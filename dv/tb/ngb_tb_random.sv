@@ -30,7 +30,6 @@ package ngb_tb_random_pkg;
     virtual ngb_tb_if vif;
     ngb_env env;
     ngb_log log;
-    string case_directory;
     ngb_case sources[$];
     ngb_case frame_case;
     bit [31:0] kernel_base;
@@ -49,11 +48,10 @@ package ngb_tb_random_pkg;
     int abort_after_error = -1;
     ngb_job_t queued_registers;
 
-    function new(virtual ngb_tb_if vif, ngb_env env, string case_directory);
+    function new(virtual ngb_tb_if vif, ngb_env env);
       this.vif = vif;
       this.env = env;
       this.log = env.log;
-      this.case_directory = case_directory;
       frame_case = new();
       kernel_base = 32'h0002_0F10;
     endfunction
@@ -63,11 +61,7 @@ package ngb_tb_random_pkg;
     //-------------------------------------------------------------------------
     // Load the prints that frames are cropped from
     function void load_sources(string names[$]);
-      foreach (names[i]) begin
-        ngb_case source = new();
-        if (!source.load(case_directory, names[i], log)) env.finish();
-        sources.push_back(source);
-      end
+      foreach (names[i]) sources.push_back(env.load_case(names[i]));
     endfunction
 
     // Mix the tests' kernels with negated, random, extreme and tiny ones, and put junk in the
@@ -1249,7 +1243,6 @@ package ngb_tb_random_pkg;
     task automatic config_error(ngb_job_t job, string what);
       int unsigned ar_before = env.ar_valid_cycles;
       int unsigned aw_before = env.aw_valid_cycles + env.w_valid_cycles;
-      int unsigned start;
       bit [3:0] cause = CAUSE_ALIGN;
       int unsigned roll = log.below(6);
       if (roll == 0) job.width = 16 * log.between(4, 15) + log.between(1, 15);
@@ -1280,14 +1273,7 @@ package ngb_tb_random_pkg;
                cause
                ));
       env.write_job(job);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      start = log.cycle;
-      env.write(REG_CTRL, CMD_START);
-      env.wait_irq(20, what);
-      if (log.cycle - start > 8)
-        log.fail($sformatf("%s: interrupt %0d cycles after the START write", what, log.cycle - start
-                 ));
-      env.expect_irq_status(IRQ_ERROR, what);
+      env.start_with_config_error(what);
       expect_log(cause, 0, 1, what);
       if (env.ar_valid_cycles != ar_before || env.aw_valid_cycles + env.w_valid_cycles != aw_before)
         log.fail($sformatf("%s: bus traffic after a configuration error", what));
