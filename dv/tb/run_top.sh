@@ -53,7 +53,8 @@ build_jobs=${BUILD_JOBS:-2}
 opt_fast=-O1
 opt_slow=-O0
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
-  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_cover.sv
+  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv
+  dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_cover.sv
   dv/tb/ngb_tb_cover_bind.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
@@ -71,6 +72,11 @@ stream_tests=(stream_job stream_before_tuser stream_tlast_missing stream_tlast_e
 # Coverage tests
 mem_tests+=(cover_frames cover_write_errors cover_read_errors cover_ignored_commands
   cover_qchannel_end)
+
+# Collision tests: requests that meet on one register or resource
+mem_tests+=(collide_irq_clear collide_error_log collide_abort_error collide_abort_read_error
+  collide_abort_end collide_qchannel_kload collide_qchannel_denied)
+stream_tests+=(stream_collide_irq_clear stream_collide_qchannel_denied stream_collide_window)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls)

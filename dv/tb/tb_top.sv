@@ -1,6 +1,7 @@
 // Ningbo-GFB top-level testbench
 module tb_top;
   import ngb_tb_tests_pkg::*;
+  import ngb_tb_collide_tests_pkg::*;
 
   localparam int HALF_PERIOD = 5;
 
@@ -129,8 +130,16 @@ module tb_top;
   // Run the test named by +TEST
   initial begin
     ngb_tests tests;
-    tests = new(bus);
-    tests.run();
+    ngb_collide_tests collide_tests;
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "";
+    if (ngb_collide_tests::owns(name)) begin
+      collide_tests = new(bus);
+      collide_tests.run();
+    end else begin
+      tests = new(bus);
+      tests.run();
+    end
   end
 
 endmodule

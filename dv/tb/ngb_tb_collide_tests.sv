@@ -1,0 +1,1165 @@
+// Ningbo-GFB collision tests
+package ngb_tb_collide_tests_pkg;
+  import ngb_pkg::*;
+  import ngb_tb_pkg::*;
+
+  class ngb_collide_tests;
+    virtual ngb_tb_if vif;
+    ngb_env env;
+    ngb_log log;
+    string test_name;
+    string case_directory;
+    int unsigned seed;
+
+    // Port events, stamped with the edge that sees them
+    int unsigned irq_rise;
+    int unsigned b_first_edge;
+    int unsigned b_last_edge;
+    int unsigned b_handshakes;
+    int unsigned r_first_edge;
+    int unsigned r_handshakes;
+    bit stall_b_when_written;
+    int unsigned written_edge;
+
+    function new(virtual ngb_tb_if vif);
+      this.vif = vif;
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+      if (!$value$plusargs("CASES=%s", case_directory)) case_directory = "dv/tests/cases";
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      env = new(vif, seed);
+      log = env.log;
+      stall_b_when_written = 1'b0;
+    endfunction
+
+    // Tests of this class
+    static function bit owns(string name);
+      return (name.len() > 8 && name.substr(0, 7) == "collide_") ||
+          (name.len() > 15 && name.substr(0, 14) == "stream_collide_");
+    endfunction
+
+    // Dispatch on +TEST
+    task automatic run();
+      fork
+        env.run_clock();
+        watch();
+      join_none
+      log.note($sformatf("test %s, seed %0d", test_name, seed));
+      if (!env.board.load_kernels({case_directory, "/kernels.hex"})) env.finish();
+      env.cycle_limit = 4_000_000;
+      case (test_name)
+        "collide_irq_clear", "stream_collide_irq_clear": test_irq_clear();
+        "collide_error_log": test_error_log();
+        "collide_abort_error": test_abort_error();
+        "collide_abort_read_error": test_abort_read_error();
+        "collide_abort_end": test_abort_end();
+        "collide_qchannel_kload": test_qchannel_kload();
+        "collide_qchannel_denied", "stream_collide_qchannel_denied": test_qchannel_denied();
+        "stream_collide_window": test_window_stopped();
+        default: log.fail($sformatf("unknown collision test '%s'", test_name));
+      endcase
+      env.wait_cycles(10);
+      env.finish();
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Helpers
+    //-------------------------------------------------------------------------
+    function ngb_case load_case(string name);
+      ngb_case frame_case = new();
+      if (!frame_case.load(case_directory, name, log)) env.finish();
+      return frame_case;
+    endfunction
+
+    // Reset and load the kernels
+    task automatic bring_up(ngb_job_t job);
+      env.reset(8);
+      env.load_kernels(job, env.board.kernels);
+    endtask
+
+    // Full job on a case, bit exact
+    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
+      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
+      void'(env.board.predict(frame_case, job));
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.run_job(job, IRQ_DONE, what);
+      env.check_done(job, what);
+    endtask
+
+    // Record o_irq rises and B handshakes. A sample taken 3 ns after falling edge k sees the
+    // outputs of rising edge k - 1 and the inputs that rising edge k will take.
+    task automatic watch();
+      bit irq_before = 1'b0;
+      forever begin
+        @(negedge vif.clk);
+        #3;
+        if (vif.irq === 1'b1 && !irq_before && irq_rise == 0) irq_rise = log.cycle - 1;
+        irq_before = vif.irq === 1'b1;
+        if (vif.rst_n === 1'b1 && vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+          if (b_handshakes == 0) b_first_edge = log.cycle;
+          b_last_edge = log.cycle;
+          b_handshakes++;
+        end
+        if (vif.rst_n === 1'b1 && vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
+          if (r_handshakes == 0) r_first_edge = log.cycle;
+          r_handshakes++;
+        end
+        // Hold every further write response once the image and map are complete
+        if (stall_b_when_written && env.writer.unwritten_bytes() == 0) begin
+          env.writer.b_stall_until = 32'hFFFF_FFFF;
+          written_edge = log.cycle;
+          stall_b_when_written = 1'b0;
+        end
+      end
+    endtask
+
+    // Clear the event stamps before an action
+    function void clear_events();
+      irq_rise = 0;
+      b_first_edge = 0;
+      b_last_edge = 0;
+      b_handshakes = 0;
+      r_first_edge = 0;
+      r_handshakes = 0;
+    endfunction
+
+    // Edge at which the status bit behind o_irq was set. o_irq rises one edge after the status.
+    function int unsigned status_edge();
+      return irq_rise - 1;
+    endfunction
+
+    // Run one APB access whose transfer is at rising edge target, with no wait states. With
+    // chain set the bus is not idled, so the next access may set up at once.
+    task automatic apb_on(bit write, bit [13:0] address, bit [31:0] data, int unsigned target,
+                          bit chain, output bit error, output bit [31:0] rdata,
+                          output int unsigned transfer_edge, input bit [3:0] strobe = 4'hF);
+      int unsigned waits = 0;
+      @(negedge vif.clk);
+      #3;
+      if (log.cycle + 1 > target)
+        log.fail(
+            $sformatf(
+            "APB access to 0x%04h: edge %0d already passed (now %0d)", address, target, log.cycle));
+      while (log.cycle + 1 < target) begin
+        @(negedge vif.clk);
+        #3;
+      end
+      // Set up in the cycle before the transfer
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = address;
+      vif.pwdata = data;
+      vif.pstrb = write ? strobe : 4'h0;
+      vif.pprot = 3'b000;
+      @(negedge vif.clk);
+      #3;
+      vif.penable = 1'b1;
+      #1;
+      while (vif.pready !== 1'b1 && waits < 100) begin
+        waits++;
+        @(negedge vif.clk);
+        #4;
+      end
+      transfer_edge = log.cycle;
+      rdata = vif.prdata;
+      error = vif.pslverr;
+      if (waits != 0)
+        log.fail($sformatf(
+                 "APB access to 0x%04h took %0d wait states, expected none", address, waits));
+      if (!chain) begin
+        @(negedge vif.clk);
+        env.apb.idle();
+      end
+    endtask
+
+    // Clear the interrupt status and the error log
+    task automatic clear_status();
+      env.write(REG_IRQ_STATUS, 32'hF);
+      env.write(REG_ERR_CAUSE, 0);
+      env.wait_cycles(3);
+    endtask
+
+    //-------------------------------------------------------------------------
+    // IRQ_STATUS cleared in the cycle its bit is set
+    //-------------------------------------------------------------------------
+    // The action that sets a status bit: a good job, a kernel load or a START with a bad size
+    typedef enum int {
+      ACTION_JOB,
+      ACTION_KLOAD,
+      ACTION_SIZE_ERROR
+    } action_e;
+
+    function string action_name(action_e action);
+      case (action)
+        ACTION_JOB: return "job end";
+        ACTION_KLOAD: return "kernel load end";
+        default: return "START with a bad size";
+      endcase
+    endfunction
+
+    // Prepare the action, so that it runs the same way every time
+    task automatic arm_action(action_e action, ngb_case frame_case, ngb_job_t job);
+      case (action)
+        ACTION_JOB: begin
+          env.arm_job(frame_case, job);
+          env.write_job(job);
+        end
+        ACTION_KLOAD: begin
+          env.place_kernels(env.board.kernels, job.kernel_base);
+          env.reader.set_kernels(job.kernel_base);
+          env.write(REG_KERNEL_BASE, job.kernel_base);
+        end
+        default: begin
+          env.write_job(job);
+          env.write(REG_WIDTH, 48);
+        end
+      endcase
+    endtask
+
+    // Issue the command of an action at a given edge
+    task automatic issue_action(action_e action, int unsigned target, bit chain,
+                                output int unsigned transfer_edge);
+      bit error;
+      bit [31:0] rdata;
+      apb_on(1'b1, REG_CTRL, action == ACTION_KLOAD ? CMD_KLOAD : CMD_START, target, chain, error,
+             rdata, transfer_edge);
+      if (error) log.fail($sformatf("%s: command refused", action_name(action)));
+    endtask
+
+    function bit [31:0] action_bit(action_e action);
+      case (action)
+        ACTION_JOB: return IRQ_DONE;
+        ACTION_KLOAD: return IRQ_KLOAD_DONE;
+        default: return IRQ_ERROR;
+      endcase
+    endfunction
+
+    // Sweep a write-one-to-clear of the action's status bit across the edge that sets it
+    task automatic clear_race(action_e action, ngb_case frame_case, ngb_job_t job);
+      string what = action_name(action);
+      bit [31:0] mask = action_bit(action);
+      int unsigned start_edge;
+      int unsigned length;
+      int unsigned bound = action == ACTION_JOB ? env.job_bound(job) : 40000;
+      bit [31:0] status;
+      bit seen_same = 1'b0;
+      bit seen_before = 1'b0;
+      bit seen_after = 1'b0;
+
+      log.note($sformatf("%s: measure from the command to the status bit", what));
+      void'(env.board.predict(frame_case, job));
+      clear_status();
+      env.write(REG_IRQ_ENABLE, mask);
+      arm_action(action, frame_case, job);
+      clear_events();
+      issue_action(action, log.cycle + 4, 1'b0, start_edge);
+      env.wait_irq(bound, what);
+      env.wait_idle(bound, what);
+      length = status_edge() - start_edge;
+      log.note($sformatf("%s: status bit set %0d edges after the command", what, length));
+      if (action == ACTION_JOB) env.check_done(job, what);
+      clear_status();
+
+      for (int offset = -3; offset <= 3; offset++) begin
+        int unsigned target;
+        int unsigned clear_edge;
+        int delta;
+        bit error;
+        bit [31:0] rdata;
+        bit expected;
+        string step = $sformatf("%s, clear aimed %0d edges from the set", what, offset);
+        if (int'(length) + offset < 2) continue;
+        arm_action(action, frame_case, job);
+        clear_events();
+        target = log.cycle + 6;
+        issue_action(action, target, int'(length) + offset == 2, start_edge);
+        apb_on(1'b1, REG_IRQ_STATUS, mask, start_edge + length + offset, 1'b0, error, rdata,
+               clear_edge);
+        if (error) log.fail($sformatf("%s: IRQ_STATUS write got PSLVERR", step));
+        // Wait for the bit, which must become visible in every case
+        for (int i = 0; i < bound && irq_rise == 0; i++) env.wait_cycles(1);
+        env.wait_idle(bound, step);
+        env.wait_cycles(4);
+        env.read(REG_IRQ_STATUS, status);
+        if (irq_rise == 0) begin
+          log.fail($sformatf(
+                   "%s: the status bit was never visible on o_irq, IRQ_STATUS 0x%0h (set lost)",
+                   step,
+                   status
+                   ));
+          clear_status();
+          continue;
+        end
+        delta = int'(clear_edge) - int'(status_edge());
+        expected = delta <= 0;
+        log.note($sformatf(
+                 "%s: clear at edge %0d, set at edge %0d (%0d), IRQ_STATUS 0x%0h afterwards",
+                 step,
+                 clear_edge,
+                 status_edge(),
+                 delta,
+                 status
+                 ));
+        if (delta == 0) seen_same = 1'b1;
+        if (delta < 0) seen_before = 1'b1;
+        if (delta > 0) seen_after = 1'b1;
+        if (((status & mask) != 0) != expected)
+          log.fail($sformatf(
+                   "%s: clear %0d edges after the set left IRQ_STATUS 0x%0h, expected the bit %s",
+                   step,
+                   delta,
+                   status,
+                   expected ? "set" : "clear"
+                   ));
+        if ((status & ~mask) != 0)
+          log.fail($sformatf("%s: IRQ_STATUS 0x%0h has other bits set", step, status));
+        if (action == ACTION_JOB) env.check_done(job, step);
+        clear_status();
+      end
+      if (!seen_same)
+        log.fail($sformatf(
+                 "%s: no clear landed in the cycle of the set, the check did not run", what));
+      // A clear cannot come before the set of a configuration error, two edges after START
+      if ((!seen_before && action != ACTION_SIZE_ERROR) || !seen_after)
+        log.fail($sformatf("%s: the sweep did not reach both sides of the set", what));
+    endtask
+
+    task automatic test_irq_clear();
+      ngb_case  frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      bring_up(job);
+      env.backpressure(0);
+      log.note("write-one-to-clear in the cycle DONE is set");
+      clear_race(ACTION_JOB, frame_case, job);
+      log.note("write-one-to-clear in the cycle ERROR is set by a configuration check");
+      clear_race(ACTION_SIZE_ERROR, frame_case, job);
+`ifndef NGB_STREAM
+      log.note("write-one-to-clear in the cycle KLOAD_DONE is set");
+      clear_race(ACTION_KLOAD, frame_case, job);
+`endif
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      job_on_case(frame_case, job, "job after the races");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Error log cleared while an error arrives, and read while one is logged
+    //-------------------------------------------------------------------------
+    // Clear the log at each edge from 2 to 6 after a START with a bad size. With prefill the
+    // log already holds ALIGN. Return the last offset that kept the new error, -1 if none.
+    task automatic log_race(ngb_job_t job, bit prefill, output int boundary);
+      string what = prefill ? "log holding ALIGN" : "empty log";
+      bit [31:0] cause;
+      bit [31:0] address;
+      bit stored_seen = 1'b0;
+      bit cleared_seen = 1'b0;
+      bit cleared_before = 1'b0;
+      boundary = -1;
+      for (int offset = 2; offset <= 6; offset++) begin
+        int unsigned start_edge;
+        int unsigned clear_edge;
+        bit error;
+        bit [31:0] rdata;
+        string step = $sformatf("%s, clear %0d edges after START", what, offset);
+        clear_status();
+        env.write_job(job);
+        if (prefill) begin
+          env.write(REG_IMAGE_BASE, job.image_base | 4);
+          env.write(REG_CTRL, CMD_START);
+          env.wait_cycles(10);
+          env.expect_read(REG_ERR_CAUSE, CAUSE_ALIGN, {step, ": prefilled log"});
+          env.write(REG_IRQ_STATUS, 32'hF);
+          env.write(REG_IMAGE_BASE, job.image_base);
+        end
+        env.write(REG_WIDTH, 48);
+        env.write(REG_IRQ_ENABLE, IRQ_ERROR);
+        clear_events();
+        apb_on(1'b1, REG_CTRL, CMD_START, log.cycle + 4, offset == 2, error, rdata, start_edge);
+        apb_on(1'b1, REG_ERR_CAUSE, 0, start_edge + offset, 1'b0, error, rdata, clear_edge);
+        env.wait_cycles(10);
+        env.read(REG_ERR_CAUSE, cause);
+        env.read(REG_ERR_ADDR, address);
+        log.note($sformatf(
+                 "%s: ERROR set at edge %0d, clear at %0d, ERR_CAUSE 0x%0h ERR_ADDR 0x%0h",
+                 step,
+                 status_edge() - start_edge,
+                 clear_edge - start_edge,
+                 cause,
+                 address
+                 ));
+        if (irq_rise == 0) log.fail($sformatf("%s: ERROR never reached o_irq", step));
+        if (address != 0) log.fail($sformatf("%s: ERR_ADDR 0x%08h, expected 0", step, address));
+        if (cause == CAUSE_SIZE) begin
+          stored_seen = 1'b1;
+          if (cleared_before)
+            log.fail($sformatf("%s: error kept after an earlier clear lost it", step));
+          boundary = offset;
+        end else if (cause == 0) begin
+          cleared_seen   = 1'b1;
+          cleared_before = 1'b1;
+        end else begin
+          log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected SIZE alone or an empty log", step, cause
+                   ));
+        end
+      end
+      if (!stored_seen || !cleared_seen)
+        log.fail($sformatf(
+                 "%s: the clears did not reach both sides of the logging edge, the check did not run",
+                 what
+                 ));
+      clear_status();
+      env.write_job(job);
+    endtask
+
+    // Poll the log during a job whose write responses all fail
+    task automatic log_reads(ngb_case frame_case, ngb_job_t job);
+      ngb_error_range_t range;
+      bit [31:0] cause_seen = 0;
+      bit [31:0] address_seen = 0;
+      bit [31:0] value;
+      int unsigned reads = 0;
+      int unsigned first_set = 0;
+      clear_status();
+      env.writer.latency_min = 30;
+      env.writer.latency_max = 30;
+      range.low = job.image_base;
+      range.high = job.image_base + job.width * job.height - 1;
+      range.resp = AXI_RESP_SLVERR;
+      env.writer.error_ranges.push_back(range);
+      void'(env.board.predict(frame_case, job));
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      env.write(REG_CTRL, CMD_START);
+      while (vif.irq !== 1'b1 && reads < 200000) begin
+        env.read(REG_ERR_CAUSE, value);
+        reads++;
+        if (value != 0 && cause_seen == 0) first_set = reads;
+        if (cause_seen != 0 && (value[3:0] != cause_seen[3:0] || value[8] < cause_seen[8]))
+          log.fail($sformatf("log reads: ERR_CAUSE went from 0x%0h to 0x%0h", cause_seen, value));
+        if (value != 0 && value[3:0] != CAUSE_WRITE)
+          log.fail($sformatf("log reads: ERR_CAUSE 0x%0h, expected WRITE", value));
+        cause_seen = value;
+        env.read(REG_ERR_ADDR, value);
+        reads++;
+        if (address_seen != 0 && value != address_seen)
+          log.fail($sformatf("log reads: ERR_ADDR went from 0x%08h to 0x%08h", address_seen, value
+                   ));
+        if (cause_seen != 0 && value != env.writer.first_error_address)
+          log.fail($sformatf(
+                   "log reads: ERR_ADDR 0x%08h after the cause was seen, expected 0x%08h",
+                   value,
+                   env.writer.first_error_address
+                   ));
+        address_seen = value;
+      end
+      env.wait_irq(env.job_bound(job), "log reads");
+      env.expect_irq_status(IRQ_ERROR, "log reads");
+      env.read(REG_ERR_CAUSE, value);
+      log.note($sformatf(
+               "log reads: %0d reads, the cause first seen at read %0d, ERR_CAUSE 0x%0h at the end, %0d error responses",
+               reads,
+               first_set,
+               value,
+               env.writer.error_responses
+               ));
+      if (value[3:0] != CAUSE_WRITE || value[8] != (env.writer.error_responses > 1))
+        log.fail($sformatf(
+                 "log reads: ERR_CAUSE 0x%0h after %0d error responses",
+                 value,
+                 env.writer.error_responses
+                 ));
+      env.expect_read(REG_ERR_ADDR, env.writer.first_error_address, "log reads: ERR_ADDR");
+      env.check_partial(job, "log reads");
+      log.note("a write with no strobes clears the log");
+      env.write(REG_ERR_CAUSE, 32'hFFFF_FFFF, 4'h0);
+      env.expect_read(REG_ERR_CAUSE, 0, "ERR_CAUSE after a write with no strobes");
+      env.expect_read(REG_ERR_ADDR, 0, "ERR_ADDR after a write with no strobes");
+      env.writer.error_ranges.delete();
+      env.writer.latency_min = 1;
+      env.writer.latency_max = 1;
+      clear_status();
+    endtask
+
+    task automatic test_error_log();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int empty_boundary;
+      int full_boundary;
+      bring_up(job);
+      env.backpressure(0);
+      log.note("clear the log in the cycles around a configuration error");
+      log_race(job, 1'b0, empty_boundary);
+      log_race(job, 1'b1, full_boundary);
+      log.note($sformatf(
+               "last clear that kept the error: %0d edges after START with an empty log, %0d with a full one",
+               empty_boundary,
+               full_boundary
+               ));
+      if (empty_boundary != full_boundary)
+        log.fail("the error is kept up to a different clear edge when the log was full");
+      log.note("read the log while a write error is logged");
+      log_reads(frame_case, job);
+      job_on_case(frame_case, job, "job after the log tests");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // ABORT against a write error
+    //-------------------------------------------------------------------------
+    // Hold the write responses, which all fail, release them at one edge and place the ABORT
+    // offset edges from it. Return 1 if the job ended ABORTED.
+    task automatic abort_error_case(ngb_case frame_case, ngb_job_t job, int offset,
+                                    output bit aborted);
+      ngb_error_range_t range;
+      int unsigned release_edge;
+      int unsigned abort_edge;
+      int unsigned start;
+      bit error;
+      bit [31:0] rdata;
+      bit [31:0] status;
+      bit [31:0] cause;
+      string what = $sformatf("ABORT %0d edges from the first error response", offset);
+      aborted = 1'b0;
+      clear_status();
+      env.writer.error_ranges.delete();
+      range.low  = job.image_base;
+      range.high = job.image_base + job.width * job.height - 1;
+      range.resp = AXI_RESP_SLVERR;
+      env.writer.error_ranges.push_back(range);
+      range.low  = job.map_base;
+      range.high = job.map_base + 4 * (job.width / 16) * (job.height / 16) - 1;
+      env.writer.error_ranges.push_back(range);
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      env.writer.b_stall_until = 32'hFFFF_FFFF;
+      clear_events();
+      env.write(REG_CTRL, CMD_START);
+      start = log.cycle;
+      while (env.writer.responses.size() == 0 && log.cycle - start < env.job_bound(
+          job
+      ))
+        env.wait_cycles(1);
+      if (env.writer.responses.size() == 0) begin
+        log.fail($sformatf("%s: no write burst completed", what));
+        env.writer.b_stall_until = 0;
+        return;
+      end
+      release_edge = log.cycle + 60;
+      abort_edge   = release_edge + offset;
+      // Release at the rising edge release_edge, and place the ABORT
+      fork
+        begin
+          // Change the stall after the bus models drove this cycle, before they drive the next
+          @(negedge vif.clk);
+          #3;
+          while (log.cycle + 1 < release_edge) begin
+            @(negedge vif.clk);
+            #3;
+          end
+          env.writer.b_stall_until = release_edge - 1;
+        end
+        begin
+          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
+          env.writer.stop_cycle = abort_edge + 4;
+        end
+      join
+      env.wait_irq(env.job_bound(job), what);
+      env.wait_idle(env.job_bound(job), what);
+      env.read(REG_IRQ_STATUS, status);
+      env.read(REG_ERR_CAUSE, cause);
+      log.note($sformatf(
+               "%s: first response at edge %0d, ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h, %0d error responses",
+               what,
+               b_first_edge,
+               abort_edge,
+               int'(abort_edge) - int'(b_first_edge),
+               status,
+               cause,
+               env.writer.error_responses
+               ));
+      if (b_first_edge != release_edge)
+        log.fail($sformatf(
+                 "%s: first response at edge %0d, released at %0d", what, b_first_edge, release_edge
+                 ));
+      if (error) log.fail($sformatf("%s: ABORT got PSLVERR", what));
+      if (status != IRQ_ERROR && status != IRQ_ABORTED)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR or ABORTED alone", what, status));
+      aborted = status == IRQ_ABORTED;
+      // The error reaches the log whichever came first
+      if (cause[3:0] != CAUSE_WRITE || cause[8] != (env.writer.error_responses > 1))
+        log.fail($sformatf(
+                 "%s: ERR_CAUSE 0x%0h after %0d error responses, expected WRITE",
+                 what,
+                 cause,
+                 env.writer.error_responses
+                 ));
+      env.expect_read(REG_ERR_ADDR, env.writer.first_error_address, {what, ": ERR_ADDR"});
+      env.check_partial(job, what);
+      env.writer.error_ranges.delete();
+      env.writer.b_stall_until = 0;
+      clear_status();
+    endtask
+
+    // Check the endings of an ABORT sweep against an error
+    function void check_abort_sweep(int offsets[$], bit outcome[int]);
+      int first_error = 99;
+      int last_abort = -99;
+      foreach (offsets[i]) begin
+        if (outcome[offsets[i]] && offsets[i] > last_abort) last_abort = offsets[i];
+        if (!outcome[offsets[i]] && offsets[i] < first_error) first_error = offsets[i];
+      end
+      log.note($sformatf(
+               "ABORTED up to offset %0d, ERROR from offset %0d (ABORT edge minus first error edge)",
+               last_abort,
+               first_error
+               ));
+      if (last_abort >= first_error)
+        log.fail("ABORTED after an ERROR at an earlier offset: the outcome is not ordered by time");
+      // An ABORT accepted at the edge that takes the first error meets it in the same cycle
+      foreach (offsets[i]) begin
+        if (offsets[i] < 0 && !outcome[offsets[i]])
+          log.fail($sformatf(
+                   "ABORT %0d edges before the first error ended with ERROR, expected ABORTED",
+                   -offsets[i]
+                   ));
+        if (offsets[i] >= 0 && outcome[offsets[i]])
+          log.fail(
+              $sformatf(
+              "ABORT %0d edges after the first error ended with ABORTED, expected ERROR", offsets[i]
+              ));
+      end
+    endfunction
+
+    task automatic test_abort_error();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
+      bit aborted;
+      bit outcome[int];
+      bring_up(job);
+      env.backpressure(0);
+      foreach (offsets[i]) begin
+        abort_error_case(frame_case, job, offsets[i], aborted);
+        outcome[offsets[i]] = aborted;
+      end
+      check_abort_sweep(offsets, outcome);
+      job_on_case(frame_case, job, "job after the races");
+    endtask
+
+`ifndef NGB_STREAM
+    // Hold the frame read data, which all fails, release it at one edge and place the ABORT
+    // offset edges from it. Return 1 if the job ended ABORTED.
+    task automatic abort_read_case(ngb_case frame_case, ngb_job_t job, int offset,
+                                   output bit aborted);
+      ngb_error_range_t range;
+      int unsigned release_edge;
+      int unsigned abort_edge;
+      int unsigned start;
+      int unsigned writes_before;
+      bit error;
+      bit [31:0] rdata;
+      bit [31:0] status;
+      bit [31:0] cause;
+      int unsigned beats_before = env.reader.error_beats;
+      string what = $sformatf("ABORT %0d edges from the first failing read beat", offset);
+      aborted = 1'b0;
+      clear_status();
+      env.reader.error_ranges.delete();
+      range.low  = job.frame_base;
+      range.high = job.frame_base + job.width * job.height - 1;
+      range.resp = AXI_RESP_SLVERR;
+      env.reader.error_ranges.push_back(range);
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      env.reader.r_stall_until = 32'hFFFF_FFFF;
+      writes_before = env.aw_valid_cycles + env.w_valid_cycles;
+      clear_events();
+      env.write(REG_CTRL, CMD_START);
+      start = log.cycle;
+      while (env.reader.bursts.size() == 0 && log.cycle - start < env.job_bound(
+          job
+      ))
+        env.wait_cycles(1);
+      if (env.reader.bursts.size() == 0) begin
+        log.fail($sformatf("%s: no read burst issued", what));
+        env.reader.r_stall_until = 0;
+        return;
+      end
+      release_edge = log.cycle + 60;
+      abort_edge   = release_edge + offset;
+      fork
+        begin
+          @(negedge vif.clk);
+          #3;
+          while (log.cycle + 1 < release_edge) begin
+            @(negedge vif.clk);
+            #3;
+          end
+          env.reader.r_stall_until = release_edge - 1;
+        end
+        begin
+          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
+          env.reader.stop_cycle = abort_edge + 4;
+        end
+      join
+      env.wait_irq(env.job_bound(job), what);
+      env.wait_idle(env.job_bound(job), what);
+      env.read(REG_IRQ_STATUS, status);
+      env.read(REG_ERR_CAUSE, cause);
+      log.note($sformatf(
+               "%s: first beat at edge %0d, ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h, %0d error beats",
+               what,
+               r_first_edge,
+               abort_edge,
+               int'(abort_edge) - int'(r_first_edge),
+               status,
+               cause,
+               env.reader.error_beats - beats_before
+               ));
+      if (r_first_edge != release_edge)
+        log.fail($sformatf(
+                 "%s: first beat at edge %0d, released at %0d", what, r_first_edge, release_edge));
+      if (error) log.fail($sformatf("%s: ABORT got PSLVERR", what));
+      if (status != IRQ_ERROR && status != IRQ_ABORTED)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR or ABORTED alone", what, status));
+      aborted = status == IRQ_ABORTED;
+      // The error reaches the log whichever came first. OVERFLOW is left out, because the
+      // specification does not say whether the later failing beats of one burst set it.
+      if (cause[3:0] != CAUSE_READ)
+        log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected READ", what, cause));
+      env.expect_read(REG_ERR_ADDR, env.reader.first_error_address, {what, ": ERR_ADDR"});
+      if (env.reader.bursts.size() != 0)
+        log.fail($sformatf(
+                 "%s: %0d read bursts outstanding after the end", what, env.reader.bursts.size()));
+      if (env.aw_valid_cycles + env.w_valid_cycles != writes_before)
+        log.fail($sformatf("%s: writes after a frame read error", what));
+      env.reader.error_ranges.delete();
+      env.reader.r_stall_until = 0;
+      clear_status();
+    endtask
+
+    task automatic test_abort_read_error();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
+      bit aborted;
+      bit outcome[int];
+      bring_up(job);
+      env.backpressure(0);
+      foreach (offsets[i]) begin
+        abort_read_case(frame_case, job, offsets[i], aborted);
+        outcome[offsets[i]] = aborted;
+      end
+      check_abort_sweep(offsets, outcome);
+      job_on_case(frame_case, job, "job after the races");
+    endtask
+`else
+    task automatic test_abort_read_error();
+      log.fail("collide_abort_read_error runs in the memory build only");
+    endtask
+`endif
+
+    //-------------------------------------------------------------------------
+    // ABORT against the end of a job
+    //-------------------------------------------------------------------------
+    // Hold the last write responses once the image and map are written, release them at one
+    // edge and place the ABORT offset edges from the last one.
+    task automatic abort_end_case(ngb_case frame_case, ngb_job_t job, int offset,
+                                  output bit aborted, output int delta, output int after_status);
+      int unsigned release_edge;
+      int unsigned abort_edge;
+      int unsigned start;
+      int unsigned pending;
+      int unsigned predicted_last;
+      bit error;
+      bit [31:0] rdata;
+      bit [31:0] status;
+      string what = $sformatf("ABORT aimed %0d edges from the last write response", offset);
+      aborted = 1'b0;
+      delta = 0;
+      after_status = 0;
+      clear_status();
+      env.writer.latency_min = 3;
+      env.writer.latency_max = 3;
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      clear_events();
+      stall_b_when_written = 1'b1;
+      env.write(REG_CTRL, CMD_START);
+      start = log.cycle;
+      while (stall_b_when_written && log.cycle - start < env.job_bound(job)) env.wait_cycles(1);
+      if (stall_b_when_written) begin
+        log.fail($sformatf("%s: the image and map were never complete", what));
+        stall_b_when_written = 1'b0;
+        return;
+      end
+      pending = env.writer.responses.size();
+      release_edge = log.cycle + 30;
+      predicted_last = release_edge + pending - 1;
+      abort_edge = predicted_last + offset;
+      fork
+        begin
+          // Change the stall after the bus models drove this cycle, before they drive the next
+          @(negedge vif.clk);
+          #3;
+          while (log.cycle + 1 < release_edge) begin
+            @(negedge vif.clk);
+            #3;
+          end
+          env.writer.b_stall_until = release_edge - 1;
+        end
+        begin
+          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
+          env.writer.stop_cycle = abort_edge + 4;
+        end
+      join
+      env.wait_irq(env.job_bound(job), what);
+      env.wait_idle(env.job_bound(job), what);
+      env.read(REG_IRQ_STATUS, status);
+      delta = int'(abort_edge) - int'(b_last_edge);
+      after_status = int'(abort_edge) - int'(status_edge());
+      log.note($sformatf(
+               "%s: %0d responses held, last at edge %0d, status at %0d, ABORT at %0d (%0d from the last response, %0d from the status), IRQ_STATUS 0x%0h",
+               what,
+               pending,
+               b_last_edge,
+               status_edge(),
+               abort_edge,
+               delta,
+               after_status,
+               status
+               ));
+      if (pending == 0) log.fail($sformatf("%s: no write response was held", what));
+      if (error) log.fail($sformatf("%s: ABORT got PSLVERR", what));
+      if (status == IRQ_ABORTED) begin
+        aborted = 1'b1;
+        env.check_partial(job, what);
+        if (env.writer.unwritten_bytes() != 0)
+          log.fail($sformatf("%s: %0d bytes unwritten", what, env.writer.unwritten_bytes()));
+      end else if (status == IRQ_DONE) begin
+        env.check_done(job, what);
+      end else begin
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected DONE or ABORTED alone", what, status));
+      end
+      env.expect_read(REG_ERR_CAUSE, 0, {what, ": ERR_CAUSE"});
+      // An ABORT accepted while a response is still outstanding must abort
+      if (delta < 0 && !aborted)
+        log.fail($sformatf(
+                 "%s: ABORT %0d edges before the last write response ended with DONE", what, -delta
+                 ));
+      // An ABORT after the job ended is ignored
+      if (after_status > 0 && aborted)
+        log.fail($sformatf(
+                 "%s: ABORT %0d edges after DONE was set ended with ABORTED", what, after_status));
+      env.writer.b_stall_until = 0;
+      env.writer.latency_min   = 1;
+      env.writer.latency_max   = 1;
+      clear_status();
+    endtask
+
+    task automatic test_abort_end();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int offsets[$] = '{-20, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 30};
+      int last_abort = -99;
+      int first_done = 99;
+      bit aborted;
+      int delta;
+      int after_status;
+      bring_up(job);
+      env.backpressure(0);
+      void'(env.board.predict(frame_case, job));
+      foreach (offsets[i]) begin
+        abort_end_case(frame_case, job, offsets[i], aborted, delta, after_status);
+        if (aborted && delta > last_abort) last_abort = delta;
+        if (!aborted && delta < first_done) first_done = delta;
+      end
+      log.note($sformatf(
+               "ABORTED up to %0d edges from the last write response, DONE from %0d",
+               last_abort,
+               first_done
+               ));
+      if (last_abort >= first_done)
+        log.fail("ABORTED after a DONE at an earlier offset: the outcome is not ordered by time");
+      if (first_done > 30) log.fail("no ABORT after the job ended with DONE");
+      job_on_case(frame_case, job, "job after the races");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Q-channel against a kernel load
+    //-------------------------------------------------------------------------
+    // Lower QREQn and wait for the answer, then raise it and wait for run
+    task automatic q_request(output bit accepted, output bit denied, input string what);
+      accepted = 1'b0;
+      denied   = 1'b0;
+      @(negedge vif.clk);
+      vif.qreqn = 1'b0;
+      for (int i = 0; i < 40 && !accepted && !denied; i++) begin
+        @(negedge vif.clk);
+        #3;
+        accepted = !vif.qacceptn;
+        denied   = vif.qdeny;
+      end
+      if (!accepted && !denied) log.fail($sformatf("%s: no Q-channel answer in 40 cycles", what));
+    endtask
+
+    task automatic q_release(string what);
+      @(negedge vif.clk);
+      vif.qreqn = 1'b1;
+      for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
+        @(negedge vif.clk);
+        #3;
+      end
+      if (!vif.qacceptn || vif.qdeny)
+        log.fail($sformatf("%s: Q-channel did not return to run", what));
+    endtask
+
+`ifndef NGB_STREAM
+    task automatic test_qchannel_kload();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int unsigned start;
+      int unsigned length;
+      int unsigned qactive_low = 0;
+      bit accepted;
+      bit denied;
+      bring_up(job);
+      env.backpressure(0);
+
+      log.note("KLOAD written while a request is decided, over a range of offsets");
+      for (int offset = 0; offset < 9; offset++) begin
+        bit kload_refused;
+        bit q_accepted = 1'b0;
+        bit q_denied = 1'b0;
+        env.reader.set_kernels(job.kernel_base);
+        // KLOAD setup phase 5 cycles after the fork, request lowered offset cycles after it
+        fork
+          begin
+            repeat (4) @(negedge vif.clk);
+            env.apb.write(REG_CTRL, CMD_KLOAD, kload_refused);
+          end
+          begin
+            repeat (offset) @(negedge vif.clk);
+            vif.qreqn = 1'b0;
+          end
+        join
+        for (int i = 0; i < 40 && !q_accepted && !q_denied; i++) begin
+          @(negedge vif.clk);
+          #3;
+          q_accepted = !vif.qacceptn;
+          q_denied   = vif.qdeny;
+        end
+        log.note($sformatf(
+                 "request lowered %0d cycles after the fork: KLOAD %s, request %s",
+                 offset,
+                 kload_refused ? "refused" : "accepted",
+                 q_accepted ? "accepted" : q_denied ? "denied" : "unanswered"
+                 ));
+        if (!kload_refused && q_accepted)
+          log.fail($sformatf("offset %0d: both the KLOAD and the request were accepted", offset));
+        if (kload_refused && !q_accepted)
+          log.fail($sformatf("offset %0d: KLOAD refused while the request was not accepted", offset
+                   ));
+        if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
+        q_release($sformatf("offset %0d", offset));
+        if (!kload_refused) begin
+          env.wait_idle(40000, "kernel load started against a request");
+          env.expect_read(REG_IRQ_STATUS, IRQ_KLOAD_DONE, "kernel load started against a request");
+          env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
+          if (env.reader.unread_kernel_bytes() != 0)
+            log.fail(
+                $sformatf(
+                "offset %0d: %0d kernel bytes not read", offset, env.reader.unread_kernel_bytes()));
+        end
+        env.write(REG_IRQ_STATUS, 32'hF);
+      end
+
+      log.note("measure the kernel load from the KLOAD write to the interrupt");
+      env.reader.set_kernels(job.kernel_base);
+      env.write(REG_IRQ_ENABLE, IRQ_KLOAD_DONE);
+      env.write(REG_CTRL, CMD_KLOAD);
+      start = log.cycle;
+      // QACTIVE may fall up to 3 cycles before the interrupt, as the load ends
+      while (vif.irq !== 1'b1 && log.cycle - start < 40000) begin
+        @(negedge vif.clk);
+        #3;
+        if (vif.irq === 1'b1) break;
+        if (!vif.qactive && log.cycle - start > 4) begin
+          qactive_low++;
+        end else if (vif.qactive && qactive_low != 0) begin
+          log.fail($sformatf(
+                   "QACTIVE low for %0d cycles in the middle of a kernel load", qactive_low));
+          qactive_low = 0;
+        end
+      end
+      length = log.cycle - start;
+      log.note($sformatf("QACTIVE low in the last %0d cycles before the interrupt", qactive_low));
+      if (qactive_low > 3)
+        log.fail($sformatf("QACTIVE low for the last %0d cycles of a kernel load", qactive_low));
+      env.expect_irq_status(IRQ_KLOAD_DONE, "kernel load to measure");
+      log.note($sformatf("the interrupt rises %0d cycles after the KLOAD write", length));
+
+      log.note("requests around the end of a kernel load are denied");
+      for (int offset = -8; offset <= 2; offset++) begin
+        env.reader.set_kernels(job.kernel_base);
+        env.write(REG_CTRL, CMD_KLOAD);
+        repeat (length + offset) @(negedge vif.clk);
+        q_request(accepted, denied, $sformatf("request %0d cycles from the load end", offset));
+        log.note($sformatf(
+                 "request lowered %0d cycles from the load end: %s",
+                 offset,
+                 accepted ? "accepted" : "denied"
+                 ));
+        if (accepted)
+          log.fail(
+              $sformatf(
+              "offset %0d: request accepted around a kernel load end, with KLOAD_DONE due", offset
+              ));
+        q_release($sformatf("offset %0d", offset));
+        env.wait_idle(40000, "kernel load with a request near its end");
+        env.expect_irq_status(IRQ_KLOAD_DONE, "kernel load with a request near its end");
+        env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
+      end
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      job_on_case(frame_case, job, "job after the kernel loads");
+    endtask
+`else
+    task automatic test_qchannel_kload();
+      log.fail("collide_qchannel_kload runs in the memory build only");
+    endtask
+`endif
+
+    //-------------------------------------------------------------------------
+    // Commands in the denied state
+    //-------------------------------------------------------------------------
+    // Check once per cycle that the Q-channel stays denied until the interrupt
+    task automatic hold_denied(int unsigned bound, string what);
+      int unsigned start = log.cycle;
+      int unsigned bad = 0;
+      while (vif.irq !== 1'b1 && log.cycle - start < bound) begin
+        @(negedge vif.clk);
+        #3;
+        if (!vif.qdeny || !vif.qacceptn) bad++;
+      end
+      if (vif.irq !== 1'b1) log.fail($sformatf("%s: no interrupt within %0d cycles", what, bound));
+      if (bad != 0)
+        log.fail($sformatf("%s: Q-channel left the denied state in %0d cycles", what, bad));
+    endtask
+
+    // Enter the denied state with DONE pending, then clear it and keep the request low
+    task automatic enter_denied(string what);
+      bit accepted;
+      bit denied;
+      q_request(accepted, denied, what);
+      if (!denied) log.fail($sformatf("%s: request not denied with IRQ_STATUS pending", what));
+      env.write(REG_IRQ_STATUS, 32'hF);
+      env.wait_cycles(10);
+      if (!vif.qdeny || !vif.qacceptn)
+        log.fail($sformatf("%s: denied state left while the request stays low", what));
+    endtask
+
+    task automatic test_qchannel_denied();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      bit error;
+      bring_up(job);
+      env.backpressure(1);
+
+      log.note("START in the denied state is accepted, and the state holds through the job");
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      // Leave ERROR pending for the request to be denied on
+      env.write(REG_WIDTH, 48);
+      env.write(REG_CTRL, CMD_START);
+      env.wait_cycles(10);
+      env.write(REG_ERR_CAUSE, 0);
+      enter_denied("request before START");
+      void'(env.board.predict(frame_case, job));
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.apb.write(REG_CTRL, CMD_START, error);
+      if (error) log.fail("START in the denied state got PSLVERR");
+      hold_denied(env.job_bound(job), "job started in the denied state");
+      env.wait_cycles(10);
+      if (!vif.qdeny) log.fail("denied state left after the job with the request still low");
+      q_release("job started in the denied state");
+      env.expect_irq_status(IRQ_DONE, "job started in the denied state");
+      env.check_done(job, "job started in the denied state");
+`ifndef NGB_STREAM
+      log.note("KLOAD in the denied state is accepted");
+      env.write(REG_WIDTH, 48);
+      env.write(REG_CTRL, CMD_START);
+      env.wait_cycles(10);
+      env.write(REG_ERR_CAUSE, 0);
+      enter_denied("request before KLOAD");
+      env.reader.set_kernels(job.kernel_base);
+      env.apb.write(REG_CTRL, CMD_KLOAD, error);
+      if (error) log.fail("KLOAD in the denied state got PSLVERR");
+      hold_denied(40000, "kernel load started in the denied state");
+      q_release("kernel load started in the denied state");
+      env.expect_irq_status(IRQ_KLOAD_DONE, "kernel load started in the denied state");
+      env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
+`endif
+      job_on_case(frame_case, job, "job after the denied state");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Kernel window in the stopped and denied states
+    //-------------------------------------------------------------------------
+    function bit [31:0] kernel_word(int unsigned index);
+      bit [31:0] word;
+      for (int b = 0; b < 4; b++) word[8*b+:8] = env.board.kernels[4*index+b];
+      return word;
+    endfunction
+
+    task automatic test_window_stopped();
+      ngb_case frame_case = load_case("mixed_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      bit accepted;
+      bit denied;
+      bit error;
+      bit [31:0] data;
+      int unsigned index = 333;
+      bring_up(job);
+      env.backpressure(0);
+
+      log.note("window accesses in the stopped state are refused");
+      q_request(accepted, denied, "idle");
+      if (!accepted) log.fail("idle: request not accepted");
+      env.apb.write(WINDOW_BASE + 4 * index, 32'hDEAD_BEEF, error);
+      if (!error) log.fail("window write in the stopped state not refused");
+      env.apb.read(WINDOW_BASE + 4 * (index + 1), data, error);
+      if (!error) log.fail("window read in the stopped state not refused");
+      if (!vif.qactive) log.fail("QACTIVE low after window accesses in the stopped state");
+      q_release("stopped");
+      env.expect_read(WINDOW_BASE + 4 * index, kernel_word(index),
+                      "window word after a refused write");
+      env.expect_read(REG_KVALID, 1, "KVALID after the stopped state");
+
+      log.note("window accesses in the denied state work");
+      env.write(REG_WIDTH, 48);
+      env.write(REG_CTRL, CMD_START);
+      env.wait_cycles(10);
+      env.write(REG_ERR_CAUSE, 0);
+      q_request(accepted, denied, "ERROR pending");
+      if (!denied) log.fail("request with ERROR pending not denied");
+      env.apb.write(WINDOW_BASE + 4 * index, 32'h0BAD_F00D, error);
+      if (error) log.fail("window write in the denied state refused");
+      env.apb.read(WINDOW_BASE + 4 * index, data, error);
+      if (error || data != 32'h0BAD_F00D)
+        log.fail(
+            $sformatf(
+            "window read in the denied state: 0x%08h PSLVERR %0d, expected 0x0BADF00D", data, error
+            ));
+      env.write(WINDOW_BASE + 4 * index, kernel_word(index));
+      q_release("denied");
+      env.write(REG_IRQ_STATUS, 32'hF);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      job_on_case(frame_case, job, "job after the window accesses");
+    endtask
+
+  endclass
+
+endpackage
