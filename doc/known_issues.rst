@@ -9,7 +9,25 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-None at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What fails
+   * - ``top/collide_abort_error``
+     - Every write response fails and the responses are held, then released
+       at one edge. An ABORT whose APB transfer is on the edge that takes the
+       first failing write response ends the job ABORTED. Commands says that
+       a unit error and an ABORT command arriving in the same cycle end the
+       job with ERROR. An ABORT one edge later ends it with ERROR, and one
+       edge earlier with ABORTED, as expected. The specification does not
+       say at which port edge a unit error arrives, and the test takes it as
+       the edge of the response.
+   * - ``top/collide_abort_read_error``
+     - The same with a frame read whose beats all fail. An ABORT on the edge
+       that takes the first failing read beat ends ABORTED, where ERROR is
+       expected.
 
 Weaknesses
 ----------
@@ -88,6 +106,25 @@ Weaknesses
      - ``make gates`` has not been run from start to end. Its checks passed
        one by one on netlists synthesized from the RTL before the pass 3
        schedule and the read burst checks changed.
+   * - Outcomes the specification leaves open
+     - The specification does not give the outcome of these meetings, so no
+       test checks them. An ABORT accepted on the edge of the last write
+       response, or in the cycles between it and the DONE status, was seen
+       to end ABORTED, and one on the edge that sets DONE to leave DONE
+       (``top/collide_abort_end``). A write to ``KVALID`` during a job or a
+       kernel load is named only for the stopped state, though
+       ``top/window_busy`` expects it refused during a job. A write to
+       ``KERNEL_BASE`` during a kernel load may or may not reach the running
+       load. Whether later failing beats of the read burst that logged an
+       error set ``OVERFLOW`` is not said. The cycle in which an error is
+       logged, against its port event or its status bit, is not said.
+   * - Error log cleared in the cycle of an error
+     - ``top/collide_error_log`` clears the log from the edge that sets the
+       ERROR status of a failed START onward, because two edges after START
+       is the earliest an APB write can reach. The error is kept for a clear
+       on that edge and cleared by a later one. Because the specification does
+       not say in which cycle the error is logged, a design that logs one
+       cycle later and lets the clear win would give the same result.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is

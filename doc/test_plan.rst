@@ -137,6 +137,11 @@ Features, tests and cover points
        ``stream_tuser_mid``, ``random_errors``, ``cover_read_errors``,
        ``protocol_*``
      - ``cover_error_log.cp_cause`` causes 1 to 8, ``cp_overflow``
+   * - Status bit set and cleared in one cycle, error log cleared or read
+       while an error is logged (Interrupt and error log)
+     - ``collide_irq_clear``, ``stream_collide_irq_clear``,
+       ``collide_error_log``
+     - none, the tests find the edge of each set from ``o_irq``
    * - Write errors with bursts outstanding (Write master)
      - ``cover_write_errors``, ``write_slverr``, ``write_decerr``,
        ``random_errors``
@@ -165,13 +170,15 @@ Features, tests and cover points
      - none, the tests check every cycle of reset and the first access
    * - ABORT in every phase (Commands, Job sequence)
      - ``abort_phases``, ``abort_writes``, ``cover_ignored_commands``,
-       ``regs_reset``, ``random_errors``
+       ``regs_reset``, ``random_errors``, ``collide_abort_error``,
+       ``collide_abort_read_error``, ``collide_abort_end``
      - ``cover_abort.cp_phase`` idle, fill to drain, abort_drain,
        kernel_load
    * - Q-channel (Q-channel)
      - ``qchannel``, ``window_idle``, ``cover_ignored_commands``,
-       ``cover_qchannel_end``, ``random_jobs``, unit test ``ctl`` (its
-       ``qchannel`` case)
+       ``cover_qchannel_end``, ``random_jobs``, ``collide_qchannel_kload``,
+       ``collide_qchannel_denied``, ``stream_collide_qchannel_denied``,
+       ``stream_collide_window``, unit test ``ctl`` (its ``qchannel`` case)
      - ``cover_qchannel.cp_answer`` accept_idle, deny_start, deny_end,
        deny_busy, deny_kernel_load, deny_window, deny_pending
    * - AXI backpressure (Read master, Write master)
@@ -365,6 +372,58 @@ coverage tests hit their points by construction.
      - Q-channel requests lowered at eleven offsets around the end of a
        job, one of them decided in the cycle the job ends. Every request
        must be denied, and the test fails if one is accepted
+
+The collision tests place two requests on chosen clock edges. Each one
+stamps the edge of every APB transfer and write response it makes, and takes
+the edge at which a status bit was set as the edge before ``o_irq`` rises.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Collision test
+     - What it checks
+   * - ``collide_irq_clear``, ``stream_collide_irq_clear``
+     - A write of 1 to DONE, to ERROR after a START with a bad size, and in
+       the memory build to KLOAD_DONE, swept from 3 edges before to 3 edges
+       after the edge that sets the bit. The bit must stay set when the write
+       is at or before that edge and be clear after it. The sweep must land
+       a write on the edge itself
+   * - ``collide_error_log``
+     - A write to ``ERR_CAUSE`` 2 to 6 edges after a START with a bad size,
+       once with an empty log and once with the log holding ALIGN. The log
+       must hold SIZE alone or nothing, the outcome must change only once in
+       the sweep and at the same edge in both runs. Then ``ERR_CAUSE`` and
+       ``ERR_ADDR`` are read without a pause while a job logs a write error.
+       Every read must show the empty log or the logged error, and a write
+       with no strobes must clear the log
+   * - ``collide_abort_error``
+     - Every write response fails and all are held. They are released at one
+       edge and ABORT is accepted from 40 edges before to 40 edges after it.
+       An ABORT before the first error response must end ABORTED and one at
+       or after it must end ERROR. The error must reach the log either way,
+       and the bytes written must be correct and written once
+   * - ``collide_abort_read_error``
+     - The same against a frame read whose beats all fail, held and released
+       at one edge. The error must reach the log and nothing may be written
+   * - ``collide_abort_end``
+     - The write responses left once the image and map are written are held,
+       released at one edge and ABORT is accepted from 20 edges before to 5
+       edges after the last one. An ABORT before the last response must end
+       ABORTED with every byte written once, one after DONE is set must leave
+       DONE, and the outcome must change only once in the sweep
+   * - ``collide_qchannel_kload``
+     - KLOAD written at nine offsets around a request's decision (never both
+       accepted, KLOAD refused only if the request was accepted), requests
+       around the end of a kernel load (every one denied), and ``o_qactive``
+       through a kernel load
+   * - ``collide_qchannel_denied``, ``stream_collide_qchannel_denied``
+     - START, and in the memory build KLOAD, accepted in the denied state.
+       The Q-channel must stay denied through the job or load while the
+       request stays low
+   * - ``stream_collide_window``
+     - Kernel window write and read refused in the stopped state, the word
+       unchanged after it, and window accesses working in the denied state
 
 Unreachable points
 ------------------
