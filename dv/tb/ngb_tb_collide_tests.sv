@@ -19,7 +19,6 @@ package ngb_tb_collide_tests_pkg;
     int unsigned r_first_edge;
     int unsigned r_handshakes;
     bit stall_b_when_written;
-    int unsigned written_edge;
 
     function new(virtual ngb_tb_if vif);
       this.vif = vif;
@@ -55,6 +54,7 @@ package ngb_tb_collide_tests_pkg;
         "collide_qchannel_kload": test_qchannel_kload();
         "collide_qchannel_denied", "stream_collide_qchannel_denied": test_qchannel_denied();
         "stream_collide_window": test_window_stopped();
+        "stream_collide_qchannel_start": test_qchannel_start();
         default: log.fail($sformatf("unknown collision test '%s'", test_name));
       endcase
       env.wait_cycles(10);
@@ -107,7 +107,6 @@ package ngb_tb_collide_tests_pkg;
         // Hold every further write response once the image and map are complete
         if (stall_b_when_written && env.writer.unwritten_bytes() == 0) begin
           env.writer.b_stall_until = 32'hFFFF_FFFF;
-          written_edge = log.cycle;
           stall_b_when_written = 1'b0;
         end
       end
@@ -917,29 +916,26 @@ package ngb_tb_collide_tests_pkg;
         log.fail($sformatf("%s: Q-channel did not return to run", what));
     endtask
 
-`ifndef NGB_STREAM
-    task automatic test_qchannel_kload();
-      ngb_case frame_case = load_case("stripes_030_64x64");
-      ngb_job_t job = env.default_job(64, 64);
-      int unsigned start;
-      int unsigned length;
-      int unsigned qactive_low = 0;
-      bit accepted;
-      bit denied;
-      bring_up(job);
-      env.backpressure(0);
-
-      log.note("KLOAD written while a request is decided, over a range of offsets");
+    // Write START or KLOAD while a request is decided, over a range of offsets
+    task automatic command_against_request(bit [31:0] command, ngb_case frame_case, ngb_job_t job);
+      string name = command == CMD_KLOAD ? "KLOAD" : "START";
+      log.note($sformatf("%s written while a request is decided, over a range of offsets", name));
+      if (command == CMD_START) void'(env.board.predict(frame_case, job));
       for (int offset = 0; offset < 9; offset++) begin
-        bit kload_refused;
+        bit refused;
         bit q_accepted = 1'b0;
         bit q_denied = 1'b0;
-        env.reader.set_kernels(job.kernel_base);
-        // KLOAD setup phase 5 cycles after the fork, request lowered offset cycles after it
+        if (command == CMD_KLOAD) begin
+          env.reader.set_kernels(job.kernel_base);
+        end else begin
+          env.arm_job(frame_case, job);
+          env.write_job(job);
+        end
+        // Command setup phase 5 cycles after the fork, request lowered offset cycles after it
         fork
           begin
             repeat (4) @(negedge vif.clk);
-            env.apb.write(REG_CTRL, CMD_KLOAD, kload_refused);
+            env.apb.write(REG_CTRL, command, refused);
           end
           begin
             repeat (offset) @(negedge vif.clk);
@@ -953,19 +949,21 @@ package ngb_tb_collide_tests_pkg;
           q_denied   = vif.qdeny;
         end
         log.note($sformatf(
-                 "request lowered %0d cycles after the fork: KLOAD %s, request %s",
+                 "request lowered %0d cycles after the fork: %s %s, request %s",
                  offset,
-                 kload_refused ? "refused" : "accepted",
+                 name,
+                 refused ? "refused" : "accepted",
                  q_accepted ? "accepted" : q_denied ? "denied" : "unanswered"
                  ));
-        if (!kload_refused && q_accepted)
-          log.fail($sformatf("offset %0d: both the KLOAD and the request were accepted", offset));
-        if (kload_refused && !q_accepted)
-          log.fail($sformatf("offset %0d: KLOAD refused while the request was not accepted", offset
+        if (!refused && q_accepted)
+          log.fail($sformatf("offset %0d: both the %s and the request were accepted", offset, name
                    ));
+        if (refused && !q_accepted)
+          log.fail($sformatf(
+                   "offset %0d: %s refused while the request was not accepted", offset, name));
         if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
         q_release($sformatf("offset %0d", offset));
-        if (!kload_refused) begin
+        if (!refused && command == CMD_KLOAD) begin
           env.wait_idle(40000, "kernel load started against a request");
           env.expect_read(REG_IRQ_STATUS, IRQ_KLOAD_DONE, "kernel load started against a request");
           env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
@@ -973,9 +971,38 @@ package ngb_tb_collide_tests_pkg;
             log.fail(
                 $sformatf(
                 "offset %0d: %0d kernel bytes not read", offset, env.reader.unread_kernel_bytes()));
+        end else if (!refused) begin
+          env.wait_idle(env.job_bound(job), "job started against a request");
+          env.expect_read(REG_IRQ_STATUS, IRQ_DONE, "job started against a request");
+          env.check_done(job, $sformatf("job started against a request, offset %0d", offset));
         end
         env.write(REG_IRQ_STATUS, 32'hF);
       end
+    endtask
+
+    task automatic test_qchannel_start();
+      ngb_case  frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      bring_up(job);
+      env.backpressure(0);
+      command_against_request(CMD_START, frame_case, job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      job_on_case(frame_case, job, "job after the requests");
+    endtask
+
+`ifndef NGB_STREAM
+    task automatic test_qchannel_kload();
+      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int unsigned start;
+      int unsigned length;
+      int unsigned qactive_low = 0;
+      bit accepted;
+      bit denied;
+      bring_up(job);
+      env.backpressure(0);
+
+      command_against_request(CMD_KLOAD, frame_case, job);
 
       log.note("measure the kernel load from the KLOAD write to the interrupt");
       env.reader.set_kernels(job.kernel_base);
@@ -1049,7 +1076,7 @@ package ngb_tb_collide_tests_pkg;
         log.fail($sformatf("%s: Q-channel left the denied state in %0d cycles", what, bad));
     endtask
 
-    // Enter the denied state with DONE pending, then clear it and keep the request low
+    // Enter the denied state on a pending status bit, then clear it and keep the request low
     task automatic enter_denied(string what);
       bit accepted;
       bit denied;
@@ -1059,6 +1086,37 @@ package ngb_tb_collide_tests_pkg;
       env.wait_cycles(10);
       if (!vif.qdeny || !vif.qacceptn)
         log.fail($sformatf("%s: denied state left while the request stays low", what));
+    endtask
+
+    // Leave one status bit pending with its interrupt disabled, and expect a request denied
+    task automatic pending_denied(ngb_case frame_case, ngb_job_t job, bit [31:0] pending);
+      string what = $sformatf("IRQ_STATUS 0x%0h pending, IRQ_ENABLE 0", pending);
+      bit accepted;
+      bit denied;
+      env.write(REG_IRQ_ENABLE, 0);
+      if (pending == IRQ_KLOAD_DONE) begin
+        env.reader.set_kernels(job.kernel_base);
+        env.write(REG_CTRL, CMD_KLOAD);
+      end else begin
+        env.arm_job(frame_case, job);
+        env.write_job(job);
+        if (pending == IRQ_ERROR) env.write(REG_WIDTH, 48);
+        env.write(REG_CTRL, CMD_START);
+        if (pending == IRQ_ABORTED) begin
+          env.wait_cycles(300);
+          env.write(REG_CTRL, CMD_ABORT);
+        end
+      end
+      env.wait_idle(env.job_bound(job), what);
+      env.write(REG_ERR_CAUSE, 0);
+      env.expect_read(REG_IRQ_STATUS, pending, what);
+      if (pending == IRQ_DONE) env.check_done(job, what);
+      if (pending == IRQ_ABORTED) env.check_partial(job, what);
+      q_request(accepted, denied, what);
+      if (!denied) log.fail($sformatf("%s: request not denied", what));
+      q_release(what);
+      env.write(REG_IRQ_STATUS, 32'hF);
+      log.note($sformatf("%s: request %s", what, accepted ? "accepted" : "denied"));
     endtask
 
     task automatic test_qchannel_denied();
@@ -1102,6 +1160,16 @@ package ngb_tb_collide_tests_pkg;
       env.expect_irq_status(IRQ_KLOAD_DONE, "kernel load started in the denied state");
       env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
 `endif
+
+      log.note("each status bit alone denies a request, whatever IRQ_ENABLE holds");
+      void'(env.board.predict(frame_case, job));
+      pending_denied(frame_case, job, IRQ_DONE);
+      pending_denied(frame_case, job, IRQ_ERROR);
+      pending_denied(frame_case, job, IRQ_ABORTED);
+`ifndef NGB_STREAM
+      pending_denied(frame_case, job, IRQ_KLOAD_DONE);
+`endif
+      env.write(REG_IRQ_ENABLE, 32'hF);
       job_on_case(frame_case, job, "job after the denied state");
     endtask
 
@@ -1122,8 +1190,23 @@ package ngb_tb_collide_tests_pkg;
       bit error;
       bit [31:0] data;
       int unsigned index = 333;
+      int unsigned qactive_cycles = 0;
       bring_up(job);
       env.backpressure(0);
+
+      log.note("QACTIVE rises for a window access from idle");
+      if (vif.qactive) log.fail("QACTIVE high while idle");
+      fork
+        env.apb.write(WINDOW_BASE + 4 * index, kernel_word(index), error);
+        for (int c = 0; c < 30; c++) begin
+          @(negedge vif.clk);
+          #3;
+          if (vif.qactive) qactive_cycles++;
+        end
+      join
+      log.note($sformatf("QACTIVE high for %0d cycles around a window write", qactive_cycles));
+      if (error) log.fail("window write from idle got PSLVERR");
+      if (qactive_cycles == 0) log.fail("QACTIVE stayed low through a window access");
 
       log.note("window accesses in the stopped state are refused");
       q_request(accepted, denied, "idle");
