@@ -177,8 +177,9 @@ Features, tests and cover points
    * - Q-channel (Q-channel)
      - ``qchannel``, ``window_idle``, ``cover_ignored_commands``,
        ``cover_qchannel_end``, ``random_jobs``, ``collide_qchannel_kload``,
-       ``collide_qchannel_denied``, ``stream_collide_qchannel_denied``,
-       ``stream_collide_window``, unit test ``ctl`` (its ``qchannel`` case)
+       ``collide_qchannel_denied``, ``stream_collide_qchannel_start``,
+       ``stream_collide_qchannel_denied``, ``stream_collide_window``, unit
+       test ``ctl`` (its ``qchannel`` case)
      - ``cover_qchannel.cp_answer`` accept_idle, deny_start, deny_end,
        deny_busy, deny_kernel_load, deny_window, deny_pending
    * - AXI backpressure (Read master, Write master)
@@ -408,22 +409,25 @@ the edge at which a status bit was set as the edge before ``o_irq`` rises.
        at one edge. The error must reach the log and nothing may be written
    * - ``collide_abort_end``
      - The write responses left once the image and map are written are held,
-       released at one edge and ABORT is accepted from 20 edges before to 5
+       released at one edge and ABORT is accepted from 20 edges before to 30
        edges after the last one. An ABORT before the last response must end
        ABORTED with every byte written once, one after DONE is set must leave
        DONE, and the outcome must change only once in the sweep
-   * - ``collide_qchannel_kload``
-     - KLOAD written at nine offsets around a request's decision (never both
-       accepted, KLOAD refused only if the request was accepted), requests
-       around the end of a kernel load (every one denied), and ``o_qactive``
-       through a kernel load
+   * - ``collide_qchannel_kload``, ``stream_collide_qchannel_start``
+     - KLOAD, or START in the stream build, written at nine offsets around a
+       request's decision (never both accepted, the command refused only if
+       the request was accepted). The memory build also lowers requests
+       around the end of a kernel load (every one denied) and checks
+       ``o_qactive`` through a kernel load
    * - ``collide_qchannel_denied``, ``stream_collide_qchannel_denied``
      - START, and in the memory build KLOAD, accepted in the denied state.
        The Q-channel must stay denied through the job or load while the
-       request stays low
+       request stays low. Then each bit of ``IRQ_STATUS`` is left pending
+       alone with ``IRQ_ENABLE`` at 0, and a request must be denied
    * - ``stream_collide_window``
-     - Kernel window write and read refused in the stopped state, the word
-       unchanged after it, and window accesses working in the denied state
+     - ``o_qactive`` rising for a window write from idle, window write and
+       read refused in the stopped state with the word unchanged after it,
+       and window accesses working in the denied state
 
 Unreachable points
 ------------------
