@@ -415,10 +415,13 @@ the edge at which a status bit was set as the edge before ``o_irq`` rises.
        DONE, and the outcome must change only once in the sweep
    * - ``collide_qchannel_kload``, ``stream_collide_qchannel_start``
      - KLOAD, or START in the stream build, written at nine offsets around a
-       request's decision (never both accepted, the command refused only if
-       the request was accepted). The memory build also lowers requests
-       around the end of a kernel load (every one denied) and checks
-       ``o_qactive`` through a kernel load
+       request's decision. The decision is taken as the edge at which
+       ``o_qacceptn`` or ``o_qdeny`` changes. A request decided before the
+       command's APB transfer must be accepted and the command refused, one
+       decided on that edge or later must be denied and the command
+       accepted, and the sweep must land a decision on that edge. The memory
+       build also lowers requests around the end of a kernel load (every one
+       denied) and checks ``o_qactive`` through a kernel load
    * - ``collide_qchannel_denied``, ``stream_collide_qchannel_denied``
      - START, and in the memory build KLOAD, accepted in the denied state.
        The Q-channel must stay denied through the job or load while the

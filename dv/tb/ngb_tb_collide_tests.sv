@@ -916,13 +916,21 @@ package ngb_tb_collide_tests_pkg;
         log.fail($sformatf("%s: Q-channel did not return to run", what));
     endtask
 
-    // Write START or KLOAD while a request is decided, over a range of offsets
+    // Write START or KLOAD while a request is decided, over a range of offsets. The request is
+    // decided at the edge where o_qacceptn or o_qdeny changes, and the command is accepted at
+    // the edge of its APB transfer.
     task automatic command_against_request(bit [31:0] command, ngb_case frame_case, ngb_job_t job);
       string name = command == CMD_KLOAD ? "KLOAD" : "START";
+      bit same_seen = 1'b0;
       log.note($sformatf("%s written while a request is decided, over a range of offsets", name));
       if (command == CMD_START) void'(env.board.predict(frame_case, job));
       for (int offset = 0; offset < 9; offset++) begin
         bit refused;
+        bit [31:0] rdata;
+        int unsigned target;
+        int unsigned transfer_edge;
+        int unsigned answer_edge = 0;
+        int delta;
         bit q_accepted = 1'b0;
         bit q_denied = 1'b0;
         if (command == CMD_KLOAD) begin
@@ -931,37 +939,52 @@ package ngb_tb_collide_tests_pkg;
           env.arm_job(frame_case, job);
           env.write_job(job);
         end
-        // Command setup phase 5 cycles after the fork, request lowered offset cycles after it
+        // Command transfer 6 edges after the fork, request lowered offset cycles after it
+        target = log.cycle + 6;
         fork
-          begin
-            repeat (4) @(negedge vif.clk);
-            env.apb.write(REG_CTRL, command, refused);
-          end
+          apb_on(1'b1, REG_CTRL, command, target, 1'b0, refused, rdata, transfer_edge);
           begin
             repeat (offset) @(negedge vif.clk);
             vif.qreqn = 1'b0;
           end
+          for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
+            @(negedge vif.clk);
+            #3;
+            q_accepted = !vif.qacceptn;
+            q_denied   = vif.qdeny;
+            if (q_accepted || q_denied) answer_edge = log.cycle - 1;
+          end
         join
-        for (int i = 0; i < 40 && !q_accepted && !q_denied; i++) begin
-          @(negedge vif.clk);
-          #3;
-          q_accepted = !vif.qacceptn;
-          q_denied   = vif.qdeny;
-        end
+        delta = int'(answer_edge) - int'(transfer_edge);
         log.note($sformatf(
-                 "request lowered %0d cycles after the fork: %s %s, request %s",
+                 "request lowered %0d cycles after the fork: decided %0d edges from the %s transfer, %s %s, request %s",
                  offset,
+                 delta,
+                 name,
                  name,
                  refused ? "refused" : "accepted",
                  q_accepted ? "accepted" : q_denied ? "denied" : "unanswered"
                  ));
-        if (!refused && q_accepted)
-          log.fail($sformatf("offset %0d: both the %s and the request were accepted", offset, name
-                   ));
-        if (refused && !q_accepted)
-          log.fail($sformatf(
-                   "offset %0d: %s refused while the request was not accepted", offset, name));
         if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
+        if (q_accepted && q_denied)
+          log.fail($sformatf("offset %0d: QACCEPTn low and QDENY high at once", offset));
+        if (delta == 0) same_seen = 1'b1;
+        if (delta < 0 && (!q_accepted || !refused))
+          log.fail($sformatf(
+                   "offset %0d: request decided %0d edges before the %s, expected it accepted and the %s refused",
+                   offset,
+                   -delta,
+                   name,
+                   name
+                   ));
+        if (delta >= 0 && (!q_denied || refused))
+          log.fail($sformatf(
+                   "offset %0d: request decided %0d edges after the %s, expected it denied and the %s accepted",
+                   offset,
+                   delta,
+                   name,
+                   name
+                   ));
         q_release($sformatf("offset %0d", offset));
         if (!refused && command == CMD_KLOAD) begin
           env.wait_idle(40000, "kernel load started against a request");
@@ -978,6 +1001,10 @@ package ngb_tb_collide_tests_pkg;
         end
         env.write(REG_IRQ_STATUS, 32'hF);
       end
+      if (!same_seen)
+        log.fail(
+            $sformatf(
+            "no request was decided at the edge of the %s transfer, the check did not run", name));
     endtask
 
     task automatic test_qchannel_start();
