@@ -18,12 +18,13 @@ Missed targets and failing tests
    * - ``top/collide_abort_error``
      - Every write response fails and the responses are held, then released
        at one edge. An ABORT whose APB transfer is on the edge that takes the
-       first failing write response ends the job ABORTED. Commands says that
-       a unit error and an ABORT command arriving in the same cycle end the
-       job with ERROR. An ABORT one edge later ends it with ERROR, and one
-       edge earlier with ABORTED, as expected. The specification does not
-       say at which port edge a unit error arrives, and the test takes it as
-       the edge of the response.
+       first failing write response ends the job ABORTED. The Commands
+       section of the specification says that a unit error and an ABORT
+       command arriving in the same cycle end the job with ERROR. An ABORT
+       one edge later ends it with ERROR, and one edge earlier with ABORTED,
+       as expected. The specification does not say at which port edge a
+       unit error arrives, and the test takes it as the edge of the
+       response.
    * - ``top/collide_abort_read_error``
      - The same with a frame read whose beats all fail. An ABORT on the edge
        that takes the first failing read beat ends ABORTED, where ERROR is
