@@ -72,6 +72,7 @@ help:
 	@echo "  formal        SymbiYosys proofs and their Verilator runs"
 	@echo "  mutants       run the mutant table against the unit tests"
 	@echo "  synth         flow synthesis of each build, slow-corner setup check at 64 MHz"
+	@echo "  synth-NAME    the same for one unit, its parts kept as modules"
 	@echo "  pnr           flow layout of each unit in PNR_UNITS, or pnr-NAME for one"
 	@echo "  gates         synthesize both builds and run their netlists (outside CI)"
 	@echo "  unit-NAME     one unit test from dv/unit/NAME"
@@ -151,6 +152,15 @@ synth:
 	  else echo "synth: $$build: flow FAILED, see build/syn/$$build/flow.log"; failed=$$((failed + 1)); fi; \
 	done; \
 	[ $$failed -eq 0 ]
+
+# Synthesize one unit with its parts kept as modules and time it the same way
+synth-%:
+	@mkdir -p build/syn/$*
+	@echo "synth: $*: flow synthesis with parts kept, log in build/syn/$*/flow.log"
+	@NGB_RESET_UNTIMED=1 $(FLOW_MAKE) WORK_HOME=$(CURDIR)/build/syn/$* NGB_TOP=$* NGB_KEEP_UNITS=1 \
+	  NUM_CORES=$(FLOW_CORES) CORNERS=slow synth synth-report > build/syn/$*/flow.log 2>&1 || \
+	  { echo "synth: $*: flow FAILED, see build/syn/$*/flow.log"; false; }
+	@python3 syn/flow_report.py synth build/syn/$* --top $*
 
 # Lay out each unit as its own flow top: ngb_gabor_tree at reduced size, see syn/README.rst
 PNR_UNITS := ngb_fbuf ngb_freq ngb_orient ngb_grad ngb_wdma ngb_csr ngb_ctl ngb_segm

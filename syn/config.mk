@@ -36,8 +36,11 @@ export VERILOG_TOP_PARAMS ?= $(NGB_TOP_PARAMS)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Keep each unit of a build as its own module for the per-unit counts
+# Keep each unit of a build as its own module for the per-unit counts, and
+# the units below a unit top when NGB_KEEP_UNITS is 1
 ifneq ($(filter $(NGB_TOP),$(NGB_BUILDS)),)
+  export SYNTH_CANONICALIZE_TCL = $(NGB_SYN_DIR)/keep_units.tcl
+else ifeq ($(NGB_KEEP_UNITS),1)
   export SYNTH_CANONICALIZE_TCL = $(NGB_SYN_DIR)/keep_units.tcl
 endif
 
