@@ -221,6 +221,14 @@ the adder tree. A foreground bit travels with every output, each tree stage's
 gate opens only for the bit entering it, and background outputs take the fill
 value through a bypass of the same latency.
 
+Row select copies. The flag that picks window rows 0 to 14 or 1 to 15 would
+reach every pre-add mux of the tree from one flop. The issue point keeps
+``SECOND_COPIES`` copies of it instead (``ngb_gabor_pkg``, 38), each its own
+flop, and each copy drives the muxes of ``SECOND_GROUP_TERMS`` tree terms (3).
+Every copy is marked ``keep``, so synthesis does not merge the identical flops
+back into one. Assertions in ``ngb_gabor_issue`` and ``ngb_gabor_tree`` check
+that the copies always agree.
+
 Reduced tree. ``ngb_gabor_tree`` takes the parameter ``PAIRS``, 112 by default,
 and ``ngb_gabor`` passes its own ``TREE_PAIRS`` down. A value from 1 to 111
 builds pairs 0 to ``PAIRS - 1`` and the centre only, with the same 5 stages,

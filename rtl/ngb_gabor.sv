@@ -93,7 +93,7 @@ module ngb_gabor
   logic shift;
   logic tree_valid;
   logic tree_foreground;
-  logic tree_second;
+  logic [SECOND_COPIES-1:0] tree_second;
   logic tree_last;
   logic pipeline_empty;
   logic signed [FBUF_BANKS-1:0][NORM_WIDTH-1:0] column;

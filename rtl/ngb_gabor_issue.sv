@@ -3,38 +3,38 @@ module ngb_gabor_issue
   import ngb_pkg::*;
   import ngb_gabor_pkg::*;
 (
-    input  logic                                                 i_clk,
-    input  logic                                                 i_rst_n,
-    input  logic                                                 i_start,
-    input  logic                                                 i_abort,
-    input  logic          [ SIZE_WIDTH-1:0]                      i_width,
+    input  logic                                                   i_clk,
+    input  logic                                                   i_rst_n,
+    input  logic                                                   i_start,
+    input  logic                                                   i_abort,
+    input  logic          [   SIZE_WIDTH-1:0]                      i_width,
     // Only the strip count of the height is used
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          [ SIZE_WIDTH-1:0]                      i_height,
+    input  logic          [   SIZE_WIDTH-1:0]                      i_height,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                                 o_busy,
+    output logic                                                   o_busy,
     // Tile port
-    output logic                                                 o_tile_valid,
-    output tile_request_t                                        o_tile_request,
+    output logic                                                   o_tile_valid,
+    output tile_request_t                                          o_tile_request,
     // Record lookups
-    output logic          [STRIP_WIDTH-1:0]                      o_issue_strip,
-    input  logic                                                 i_strip_ready,
-    output logic          [    LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] o_lookup_block,
-    input  logic          [    LOOKUPS-1:0]                      i_lookup_foreground,
+    output logic          [  STRIP_WIDTH-1:0]                      o_issue_strip,
+    input  logic                                                   i_strip_ready,
+    output logic          [      LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] o_lookup_block,
+    input  logic          [      LOOKUPS-1:0]                      i_lookup_foreground,
     // Kernel state
-    input  logic                                                 i_request_sent,
-    input  logic                                                 i_next_loaded,
+    input  logic                                                   i_request_sent,
+    input  logic                                                   i_next_loaded,
     // Credits from the write master
-    input  logic                                                 i_credit_return,
+    input  logic                                                   i_credit_return,
     // Pipeline behind the issue point
-    input  logic                                                 i_pipeline_empty,
-    output column_slot_t                                         o_slot,
-    output logic                                                 o_shift,
-    output logic                                                 o_tree_valid,
-    output logic                                                 o_tree_foreground,
-    output logic                                                 o_tree_second,
-    output logic                                                 o_tree_last,
-    output logic                                                 o_advance
+    input  logic                                                   i_pipeline_empty,
+    output column_slot_t                                           o_slot,
+    output logic                                                   o_shift,
+    output logic                                                   o_tree_valid,
+    output logic                                                   o_tree_foreground,
+    output logic          [SECOND_COPIES-1:0]                      o_tree_second,
+    output logic                                                   o_tree_last,
+    output logic                                                   o_advance
 );
 
   localparam int LEAD_STEPS = KERNEL_RADIUS;
@@ -292,9 +292,26 @@ module ngb_gabor_issue
       event_r[ISSUE_TO_SHIFT].shift;
   assign o_tree_valid = event_r[ISSUE_TO_TREE].valid && event_r[ISSUE_TO_TREE].output_valid;
   assign o_tree_foreground = event_r[ISSUE_TO_TREE].foreground;
-  assign o_tree_second = event_r[ISSUE_TO_TREE].second;
   assign o_tree_last = event_r[ISSUE_TO_TREE].strip_last;
   assign o_advance = event_r[ISSUE_TO_TREE].valid && event_r[ISSUE_TO_TREE].advance;
+
+  // Copy the row select at the tree stage, one flop per group of tree terms.
+  // A single flop would drive every pre-add mux of the tree. The keep
+  // attribute stops synthesis from merging the identical copies back.
+  for (genvar copy = 0; copy < SECOND_COPIES; copy++) begin : g_second
+    logic second_copy_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_abort) begin
+        second_copy_r <= 1'b0;
+      end else begin
+        second_copy_r <= event_r[ISSUE_TO_TREE-1].second;
+      end
+    end
+
+    assign o_tree_second[copy] = second_copy_r;
+  end
 
   // Request the tile of the step
   always_ff @(posedge i_clk) begin
@@ -357,6 +374,11 @@ module ngb_gabor_issue
   // Check advance only with a loaded kernel
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_advance |-> i_next_loaded)
   else $error("ngb_gabor_issue: advance without a loaded kernel");
+
+  // Check every row select copy equals the event flag
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tree_second == {SECOND_COPIES{event_r[ISSUE_TO_TREE].second}})
+  else $error("ngb_gabor_issue: row select copies disagree");
 
   // Check the second cycle always follows
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) go |=> second_r)

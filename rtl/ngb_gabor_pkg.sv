@@ -23,6 +23,10 @@ package ngb_gabor_pkg;
   localparam int TREE_STAGES = 5;
   localparam int FULL_PAIRS = COEF_COUNT - 1;
 
+  // Copies of the row select, one for each group of tree terms
+  localparam int SECOND_GROUP_TERMS = 3;
+  localparam int SECOND_COPIES = (COEF_COUNT + SECOND_GROUP_TERMS - 1) / SECOND_GROUP_TERMS;
+
   // Sequencing
   localparam int STEP_WIDTH = 9;
   localparam int STRIP_WIDTH = 8;

@@ -6,28 +6,32 @@ module ngb_gabor_tree
     // Symmetric pairs built, from pair 0, for a reduced layout trial
     parameter int PAIRS = FULL_PAIRS
 ) (
-    input  logic                                                           i_clk,
-    input  logic                                                           i_rst_n,
-    input  logic                                                           i_flush,
-    input  logic        [            4:0]                                  i_output_shift,
-    input  logic        [PIXEL_WIDTH-1:0]                                  i_output_offset,
-    input  logic        [PIXEL_WIDTH-1:0]                                  i_fill_value,
+    input  logic                                                             i_clk,
+    input  logic                                                             i_rst_n,
+    input  logic                                                             i_flush,
+    input  logic        [              4:0]                                  i_output_shift,
+    input  logic        [  PIXEL_WIDTH-1:0]                                  i_output_offset,
+    input  logic        [  PIXEL_WIDTH-1:0]                                  i_fill_value,
     // Output entering the tree
-    input  logic                                                           i_valid,
-    input  logic                                                           i_foreground,
-    input  logic                                                           i_second,
-    input  logic                                                           i_last,
-    input  logic signed [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] i_window,
+    input  logic                                                             i_valid,
+    input  logic                                                             i_foreground,
+    // Row select, one copy per group of terms, and a reduced tree leaves
+    // the copies of the missing pairs unused
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic        [SECOND_COPIES-1:0]                                  i_second,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                                             i_last,
+    input  logic signed [  WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] i_window,
     // A reduced tree leaves the coefficients of the missing pairs unused
     // verilator lint_off UNUSEDSIGNAL
-    input  logic signed [ COEF_COUNT-1:0][ COEF_WIDTH-1:0]                 i_coefficients,
+    input  logic signed [   COEF_COUNT-1:0][ COEF_WIDTH-1:0]                 i_coefficients,
     // verilator lint_on UNUSEDSIGNAL
     // Output bytes
-    output logic                                                           o_pixel_valid,
-    output logic        [PIXEL_WIDTH-1:0]                                  o_pixel,
-    output logic                                                           o_pixel_last,
-    output logic                                                           o_enable,
-    output logic                                                           o_empty
+    output logic                                                             o_pixel_valid,
+    output logic        [  PIXEL_WIDTH-1:0]                                  o_pixel,
+    output logic                                                             o_pixel_last,
+    output logic                                                             o_enable,
+    output logic                                                             o_empty
 );
 
   localparam int CENTER = COEF_COUNT - 1;
@@ -115,16 +119,18 @@ module ngb_gabor_tree
     localparam int COL = index % KERNEL_TAPS;
     localparam int MIRROR_ROW = (MIRROR_SUM - index) / KERNEL_TAPS;
     localparam int MIRROR_COL = (MIRROR_SUM - index) % KERNEL_TAPS;
+    localparam int COPY = index / SECOND_GROUP_TERMS;
     logic signed [NORM_WIDTH-1:0] tap;
     logic signed [NORM_WIDTH-1:0] mirror;
-    assign tap = i_second ? i_window[ROW+1][COL] : i_window[ROW][COL];
-    assign mirror = i_second ? i_window[MIRROR_ROW+1][MIRROR_COL] :
+    assign tap = i_second[COPY] ? i_window[ROW+1][COL] : i_window[ROW][COL];
+    assign mirror = i_second[COPY] ? i_window[MIRROR_ROW+1][MIRROR_COL] :
         i_window[MIRROR_ROW][MIRROR_COL];
     assign pair[index] = PAIR_WIDTH'(tap) + PAIR_WIDTH'(mirror);
   end
 
   assign pair[PAIRS] = PAIR_WIDTH'($signed(
-      i_second ? i_window[KERNEL_RADIUS+1][KERNEL_RADIUS] : i_window[KERNEL_RADIUS][KERNEL_RADIUS]
+      i_second[PAIRS/SECOND_GROUP_TERMS] ?
+          i_window[KERNEL_RADIUS+1][KERNEL_RADIUS] : i_window[KERNEL_RADIUS][KERNEL_RADIUS]
   ));
 
   always_ff @(posedge stage_clk[0]) begin
@@ -303,6 +309,10 @@ module ngb_gabor_tree
       acc_r
   ))
   else $error("ngb_gabor_tree: accumulator changed while gated");
+
+  // Check all copies of the row select agree
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&i_second) || !(|i_second))
+  else $error("ngb_gabor_tree: row select copies disagree");
 
   // Check foreground results are known
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
