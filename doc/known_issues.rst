@@ -113,7 +113,9 @@ Timing and layout
        made before the pass 3 schedule and the read burst checks changed. The net from ``u_gabor/u_issue/event_r[0][61]`` into
        ``u_gabor/u_tree`` has a fanout of 2,605 and no buffer tree, because
        each unit stays a module and mapping buffers nets only inside one
-       module. Whether the path meets 64 MHz once placed is not known.
+       module. The tree's row select now comes from 38 kept flop copies, and
+       ``make synth-ngb_gabor`` meets 64 MHz with +2.420 ns on the Gabor
+       filter alone. ``make synth`` has not been run on the builds since.
    * - Layouts not finished
      - Not every unit in ``make pnr`` finished its layout in the time
        available. ``syn/README.rst`` lists the units that finished with their
