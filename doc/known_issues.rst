@@ -108,14 +108,15 @@ Timing and layout
        In a unit's layout the unit's ports carry the port delays of
        ``syn/README.rst`` in place of the units around it.
    * - Setup miss of ``ngb_top_mem`` before placement
-     - ``make synth`` gave a worst setup slack of -85.030 ns on
-       ``ngb_top_mem``, over the slow and fast corners together, in a run
-       made before the pass 3 schedule and the read burst checks changed. The net from ``u_gabor/u_issue/event_r[0][61]`` into
-       ``u_gabor/u_tree`` has a fanout of 2,605 and no buffer tree, because
-       each unit stays a module and mapping buffers nets only inside one
-       module. The tree's row select now comes from 38 kept flop copies, and
-       ``make synth-ngb_gabor`` meets 64 MHz with +2.420 ns on the Gabor
-       filter alone. ``make synth`` has not been run on the builds since.
+     - ``make synth-ngb_top_mem``, the flow command of ``make synth`` for
+       that build, gives a worst setup slack of -5.670 ns at the slow corner.
+       The worst path is inside ``u_orient`` and starts at
+       ``u_orient/smooth_slot_r[0]``, which drives 967 loads on one net. The
+       Gabor filter's row select, which gave -85.030 ns in an earlier run, now
+       comes from 38 kept flop copies, and the Gabor filter alone meets 64 MHz
+       with +2.420 ns (``make synth-ngb_gabor``). The stream build was not
+       synthesized on this RTL. Whether the paths meet 64 MHz once placed is
+       not known.
    * - Layouts not finished
      - Not every unit in ``make pnr`` finished its layout in the time
        available. ``syn/README.rst`` lists the units that finished with their

@@ -116,17 +116,16 @@ above, on the committed design.
 | Cover points of the test plan | every point | 244 covered, 13 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 29 killed, 1 waived with an eqy proof | `make mutants` |
 | Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 4 of the 12 units of `make pnr` (`ngb_ctl`, `ngb_bmap`, `ngb_fill_stream`, and `ngb_fill_axi` before its read burst checks), no Gabor part | the flow command of `make pnr-<unit>` |
-| Setup slack of `ngb_top_mem` at 64 MHz before placement | none, layout carries the slack target | -85.030 ns, slow and fast corners, RTL before the pass 3 and read burst changes | `make synth` |
-| `make synth` cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 433,676 cells, 28,749 flops, same RTL as above | `make synth` |
+| Setup slack of `ngb_top_mem` at 64 MHz before placement | none, layout carries the slack target | -5.670 ns, slow corner, worst path inside `u_orient` | `make synth-ngb_top_mem` (the flow command of `make synth` for that build) |
+| Cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 435,671 cells, 29,842 flops, same run as above | `make synth-ngb_top_mem` |
 | Setup slack of `ngb_gabor` alone at 64 MHz before placement, its parts kept as modules | none, layout carries the slack target | +2.420 ns, slow corner (-52.060 ns before the row select copies, from the same flow command) | `make synth-ngb_gabor` |
 
 Pass 3 stays 631 cycles over the customer's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
 normalized before the first strip. The layouts of the other units had not
-finished, and the Gabor filter was not laid out. The worst path of `make synth`
-was a net with a fanout of 2,605 that has no buffer tree before placement. That
-net, the row select of the adder tree, now comes from 38 flop copies, and
-`make synth` has not been run on the builds since. Two
+finished, and the Gabor filter was not laid out. The worst path of `ngb_top_mem`
+before placement starts at `u_orient/smooth_slot_r[0]`, a flop with a fanout of
+967 inside `u_orient`. The stream build was not synthesized on this RTL. Two
 prints miss the analytic orientation figure on their own. These and the other
 known weaknesses are listed in `doc/known_issues.rst`.
 
