@@ -8,7 +8,6 @@ package ngb_tb_collide_tests_pkg;
     ngb_env env;
     ngb_log log;
     string test_name;
-    string case_directory;
     int unsigned seed;
 
     // Port events, stamped with the edge that sees them
@@ -21,11 +20,12 @@ package ngb_tb_collide_tests_pkg;
     bit stall_b_when_written;
 
     function new(virtual ngb_tb_if vif);
+      string case_directory;
       this.vif = vif;
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
       if (!$value$plusargs("CASES=%s", case_directory)) case_directory = "dv/tests/cases";
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-      env = new(vif, seed);
+      env = new(vif, seed, case_directory);
       log = env.log;
       stall_b_when_written = 1'b0;
     endfunction
@@ -43,7 +43,7 @@ package ngb_tb_collide_tests_pkg;
         watch();
       join_none
       log.note($sformatf("test %s, seed %0d", test_name, seed));
-      if (!env.board.load_kernels({case_directory, "/kernels.hex"})) env.finish();
+      if (!env.board.load_kernels({env.case_directory, "/kernels.hex"})) env.finish();
       env.cycle_limit = 4_000_000;
       case (test_name)
         "collide_irq_clear", "stream_collide_irq_clear": test_irq_clear();
@@ -64,28 +64,6 @@ package ngb_tb_collide_tests_pkg;
     //-------------------------------------------------------------------------
     // Helpers
     //-------------------------------------------------------------------------
-    function ngb_case load_case(string name);
-      ngb_case frame_case = new();
-      if (!frame_case.load(case_directory, name, log)) env.finish();
-      return frame_case;
-    endfunction
-
-    // Reset and load the kernels
-    task automatic bring_up(ngb_job_t job);
-      env.reset(8);
-      env.load_kernels(job, env.board.kernels);
-    endtask
-
-    // Full job on a case, bit exact
-    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
-      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.run_job(job, IRQ_DONE, what);
-      env.check_done(job, what);
-    endtask
-
     // Record o_irq rises and B handshakes. A sample taken 3 ns after falling edge k sees the
     // outputs of rising edge k - 1 and the inputs that rising edge k will take.
     task automatic watch();
@@ -325,9 +303,9 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_irq_clear();
-      ngb_case  frame_case = load_case("stripes_030_64x64");
+      ngb_case  frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       log.note("write-one-to-clear in the cycle DONE is set");
       clear_race(ACTION_JOB, frame_case, job);
@@ -338,7 +316,7 @@ package ngb_tb_collide_tests_pkg;
       clear_race(ACTION_KLOAD, frame_case, job);
 `endif
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the races");
+      env.job_on_case(frame_case, job, "job after the races");
     endtask
 
     //-------------------------------------------------------------------------
@@ -481,11 +459,11 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_error_log();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int empty_boundary;
       int full_boundary;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       log.note("clear the log in the cycles around a configuration error");
       log_race(job, 1'b0, empty_boundary);
@@ -499,7 +477,7 @@ package ngb_tb_collide_tests_pkg;
         log.fail("the error is kept up to a different clear edge when the log was full");
       log.note("read the log while a write error is logged");
       log_reads(frame_case, job);
-      job_on_case(frame_case, job, "job after the log tests");
+      env.job_on_case(frame_case, job, "job after the log tests");
     endtask
 
     //-------------------------------------------------------------------------
@@ -631,19 +609,19 @@ package ngb_tb_collide_tests_pkg;
     endfunction
 
     task automatic test_abort_error();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
       bit aborted;
       bit outcome[int];
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       foreach (offsets[i]) begin
         abort_error_case(frame_case, job, offsets[i], aborted);
         outcome[offsets[i]] = aborted;
       end
       check_abort_sweep(offsets, outcome);
-      job_on_case(frame_case, job, "job after the races");
+      env.job_on_case(frame_case, job, "job after the races");
     endtask
 
 `ifndef NGB_STREAM
@@ -740,19 +718,19 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_abort_read_error();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
       bit aborted;
       bit outcome[int];
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       foreach (offsets[i]) begin
         abort_read_case(frame_case, job, offsets[i], aborted);
         outcome[offsets[i]] = aborted;
       end
       check_abort_sweep(offsets, outcome);
-      job_on_case(frame_case, job, "job after the races");
+      env.job_on_case(frame_case, job, "job after the races");
     endtask
 `else
     task automatic test_abort_read_error();
@@ -860,7 +838,7 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_abort_end();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int offsets[$] = '{-20, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 30};
       int last_abort = -99;
@@ -868,7 +846,7 @@ package ngb_tb_collide_tests_pkg;
       bit aborted;
       int delta;
       int after_status;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       void'(env.board.predict(frame_case, job));
       foreach (offsets[i]) begin
@@ -884,7 +862,7 @@ package ngb_tb_collide_tests_pkg;
       if (last_abort >= first_done)
         log.fail("ABORTED after a DONE at an earlier offset: the outcome is not ordered by time");
       if (first_done > 30) log.fail("no ABORT after the job ended with DONE");
-      job_on_case(frame_case, job, "job after the races");
+      env.job_on_case(frame_case, job, "job after the races");
     endtask
 
     //-------------------------------------------------------------------------
@@ -1008,25 +986,25 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_qchannel_start();
-      ngb_case  frame_case = load_case("stripes_030_64x64");
+      ngb_case  frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       command_against_request(CMD_START, frame_case, job);
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the requests");
+      env.job_on_case(frame_case, job, "job after the requests");
     endtask
 
 `ifndef NGB_STREAM
     task automatic test_qchannel_kload();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int unsigned start;
       int unsigned length;
       int unsigned qactive_low = 0;
       bit accepted;
       bit denied;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
 
       command_against_request(CMD_KLOAD, frame_case, job);
@@ -1078,7 +1056,7 @@ package ngb_tb_collide_tests_pkg;
         env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
       end
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the kernel loads");
+      env.job_on_case(frame_case, job, "job after the kernel loads");
     endtask
 `else
     task automatic test_qchannel_kload();
@@ -1147,10 +1125,10 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_qchannel_denied();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       bit error;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
 
       log.note("START in the denied state is accepted, and the state holds through the job");
@@ -1197,7 +1175,7 @@ package ngb_tb_collide_tests_pkg;
       pending_denied(frame_case, job, IRQ_KLOAD_DONE);
 `endif
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the denied state");
+      env.job_on_case(frame_case, job, "job after the denied state");
     endtask
 
     //-------------------------------------------------------------------------
@@ -1210,7 +1188,7 @@ package ngb_tb_collide_tests_pkg;
     endfunction
 
     task automatic test_window_stopped();
-      ngb_case frame_case = load_case("mixed_64x64");
+      ngb_case frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(64, 64);
       bit accepted;
       bit denied;
@@ -1218,7 +1196,7 @@ package ngb_tb_collide_tests_pkg;
       bit [31:0] data;
       int unsigned index = 333;
       int unsigned qactive_cycles = 0;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
 
       log.note("QACTIVE rises for a window access from idle");
@@ -1267,7 +1245,7 @@ package ngb_tb_collide_tests_pkg;
       q_release("denied");
       env.write(REG_IRQ_STATUS, 32'hF);
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the window accesses");
+      env.job_on_case(frame_case, job, "job after the window accesses");
     endtask
 
   endclass
