@@ -235,6 +235,12 @@ module ngb_ctl
         end
       end
       PHASE_ABORT: begin
+        // Let a unit error reported in the first cycle win over the ABORT. The command arrives
+        // in its APB access cycle, while the error pulse follows the failing response by one
+        // edge, so both belong to the same port edge.
+        if (first_cycle_r && unit_error) begin
+          end_error_nxt = 1'b1;
+        end
         if (!first_cycle_r && units_idle) begin
           state_nxt       = PHASE_IDLE;
           job_error_nxt   = end_error_r;
@@ -404,9 +410,12 @@ module ngb_ctl
   logic check_quiet;
   logic [3:0] check_ends;
   logic [2:0] check_errors;
+  logic check_running;
 
   assign check_ends = {o_job_done, o_job_error, o_job_aborted, o_kload_done};
   assign check_errors = {i_fill_error_valid, i_wdma_error_valid, own_error_valid};
+  assign check_running = state_r inside {PHASE_FILL, PHASE_PASS1, PHASE_FIELD, PHASE_PASS2,
+                                         PHASE_FILLIN, PHASE_PASS3, PHASE_DRAIN};
   assign check_quiet = !o_busy && !o_kload_busy && !i_start && !i_kload && !i_window_active
       && !i_status_pending;
 
@@ -481,6 +490,32 @@ module ngb_ctl
   // Check enables during reset
   assert property (@(posedge i_clk) !i_rst_n |-> &o_unit_enables)
   else $error("ngb_ctl: unit clock gated in reset");
+
+  // Check the ending chosen for errors and ABORT
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (check_running && unit_error) |-> (state_nxt == PHASE_ABORT && end_error_nxt))
+  else $error("ngb_ctl: unit error in a running phase not ending with ERROR");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (check_running && i_abort && !unit_error)
+                   |-> (state_nxt == PHASE_ABORT && !end_error_nxt))
+  else $error("ngb_ctl: ABORT in a running phase not ending as aborted");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == PHASE_ABORT)
+                   |-> (end_error_nxt == (end_error_r || (first_cycle_r && unit_error))))
+  else $error("ngb_ctl: ending changed after the first abort drain cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == PHASE_ABORT && state_nxt == PHASE_IDLE)
+                   |-> (job_error_nxt == end_error_r && job_aborted_nxt == !end_error_r))
+  else $error("ngb_ctl: abort drain ended with the wrong event");
+
+  // Check ABORT ignored with no job and during a kernel load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_abort && (state_r == PHASE_IDLE || state_r == PHASE_KLOAD))
+                   |-> (state_nxt != PHASE_ABORT))
+  else $error("ngb_ctl: ABORT started a drain with no job");
 `endif
 
 `ifdef FORMAL

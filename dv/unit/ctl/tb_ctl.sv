@@ -444,6 +444,8 @@ module tb_ctl
   int error_valid_count;
   int error_valid_cycle;
   int unit_abort_count;
+  int abort_command_cycle;
+  int unit_error_cycle;
   int fill_kload_start_count;
   int stand_start_count[STANDS];
   int stand_abort_seen[STANDS];
@@ -464,6 +466,8 @@ module tb_ctl
     kload_ok_count = 0;
     error_valid_count = 0;
     unit_abort_count = 0;
+    abort_command_cycle = -1;
+    unit_error_cycle = -1;
     fill_kload_start_count = 0;
     for (int unit = 0; unit < STANDS; unit++) begin
       stand_start_count[unit] = 0;
@@ -493,6 +497,9 @@ module tb_ctl
         error_valid_cycle <= cycle;
       end
       if (unit_abort) unit_abort_count++;
+      if (abort_command) abort_command_cycle <= cycle;
+      if ((stand_error_valid[STAND_FILL] || stand_error_valid[STAND_WDMA]) && unit_error_cycle < 0)
+        unit_error_cycle <= cycle;
       if (fill_kload_start) fill_kload_start_count++;
       if (window_valid) window_valid_cycle <= cycle;
       if (window_done) window_done_cycle <= cycle;
@@ -1228,6 +1235,8 @@ module tb_ctl
   task automatic test_abort_phases();
     phase_e targets[$];
     int first_offsets[$];
+    int same_edge_seen;
+    int earlier_edge_seen;
     logic [STANDS-1:0] started_in[7] = '{
         7'b0000001,
         7'b0001110,
@@ -1320,6 +1329,39 @@ module tb_ctl
     check_end(0, 0, 1, IRQ_ABORTED);
     expect_reg(ERR_CAUSE, 32'(CAUSE_WRITE));
     clear_status();
+
+    // Sweep an ABORT across a write error
+    // The error pulse trails its port event by one cycle, so a pulse in the cycle after the
+    // ABORT's access cycle stands for the same port edge and must win.
+    same_edge_seen = 0;
+    earlier_edge_seen = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      logic [31:0] data;
+      logic error;
+      logic expect_error;
+      default_units();
+      long_units();
+      stand_abort_length[STAND_WDMA] = 20;
+      stand_length[STAND_WDMA] = 100;
+      start_job();
+      wait_phase(PHASE_PASS3);
+      wait_cycles(3);
+      stand_error_at[STAND_WDMA] = g_stand[STAND_WDMA].age_r + 8;
+      apb_at(cycle + 2 + offset, 1'b1, CTRL, ABORT, 4'hF, data, error);
+      wait_idle();
+      expect_error = unit_error_cycle >= 0 && unit_error_cycle <= abort_command_cycle + 1;
+      if (unit_error_cycle == abort_command_cycle + 1) same_edge_seen++;
+      if (unit_error_cycle == abort_command_cycle + 2) earlier_edge_seen++;
+      $display("  ABORT command in cycle %0d, write error pulse in cycle %0d, %s",
+               abort_command_cycle, unit_error_cycle,
+               error_count != 0 ? string'("ERROR") : string'("ABORTED"));
+      check(!error && unit_error_cycle >= 0, "ABORT refused or write error not given");
+      check_end(0, int'(expect_error), int'(!expect_error), expect_error ? IRQ_ERROR : IRQ_ABORTED);
+      expect_reg(ERR_CAUSE, 32'(CAUSE_WRITE));
+      clear_status();
+    end
+    check(same_edge_seen != 0 && earlier_edge_seen != 0,
+          "ABORT sweep missed the error edge or the edge before it");
 
     // Ignore abort once the job has ended
     default_units();
