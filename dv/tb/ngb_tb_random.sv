@@ -1058,19 +1058,24 @@ package ngb_tb_random_pkg;
       start_job();
       wait_job(job, what, 0, 1'b0, end_cycle, abort_cycle);
       if (abort_after_error >= 0) begin
-        // The order of an error and a later ABORT is not specified, so accept either ending
+        // Expect ABORTED only for an ABORT accepted before the edge of the first failing
+        // response. An ABORT on that edge or later, or one never written, leaves ERROR.
+        int error_edge = env.writer.error_cycle >= 0 ? env.writer.error_cycle :
+            env.reader.error_cycle;
+        bit abort_first = abort_cycle != 0 && error_edge >= 0 && int'(abort_cycle) < error_edge;
+        bit [31:0] expected = abort_first ? IRQ_ABORTED : IRQ_ERROR;
         bit [31:0] status;
         env.read(REG_IRQ_STATUS, status);
         env.write(REG_IRQ_STATUS, status);
-        if (status != IRQ_ERROR && status != IRQ_ABORTED)
-          log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR or ABORTED", what, status));
         log.note($sformatf(
-                 "%s: ended with %s, ABORT written %0d cycles after the error",
+                 "%s: ended with IRQ_STATUS 0x%0h, first error response at edge %0d, ABORT at edge %0d",
                  what,
-                 status == IRQ_ERROR ? string'("ERROR") : string'("ABORTED"),
-                 abort_cycle == 0 ? -1 : int'(abort_cycle) - (env.writer.error_cycle
-                           >= 0 ? env.writer.error_cycle : env.reader.error_cycle)
+                 status,
+                 error_edge,
+                 abort_cycle == 0 ? -1 : int'(abort_cycle)
                  ));
+        if (status != expected)
+          log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status, expected));
         abort_after_error = -1;
       end else begin
         env.expect_irq_status(IRQ_ERROR, what);
