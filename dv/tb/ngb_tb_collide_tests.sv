@@ -17,6 +17,8 @@ package ngb_tb_collide_tests_pkg;
     int unsigned b_handshakes;
     int unsigned r_first_edge;
     int unsigned r_handshakes;
+    int unsigned t_second_edge;
+    int unsigned t_handshakes;
     bit stall_b_when_written;
 
     function new(virtual ngb_tb_if vif);
@@ -50,6 +52,7 @@ package ngb_tb_collide_tests_pkg;
         "collide_error_log": test_error_log();
         "collide_abort_error": test_abort_error();
         "collide_abort_read_error": test_abort_read_error();
+        "stream_collide_abort_frame": test_abort_frame_error();
         "collide_abort_end": test_abort_end();
         "collide_qchannel_kload": test_qchannel_kload();
         "collide_qchannel_denied", "stream_collide_qchannel_denied": test_qchannel_denied();
@@ -82,6 +85,10 @@ package ngb_tb_collide_tests_pkg;
           if (r_handshakes == 0) r_first_edge = log.cycle;
           r_handshakes++;
         end
+        if (vif.rst_n === 1'b1 && vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
+          t_handshakes++;
+          if (t_handshakes == 2) t_second_edge = log.cycle;
+        end
         // Hold every further write response once the image and map are complete
         if (stall_b_when_written && env.writer.unwritten_bytes() == 0) begin
           env.writer.b_stall_until = 32'hFFFF_FFFF;
@@ -98,6 +105,8 @@ package ngb_tb_collide_tests_pkg;
       b_handshakes = 0;
       r_first_edge = 0;
       r_handshakes = 0;
+      t_second_edge = 0;
+      t_handshakes = 0;
     endfunction
 
     // Edge at which the status bit behind o_irq was set. o_irq rises one edge after the status.
@@ -735,6 +744,106 @@ package ngb_tb_collide_tests_pkg;
 `else
     task automatic test_abort_read_error();
       log.fail("collide_abort_read_error runs in the memory build only");
+    endtask
+`endif
+
+`ifdef NGB_STREAM
+    // Queue a first beat and a second one with TUSER, which makes the frame malformed. Hold
+    // both, release them so that the second is taken at one edge and place the ABORT offset
+    // edges from it. Return 1 if the job ended ABORTED.
+    task automatic abort_frame_case(ngb_job_t job, int offset, output bit aborted);
+      int unsigned release_edge;
+      int unsigned malformed_edge;
+      int unsigned abort_edge;
+      int unsigned writes_before;
+      bit error;
+      bit [31:0] rdata;
+      bit [31:0] status;
+      bit [31:0] cause;
+      string what = $sformatf("ABORT %0d edges from the malformed stream beat", offset);
+      aborted = 1'b0;
+      clear_status();
+      env.stream.clear();
+      env.stream.gap_until = 32'hFFFF_FFFF;
+      env.stream.push_beat(16'h0101, 1'b1, 1'b0);
+      env.stream.push_beat(16'h0202, 1'b1, 1'b0);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      writes_before = env.aw_valid_cycles + env.w_valid_cycles;
+      clear_events();
+      env.write(REG_CTRL, CMD_START);
+      release_edge = log.cycle + 60;
+      malformed_edge = release_edge + 1;
+      abort_edge = malformed_edge + offset;
+      // Release the first beat for edge release_edge, the second follows at the next edge
+      fork
+        begin
+          @(negedge vif.clk);
+          #3;
+          while (log.cycle + 1 < release_edge) begin
+            @(negedge vif.clk);
+            #3;
+          end
+          env.stream.gap_until = release_edge - 1;
+        end
+        begin
+          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
+        end
+      join
+      env.wait_irq(env.job_bound(job), what);
+      env.wait_idle(env.job_bound(job), what);
+      env.read(REG_IRQ_STATUS, status);
+      env.read(REG_ERR_CAUSE, cause);
+      log.note($sformatf(
+               "%s: second beat at edge %0d (%0d beats), ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h",
+               what,
+               t_second_edge,
+               t_handshakes,
+               abort_edge,
+               int'(abort_edge) - int'(malformed_edge),
+               status,
+               cause
+               ));
+      if (t_handshakes >= 2 && t_second_edge != malformed_edge)
+        log.fail($sformatf(
+                 "%s: second beat at edge %0d, expected %0d", what, t_second_edge, malformed_edge));
+      if (offset >= 0 && t_handshakes < 2)
+        log.fail($sformatf("%s: the malformed beat was not taken", what));
+      if (error) log.fail($sformatf("%s: ABORT got PSLVERR", what));
+      if (status != IRQ_ERROR && status != IRQ_ABORTED)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR or ABORTED alone", what, status));
+      aborted = status == IRQ_ABORTED;
+      // The capture stops with the ABORT, so an aborted job logs nothing
+      if (status == IRQ_ERROR && cause != 32'(CAUSE_FRAME))
+        log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected FRAME", what, cause));
+      if (aborted && cause != 0)
+        log.fail($sformatf("%s: ERR_CAUSE 0x%0h after ABORTED, expected an empty log", what, cause
+                 ));
+      env.expect_read(REG_ERR_ADDR, 0, {what, ": ERR_ADDR"});
+      if (env.aw_valid_cycles + env.w_valid_cycles != writes_before)
+        log.fail($sformatf("%s: writes after a malformed frame", what));
+      env.stream.clear();
+      clear_status();
+    endtask
+
+    task automatic test_abort_frame_error();
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
+      bit aborted;
+      bit outcome[int];
+      env.bring_up(job);
+      env.backpressure(0);
+      foreach (offsets[i]) begin
+        abort_frame_case(job, offsets[i], aborted);
+        outcome[offsets[i]] = aborted;
+      end
+      check_abort_sweep(offsets, outcome);
+      env.job_on_case(frame_case, job, "job after the races");
+    endtask
+`else
+    task automatic test_abort_frame_error();
+      log.fail("stream_collide_abort_frame runs in the stream build only");
     endtask
 `endif
 

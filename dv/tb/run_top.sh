@@ -77,7 +77,7 @@ mem_tests+=(cover_frames cover_write_errors cover_read_errors cover_ignored_comm
 mem_tests+=(collide_irq_clear collide_error_log collide_abort_error collide_abort_read_error
   collide_abort_end collide_qchannel_kload collide_qchannel_denied)
 stream_tests+=(stream_collide_irq_clear stream_collide_qchannel_start stream_collide_qchannel_denied
-  stream_collide_window)
+  stream_collide_window stream_collide_abort_frame)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls)
