@@ -64,6 +64,12 @@ Every unit follows the same convention.
   so it ends a burst at its last beat or at RLAST, whichever comes first. It
   reports only the first protocol error of a job or kernel load, and it drops
   ``o_rready`` in its last busy cycle so that no beat is taken unreported.
+- ``o_error_valid`` is a flop that rises in the cycle after the edge that
+  takes the failing response. The ABORT command reaches the sequencer one
+  cycle earlier, in its APB access cycle. To give the error the win that the
+  specification gives it on the same port edge, an error reported in the first
+  cycle of the abort drain turns the ending into ERROR. Any later error only
+  reaches the log.
 
 Every unit except the register block and the sequencer runs on a gated clock.
 The sequencer enables a unit while its phase is active, while it reports busy,

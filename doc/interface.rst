@@ -534,8 +534,17 @@ refused in the sensor-attached build. A write to ``CTRL`` without ``i_pstrb[0]``
 carries no command. ABORT during a kernel load is ignored.
 
 When a unit error and an ABORT command arrive in the same cycle, the job ends
-with ERROR. An ABORT accepted while the last write response is being collected
-ends the job as ABORTED.
+with ERROR. At the ports this is the case when the APB access phase of the
+ABORT write ends on the rising edge that takes the failing response. That
+response is an R beat with an error or a protocol fault, a B response with
+SLVERR or DECERR, or the stream beat that makes the frame malformed. An ABORT
+one edge earlier, or any edge before that, ends the job as ABORTED, and a
+failing read beat or write response taken later only reaches the log. The
+stream capture stops with the ABORT, so a later stream beat is not checked and
+logs nothing. An ABORT one edge later, or on any later edge, finds the job
+already draining for the error and is ignored, so the job ends with ERROR. An
+ABORT accepted while the last write response is being collected ends the job
+as ABORTED.
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -696,10 +705,10 @@ A job runs these phases in order. Each starts when the one before has ended.
 When a read or write error occurs, or ABORT is written, the job leaves its
 phase for the abort drain. No new AXI burst is issued, issued write bursts get
 all their data, and every outstanding response is collected. The job then ends
-with ERROR or ABORTED. What was written before is left in memory. An error that
-arrives during the abort drain only reaches the error log, and an ABORT
-written during the drain that follows an error is ignored, so that job ends
-with ERROR.
+with ERROR or ABORTED. What was written before is left in memory. An error
+whose response is taken after the edge of the ABORT only reaches the error
+log, and an ABORT written during the drain that follows an error is ignored,
+so that job ends with ERROR.
 
 A job that ends with DONE has written every byte of the image and the map
 exactly once and nothing else.

@@ -9,26 +9,7 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - What fails
-   * - ``top/collide_abort_error``
-     - Every write response fails and the responses are held, then released
-       at one edge. An ABORT whose APB transfer is on the edge that takes the
-       first failing write response ends the job ABORTED. The Commands
-       section of the specification says that a unit error and an ABORT
-       command arriving in the same cycle end the job with ERROR. An ABORT
-       one edge later ends it with ERROR, and one edge earlier with ABORTED,
-       as expected. The specification does not say at which port edge a
-       unit error arrives, and the test takes it as the edge of the
-       response.
-   * - ``top/collide_abort_read_error``
-     - The same with a frame read whose beats all fail. An ABORT on the edge
-       that takes the first failing read beat ends ABORTED, where ERROR is
-       expected.
+No failing test or missed target is listed at present.
 
 Weaknesses
 ----------
@@ -130,6 +111,18 @@ Weaknesses
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is
        combinational from the kernel bank.
+   * - Stream beat in the first abort drain cycle
+     - The stream capture stops one cycle after the sequencer enters the
+       abort drain, so ``o_tready`` stays high for that cycle and a beat taken
+       there is dropped unchecked. The Sensor stream section of the
+       specification says that ``o_tready`` is high only in the fill phase.
+       ``top/stream_collide_abort_frame`` takes such a beat with an ABORT one
+       edge before it and does not fail on it.
+   * - Unit error timing against ABORT
+     - ERROR on the same edge as an ABORT relies on every unit error pulse
+       trailing its port event by exactly one cycle. This holds for the read
+       master, the stream capture and the write master today, and a unit
+       that reports an error later would move the boundary.
 
 Timing and layout
 -----------------

@@ -172,7 +172,8 @@ Features, tests and cover points
    * - ABORT in every phase (Commands, Job sequence)
      - ``abort_phases``, ``abort_writes``, ``cover_ignored_commands``,
        ``regs_reset``, ``random_errors``, ``collide_abort_error``,
-       ``collide_abort_read_error``, ``collide_abort_end``
+       ``collide_abort_read_error``, ``stream_collide_abort_frame``,
+       ``collide_abort_end``, unit test ``ctl`` (its ``abort_phases`` case)
      - ``cover_abort.cp_phase`` idle, fill to drain, abort_drain,
        kernel_load
    * - Q-channel (Q-channel)
@@ -408,6 +409,11 @@ the edge at which a status bit was set as the edge before ``o_irq`` rises.
    * - ``collide_abort_read_error``
      - The same against a frame read whose beats all fail, held and released
        at one edge. The error must reach the log and nothing may be written
+   * - ``stream_collide_abort_frame``
+     - The same against a stream frame made malformed by ``i_tuser`` on its
+       second beat, held and released at one edge. A job that ends with
+       ERROR must log FRAME, an aborted job must log nothing, and nothing may
+       be written
    * - ``collide_abort_end``
      - The write responses left once the image and map are written are held,
        released at one edge and ABORT is accepted from 20 edges before to 30
