@@ -8,7 +8,6 @@ package ngb_tb_collide_tests_pkg;
     ngb_env env;
     ngb_log log;
     string test_name;
-    string case_directory;
     int unsigned seed;
 
     // Port events, stamped with the edge that sees them
@@ -18,14 +17,17 @@ package ngb_tb_collide_tests_pkg;
     int unsigned b_handshakes;
     int unsigned r_first_edge;
     int unsigned r_handshakes;
+    int unsigned t_second_edge;
+    int unsigned t_handshakes;
     bit stall_b_when_written;
 
     function new(virtual ngb_tb_if vif);
+      string case_directory;
       this.vif = vif;
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
       if (!$value$plusargs("CASES=%s", case_directory)) case_directory = "dv/tests/cases";
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-      env = new(vif, seed);
+      env = new(vif, seed, case_directory);
       log = env.log;
       stall_b_when_written = 1'b0;
     endfunction
@@ -43,13 +45,14 @@ package ngb_tb_collide_tests_pkg;
         watch();
       join_none
       log.note($sformatf("test %s, seed %0d", test_name, seed));
-      if (!env.board.load_kernels({case_directory, "/kernels.hex"})) env.finish();
+      if (!env.board.load_kernels({env.case_directory, "/kernels.hex"})) env.finish();
       env.cycle_limit = 4_000_000;
       case (test_name)
         "collide_irq_clear", "stream_collide_irq_clear": test_irq_clear();
         "collide_error_log": test_error_log();
         "collide_abort_error": test_abort_error();
         "collide_abort_read_error": test_abort_read_error();
+        "stream_collide_abort_frame": test_abort_frame_error();
         "collide_abort_end": test_abort_end();
         "collide_qchannel_kload": test_qchannel_kload();
         "collide_qchannel_denied", "stream_collide_qchannel_denied": test_qchannel_denied();
@@ -64,28 +67,6 @@ package ngb_tb_collide_tests_pkg;
     //-------------------------------------------------------------------------
     // Helpers
     //-------------------------------------------------------------------------
-    function ngb_case load_case(string name);
-      ngb_case frame_case = new();
-      if (!frame_case.load(case_directory, name, log)) env.finish();
-      return frame_case;
-    endfunction
-
-    // Reset and load the kernels
-    task automatic bring_up(ngb_job_t job);
-      env.reset(8);
-      env.load_kernels(job, env.board.kernels);
-    endtask
-
-    // Full job on a case, bit exact
-    task automatic job_on_case(ngb_case frame_case, ngb_job_t job, string what);
-      log.note($sformatf("%s: %0d x %0d job on %s", what, job.width, job.height, frame_case.name));
-      void'(env.board.predict(frame_case, job));
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.run_job(job, IRQ_DONE, what);
-      env.check_done(job, what);
-    endtask
-
     // Record o_irq rises and B handshakes. A sample taken 3 ns after falling edge k sees the
     // outputs of rising edge k - 1 and the inputs that rising edge k will take.
     task automatic watch();
@@ -104,6 +85,10 @@ package ngb_tb_collide_tests_pkg;
           if (r_handshakes == 0) r_first_edge = log.cycle;
           r_handshakes++;
         end
+        if (vif.rst_n === 1'b1 && vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
+          t_handshakes++;
+          if (t_handshakes == 2) t_second_edge = log.cycle;
+        end
         // Hold every further write response once the image and map are complete
         if (stall_b_when_written && env.writer.unwritten_bytes() == 0) begin
           env.writer.b_stall_until = 32'hFFFF_FFFF;
@@ -120,6 +105,8 @@ package ngb_tb_collide_tests_pkg;
       b_handshakes = 0;
       r_first_edge = 0;
       r_handshakes = 0;
+      t_second_edge = 0;
+      t_handshakes = 0;
     endfunction
 
     // Edge at which the status bit behind o_irq was set. o_irq rises one edge after the status.
@@ -325,9 +312,9 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_irq_clear();
-      ngb_case  frame_case = load_case("stripes_030_64x64");
+      ngb_case  frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       log.note("write-one-to-clear in the cycle DONE is set");
       clear_race(ACTION_JOB, frame_case, job);
@@ -338,7 +325,7 @@ package ngb_tb_collide_tests_pkg;
       clear_race(ACTION_KLOAD, frame_case, job);
 `endif
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the races");
+      env.job_on_case(frame_case, job, "job after the races");
     endtask
 
     //-------------------------------------------------------------------------
@@ -481,11 +468,11 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_error_log();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int empty_boundary;
       int full_boundary;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       log.note("clear the log in the cycles around a configuration error");
       log_race(job, 1'b0, empty_boundary);
@@ -499,7 +486,7 @@ package ngb_tb_collide_tests_pkg;
         log.fail("the error is kept up to a different clear edge when the log was full");
       log.note("read the log while a write error is logged");
       log_reads(frame_case, job);
-      job_on_case(frame_case, job, "job after the log tests");
+      env.job_on_case(frame_case, job, "job after the log tests");
     endtask
 
     //-------------------------------------------------------------------------
@@ -631,19 +618,19 @@ package ngb_tb_collide_tests_pkg;
     endfunction
 
     task automatic test_abort_error();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
       bit aborted;
       bit outcome[int];
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       foreach (offsets[i]) begin
         abort_error_case(frame_case, job, offsets[i], aborted);
         outcome[offsets[i]] = aborted;
       end
       check_abort_sweep(offsets, outcome);
-      job_on_case(frame_case, job, "job after the races");
+      env.job_on_case(frame_case, job, "job after the races");
     endtask
 
 `ifndef NGB_STREAM
@@ -740,23 +727,123 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_abort_read_error();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
       bit aborted;
       bit outcome[int];
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       foreach (offsets[i]) begin
         abort_read_case(frame_case, job, offsets[i], aborted);
         outcome[offsets[i]] = aborted;
       end
       check_abort_sweep(offsets, outcome);
-      job_on_case(frame_case, job, "job after the races");
+      env.job_on_case(frame_case, job, "job after the races");
     endtask
 `else
     task automatic test_abort_read_error();
       log.fail("collide_abort_read_error runs in the memory build only");
+    endtask
+`endif
+
+`ifdef NGB_STREAM
+    // Queue a first beat and a second one with TUSER, which makes the frame malformed. Hold
+    // both, release them so that the second is taken at one edge and place the ABORT offset
+    // edges from it. Return 1 if the job ended ABORTED.
+    task automatic abort_frame_case(ngb_job_t job, int offset, output bit aborted);
+      int unsigned release_edge;
+      int unsigned malformed_edge;
+      int unsigned abort_edge;
+      int unsigned writes_before;
+      bit error;
+      bit [31:0] rdata;
+      bit [31:0] status;
+      bit [31:0] cause;
+      string what = $sformatf("ABORT %0d edges from the malformed stream beat", offset);
+      aborted = 1'b0;
+      clear_status();
+      env.stream.clear();
+      env.stream.gap_until = 32'hFFFF_FFFF;
+      env.stream.push_beat(16'h0101, 1'b1, 1'b0);
+      env.stream.push_beat(16'h0202, 1'b1, 1'b0);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      writes_before = env.aw_valid_cycles + env.w_valid_cycles;
+      clear_events();
+      env.write(REG_CTRL, CMD_START);
+      release_edge = log.cycle + 60;
+      malformed_edge = release_edge + 1;
+      abort_edge = malformed_edge + offset;
+      // Release the first beat for edge release_edge, the second follows at the next edge
+      fork
+        begin
+          @(negedge vif.clk);
+          #3;
+          while (log.cycle + 1 < release_edge) begin
+            @(negedge vif.clk);
+            #3;
+          end
+          env.stream.gap_until = release_edge - 1;
+        end
+        begin
+          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
+        end
+      join
+      env.wait_irq(env.job_bound(job), what);
+      env.wait_idle(env.job_bound(job), what);
+      env.read(REG_IRQ_STATUS, status);
+      env.read(REG_ERR_CAUSE, cause);
+      log.note($sformatf(
+               "%s: second beat at edge %0d (%0d beats), ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h",
+               what,
+               t_second_edge,
+               t_handshakes,
+               abort_edge,
+               int'(abort_edge) - int'(malformed_edge),
+               status,
+               cause
+               ));
+      if (t_handshakes >= 2 && t_second_edge != malformed_edge)
+        log.fail($sformatf(
+                 "%s: second beat at edge %0d, expected %0d", what, t_second_edge, malformed_edge));
+      if (offset >= 0 && t_handshakes < 2)
+        log.fail($sformatf("%s: the malformed beat was not taken", what));
+      if (error) log.fail($sformatf("%s: ABORT got PSLVERR", what));
+      if (status != IRQ_ERROR && status != IRQ_ABORTED)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR or ABORTED alone", what, status));
+      aborted = status == IRQ_ABORTED;
+      // The capture stops with the ABORT, so an aborted job logs nothing
+      if (status == IRQ_ERROR && cause != 32'(CAUSE_FRAME))
+        log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected FRAME", what, cause));
+      if (aborted && cause != 0)
+        log.fail($sformatf("%s: ERR_CAUSE 0x%0h after ABORTED, expected an empty log", what, cause
+                 ));
+      env.expect_read(REG_ERR_ADDR, 0, {what, ": ERR_ADDR"});
+      if (env.aw_valid_cycles + env.w_valid_cycles != writes_before)
+        log.fail($sformatf("%s: writes after a malformed frame", what));
+      env.stream.clear();
+      clear_status();
+    endtask
+
+    task automatic test_abort_frame_error();
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
+      bit aborted;
+      bit outcome[int];
+      env.bring_up(job);
+      env.backpressure(0);
+      foreach (offsets[i]) begin
+        abort_frame_case(job, offsets[i], aborted);
+        outcome[offsets[i]] = aborted;
+      end
+      check_abort_sweep(offsets, outcome);
+      env.job_on_case(frame_case, job, "job after the races");
+    endtask
+`else
+    task automatic test_abort_frame_error();
+      log.fail("stream_collide_abort_frame runs in the stream build only");
     endtask
 `endif
 
@@ -860,7 +947,7 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_abort_end();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int offsets[$] = '{-20, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 30};
       int last_abort = -99;
@@ -868,7 +955,7 @@ package ngb_tb_collide_tests_pkg;
       bit aborted;
       int delta;
       int after_status;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       void'(env.board.predict(frame_case, job));
       foreach (offsets[i]) begin
@@ -884,7 +971,7 @@ package ngb_tb_collide_tests_pkg;
       if (last_abort >= first_done)
         log.fail("ABORTED after a DONE at an earlier offset: the outcome is not ordered by time");
       if (first_done > 30) log.fail("no ABORT after the job ended with DONE");
-      job_on_case(frame_case, job, "job after the races");
+      env.job_on_case(frame_case, job, "job after the races");
     endtask
 
     //-------------------------------------------------------------------------
@@ -1008,25 +1095,25 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_qchannel_start();
-      ngb_case  frame_case = load_case("stripes_030_64x64");
+      ngb_case  frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
       command_against_request(CMD_START, frame_case, job);
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the requests");
+      env.job_on_case(frame_case, job, "job after the requests");
     endtask
 
 `ifndef NGB_STREAM
     task automatic test_qchannel_kload();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int unsigned start;
       int unsigned length;
       int unsigned qactive_low = 0;
       bit accepted;
       bit denied;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
 
       command_against_request(CMD_KLOAD, frame_case, job);
@@ -1078,7 +1165,7 @@ package ngb_tb_collide_tests_pkg;
         env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
       end
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the kernel loads");
+      env.job_on_case(frame_case, job, "job after the kernel loads");
     endtask
 `else
     task automatic test_qchannel_kload();
@@ -1147,10 +1234,10 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_qchannel_denied();
-      ngb_case frame_case = load_case("stripes_030_64x64");
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       bit error;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(1);
 
       log.note("START in the denied state is accepted, and the state holds through the job");
@@ -1197,7 +1284,7 @@ package ngb_tb_collide_tests_pkg;
       pending_denied(frame_case, job, IRQ_KLOAD_DONE);
 `endif
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the denied state");
+      env.job_on_case(frame_case, job, "job after the denied state");
     endtask
 
     //-------------------------------------------------------------------------
@@ -1210,7 +1297,7 @@ package ngb_tb_collide_tests_pkg;
     endfunction
 
     task automatic test_window_stopped();
-      ngb_case frame_case = load_case("mixed_64x64");
+      ngb_case frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(64, 64);
       bit accepted;
       bit denied;
@@ -1218,7 +1305,7 @@ package ngb_tb_collide_tests_pkg;
       bit [31:0] data;
       int unsigned index = 333;
       int unsigned qactive_cycles = 0;
-      bring_up(job);
+      env.bring_up(job);
       env.backpressure(0);
 
       log.note("QACTIVE rises for a window access from idle");
@@ -1267,7 +1354,7 @@ package ngb_tb_collide_tests_pkg;
       q_release("denied");
       env.write(REG_IRQ_STATUS, 32'hF);
       env.write(REG_IRQ_ENABLE, 32'hF);
-      job_on_case(frame_case, job, "job after the window accesses");
+      env.job_on_case(frame_case, job, "job after the window accesses");
     endtask
 
   endclass
