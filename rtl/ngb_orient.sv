@@ -205,6 +205,19 @@ module ngb_orient
   logic signed [BLOCK_COL_WIDTH+1:0] read_col;
   logic read_col_inside;
 
+  // Read select copies, each driving one small multiplexer
+  slot_t tap_slot_nxt[TAPS];
+  slot_t [TAPS-1:0] tap_vx_slot_r;
+  slot_t [TAPS-1:0] tap_vy_slot_r;
+  slot_t center_slot_r;
+  logic [ROW_SLOTS-1:0][BLOCK_X_WIDTH-1:0] center_col_r;
+
+  // Column reads of each row slot, kept as nets so that synthesis selects the
+  // column before the row slot and shares the column read between the taps
+  (* keep *) vx_t slot_vx[ROW_SLOTS];
+  (* keep *) vy_t slot_vy[ROW_SLOTS];
+  (* keep *) logic [COHERENCE_WIDTH-1:0] slot_coherence[ROW_SLOTS];
+
   // Orientation CORDIC
   logic orient_cordic_start;
   logic orient_cordic_done;
@@ -439,14 +452,49 @@ module ngb_orient
   end
 
   // Select the row slot of each tap and leave out rows and columns outside the frame
-  slot_t tap_slots[TAPS];
   logic [TAPS-1:0] tap_inside;
   always_comb begin
     for (int tap = 0; tap < TAPS; tap++) begin
       logic signed [BLOCK_ROW_WIDTH+1:0] tap_row;
       tap_row = $signed({2'b00, smooth_row_r}) + $signed(8'(tap)) - 8'sd2;
-      tap_slots[tap] = tap_slot(smooth_slot_r, tap);
+      tap_slot_nxt[tap] = tap_slot(smooth_slot_nxt, tap);
       tap_inside[tap] = read_col_inside && tap_row >= 0 && tap_row < $signed({2'b00, block_rows});
+    end
+  end
+
+  // Copy the slot and column selects one cycle early.
+  // A single register would drive the multiplexers of all five taps, and the
+  // flow does not buffer a register output before placement. The keep
+  // attribute stops Yosys from merging the copies back into one register.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        tap_vx_slot_r[tap] <= tap_slot('0, tap);
+        tap_vy_slot_r[tap] <= tap_slot('0, tap);
+      end
+      center_slot_r <= '0;
+      for (int slot = 0; slot < ROW_SLOTS; slot++) begin
+        center_col_r[slot] <= '0;
+      end
+    end else begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        tap_vx_slot_r[tap] <= tap_slot_nxt[tap];
+        tap_vy_slot_r[tap] <= tap_slot_nxt[tap];
+      end
+      center_slot_r <= smooth_slot_nxt;
+      for (int slot = 0; slot < ROW_SLOTS; slot++) begin
+        center_col_r[slot] <= smooth_col_nxt[BLOCK_X_WIDTH-1:0];
+      end
+    end
+  end
+
+  // Read the tap column and the center coherence of each row slot
+  always_comb begin
+    for (int slot = 0; slot < ROW_SLOTS; slot++) begin
+      slot_vx[slot] = vx_store_r[slot][read_col[BLOCK_X_WIDTH-1:0]];
+      slot_vy[slot] = vy_store_r[slot][read_col[BLOCK_X_WIDTH-1:0]];
+      slot_coherence[slot] = coherence_store_r[slot][center_col_r[slot]];
     end
   end
 
@@ -455,15 +503,15 @@ module ngb_orient
     read_weight_tap_r <= read_tap_r;
     for (int tap = 0; tap < TAPS; tap++) begin
       if (tap_inside[tap]) begin
-        tap_vx_r[tap] <= vx_store_r[tap_slots[tap]][read_col[BLOCK_X_WIDTH-1:0]];
-        tap_vy_r[tap] <= vy_store_r[tap_slots[tap]][read_col[BLOCK_X_WIDTH-1:0]];
+        tap_vx_r[tap] <= slot_vx[tap_vx_slot_r[tap]];
+        tap_vy_r[tap] <= slot_vy[tap_vy_slot_r[tap]];
       end else begin
         tap_vx_r[tap] <= '0;
         tap_vy_r[tap] <= '0;
       end
     end
     if (read_issue && read_tap_r == TAP_WIDTH'(2)) begin
-      center_coherence_r <= coherence_store_r[smooth_slot_r][smooth_col_r[BLOCK_X_WIDTH-1:0]];
+      center_coherence_r <= slot_coherence[center_slot_r];
     end
   end
 
@@ -680,6 +728,30 @@ module ngb_orient
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_coherence_valid |-> busy_r)
   else $error("ngb_orient: coherence valid while idle");
+
+  // Read select copies agree with the smoothing position
+  slot_t expected_tap_slots[TAPS];
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      expected_tap_slots[tap] = tap_slot(smooth_slot_r, tap);
+    end
+  end
+
+  for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap_select
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     tap_vx_slot_r[tap] == expected_tap_slots[tap] &&
+                     tap_vy_slot_r[tap] == expected_tap_slots[tap])
+    else $error("ngb_orient: slot select copy of tap %0d differs", tap);
+  end
+
+  for (genvar slot = 0; slot < ROW_SLOTS; slot++) begin : g_center_select
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     center_col_r[slot] == smooth_col_r[BLOCK_X_WIDTH-1:0])
+    else $error("ngb_orient: center column copy of slot %0d differs", slot);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) center_slot_r == smooth_slot_r)
+  else $error("ngb_orient: center slot copy differs");
 
   // One transfer of each kind per block
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
