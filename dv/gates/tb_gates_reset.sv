@@ -2,6 +2,13 @@
 
 `timescale 1ns / 10ps
 
+// Pick the build under test
+`ifdef NGB_STREAM
+`define NGB_GATES_TOP ngb_top_stream
+`else
+`define NGB_GATES_TOP ngb_top_mem
+`endif
+
 module tb_gates_reset;
   import ngb_pkg::*;
 
@@ -93,8 +100,8 @@ module tb_gates_reset;
   initial clk = 1'b0;
   always #HALF_PERIOD clk = ~clk;
 
-`ifdef NGB_STREAM
-  ngb_top_stream dut (
+  // Connect the ports of both builds, then those of one build
+  `NGB_GATES_TOP dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_psel    (psel),
@@ -130,60 +137,13 @@ module tb_gates_reset;
       .o_qacceptn(qacceptn),
       .o_qdeny   (qdeny),
       .o_qactive (qactive),
+`ifdef NGB_STREAM
       .i_tdata   (tdata),
       .i_tuser   (tuser),
       .i_tlast   (tlast),
       .i_tvalid  (tvalid),
       .o_tready  (tready)
-  );
-
-  // Tie off the read channels of the other build
-  assign arid    = '0;
-  assign araddr  = '0;
-  assign arlen   = '0;
-  assign arsize  = '0;
-  assign arburst = '0;
-  assign arcache = '0;
-  assign arprot  = '0;
-  assign arvalid = 1'b0;
-  assign rready  = 1'b0;
 `else
-  ngb_top_mem dut (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_psel    (psel),
-      .i_penable (penable),
-      .i_pwrite  (pwrite),
-      .i_paddr   (paddr),
-      .i_pwdata  (pwdata),
-      .i_pstrb   (pstrb),
-      .i_pprot   (pprot),
-      .o_prdata  (prdata),
-      .o_pready  (pready),
-      .o_pslverr (pslverr),
-      .o_awid    (awid),
-      .o_awaddr  (awaddr),
-      .o_awlen   (awlen),
-      .o_awsize  (awsize),
-      .o_awburst (awburst),
-      .o_awcache (awcache),
-      .o_awprot  (awprot),
-      .o_awvalid (awvalid),
-      .i_awready (awready),
-      .o_wdata   (wdata),
-      .o_wstrb   (wstrb),
-      .o_wlast   (wlast),
-      .o_wvalid  (wvalid),
-      .i_wready  (wready),
-      .i_bid     (bid),
-      .i_bresp   (bresp),
-      .i_bvalid  (bvalid),
-      .o_bready  (bready),
-      .o_irq     (irq),
-      .i_qreqn   (qreqn),
-      .o_qacceptn(qacceptn),
-      .o_qdeny   (qdeny),
-      .o_qactive (qactive),
       .o_arid    (arid),
       .o_araddr  (araddr),
       .o_arlen   (arlen),
@@ -199,8 +159,21 @@ module tb_gates_reset;
       .i_rlast   (rlast),
       .i_rvalid  (rvalid),
       .o_rready  (rready)
+`endif
   );
 
+`ifdef NGB_STREAM
+  // Tie off the read channels of the other build
+  assign arid    = '0;
+  assign araddr  = '0;
+  assign arlen   = '0;
+  assign arsize  = '0;
+  assign arburst = '0;
+  assign arcache = '0;
+  assign arprot  = '0;
+  assign arvalid = 1'b0;
+  assign rready  = 1'b0;
+`else
   // Tie off the stream of the other build
   assign tready = 1'b0;
 `endif
