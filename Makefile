@@ -182,10 +182,12 @@ targets:
 	@bash dv/tb/run_top.sh -j $$(nproc) $$(bash dv/tb/run_top.sh --list | grep '^print_')
 	@python3 dv/py/ngb_target_suite.py
 
-# Synthesize both builds with the flow, check reset from X, run job_64x64 on the netlist
+# Synthesize both builds with the flow, check reset from X, run job_64x64 on the netlist.
+# GATES_FLAGS=--from-synth takes the netlists of make synth instead.
+GATES_FLAGS ?=
 .PHONY: gates
 gates:
-	@python3 dv/gates/run_gates.py
+	@python3 dv/gates/run_gates.py $(GATES_FLAGS)
 
 unit-%:
 	@bash dv/run_unit.sh $*
