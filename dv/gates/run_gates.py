@@ -206,6 +206,7 @@ def source_state(repository):
     return {
         "repository": str(repository),
         "commit": git(repository, "rev-parse", "--short=12", "HEAD"),
+        "source_commit": git(repository, "log", "-1", "--format=%h", "--", *SOURCE_PATTERNS),
         "changed": git(repository, "status", "--porcelain", "--", "rtl", "syn").splitlines(),
         "digest": digest.hexdigest(),
         "newest": max(path.stat().st_mtime for path in files),
@@ -214,6 +215,8 @@ def source_state(repository):
 
 def describe(state):
     text = f"commit {state['commit']}"
+    if state.get("source_commit"):
+        text += f", sources last changed in {state['source_commit']}"
     if state["changed"]:
         text += f" with {len(state['changed'])} uncommitted changes in rtl/ or syn/"
     return text
