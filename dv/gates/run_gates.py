@@ -93,8 +93,10 @@ def stop_group(process):
         pass
 
 
-def run_logged(command, log_path, timeout, environment=None, echo=False):
+def run_logged(command, log_path, timeout, environment=None, echo=False, progress_path=None):
     """Run a command into a log, print progress, stop it at the time limit.
+
+    The progress lines quote the last line of progress_path, by default the log.
 
     Returns the run time in seconds and the peak resident memory in kB of the
     largest process of the run, which the kernel reports when it is reaped.
@@ -122,7 +124,8 @@ def run_logged(command, log_path, timeout, environment=None, echo=False):
                                     f"log in {display(log_path)}")
                 if elapsed >= next_progress:
                     next_progress += PROGRESS_SECONDS
-                    log(f"  still running after {elapsed / 60:.0f} minutes: {last_line(log_path)}")
+                    log(f"  still running after {elapsed / 60:.0f} minutes: "
+                        f"{last_line(progress_path or log_path)}")
         except BaseException:
             stop_group(process)
             raise
@@ -370,7 +373,7 @@ def flatten_netlist(top, work, netlist, pdk, timeout):
     stamp.unlink(missing_ok=True)
     log(f"{top}: flattening onto the Liberty functions, log in {display(work / 'flatten.log')}")
     elapsed, peak = run_logged(["yosys", "-q", "-l", str(work / "flatten.log"), "-p", script], work / "flatten.out",
-                               timeout)
+                               timeout, progress_path=work / "flatten.log")
     if not flat.is_file():
         raise GateError(f"Yosys wrote no {display(flat)}")
     stamp.write_text(inputs + "\n")
