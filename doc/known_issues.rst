@@ -85,9 +85,11 @@ Weaknesses
        rerun. After a change to ``ngb_gabor_prenorm.sv`` you rerun it with
        ``dv/mutants/eqy/run_eqy.sh 32``.
    * - Gate-level runs
-     - ``make gates`` has not been run from start to end. Its checks passed
-       one by one on netlists synthesized from the RTL before the pass 3
-       schedule and the read burst checks changed.
+     - ``make gates`` ran from start to end and passed on netlists of the
+       sources of commit ``e4e5a94``. A later change to the RTL needs a new
+       run of about two hours. Its Verilator step needs about 11 GB of memory.
+       The runs check the synthesis netlist with zero delay, not a routed
+       netlist with its timing.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is
