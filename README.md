@@ -94,7 +94,9 @@ scripts and times them at the slow corner, `make pnr` lays out each unit on
 its own (see `syn/README.rst`), and `make gates` synthesizes both builds,
 checks in Icarus that each netlist leaves reset from X with every control
 output known, and runs `job_64x64` on the `ngb_top_mem` netlist in Verilator
-(see `dv/gates/README.rst`).
+(see `dv/gates/README.rst`). It passed from start to end in 112 minutes.
+After `make synth`, `make gates GATES_FLAGS=--from-synth` takes its netlists
+instead of synthesizing again.
 
 ## Measured results
 
