@@ -372,6 +372,13 @@ with no wait state. Fields marked S are copied into a shadow copy in the cycle
 a START command is accepted, and the job reads only the shadow copy. A write
 during a job changes the register you read back, not the running job.
 
+A write to ``KVALID`` is refused with PSLVERR and changes nothing while a job or
+kernel load is active, and in the stopped state. A kernel load clears
+``KVALID`` when it is accepted and sets it when it succeeds, whatever was
+written in between. ``KERNEL_BASE`` is read on the edge that accepts KLOAD. A
+write to it during the load changes the register you read back and the next
+load, not the running one.
+
 .. list-table::
    :header-rows: 1
 
@@ -542,9 +549,13 @@ one edge earlier, or any edge before that, ends the job as ABORTED, and a
 failing read beat or write response taken later only reaches the log. The
 stream capture stops with the ABORT, so a later stream beat is not checked and
 logs nothing. An ABORT one edge later, or on any later edge, finds the job
-already draining for the error and is ignored, so the job ends with ERROR. An
-ABORT accepted while the last write response is being collected ends the job
-as ABORTED.
+already draining for the error and is ignored, so the job ends with ERROR.
+
+A job runs until the edge that sets DONE in ``IRQ_STATUS``. An ABORT accepted
+on any earlier edge ends the job as ABORTED, even when the last write response
+has already been taken and the image and map are complete in memory. An ABORT
+accepted on the edge that sets DONE, or later, is ignored and the job ends with
+DONE. Only DONE tells you that the image and map are complete.
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -558,8 +569,26 @@ If a bit is set and cleared in the same cycle, it stays set.
 The error log keeps the first error since it was last cleared. When an error
 occurs with ``ERR_CAUSE.CAUSE`` at zero, the cause and address are stored.
 When the log is already full, only ``OVERFLOW`` is set. Any write to
-``ERR_CAUSE`` clears cause, overflow and ``ERR_ADDR``, whatever its strobes. If
-an error arrives in the cycle of that write, the error is stored.
+``ERR_CAUSE`` clears cause, overflow and ``ERR_ADDR``, whatever its strobes.
+
+An error reported at a port is logged on the second rising edge after the edge
+that took the failing R beat, B response or stream beat. A read of
+``ERR_CAUSE`` whose access phase ends on that logging edge still returns the
+old value, and a read ending on the next edge returns the new one. A failed
+check at START or KLOAD is logged on the edge that sets ERROR, two edges after
+the command. Every error is in the log by the edge that sets its ERROR status
+bit, so when you see ERROR the log is complete. A clear whose access phase
+ends on the logging edge leaves the error stored, and a clear on any later
+edge removes it.
+
+``ERR_CAUSE`` and ``ERR_ADDR`` are written on the same edge and then hold
+until the log is cleared. A later error sets only ``OVERFLOW``. Read
+``ERR_CAUSE`` first. If its CAUSE is zero the log was empty and ``ERR_ADDR``
+means nothing, because an error logged between your two reads can show its
+address beside the empty cause. If CAUSE is nonzero, ``ERR_ADDR`` read
+afterwards belongs to that cause. An error logged between your read of
+``ERR_CAUSE`` and your clearing write is lost, ``OVERFLOW`` included, so clear
+the log when no job or kernel load is active.
 
 .. list-table::
    :header-rows: 1
@@ -778,9 +807,10 @@ At most 4 bursts are outstanding (address accepted, last beat not yet
 received). ``o_rready`` is high whenever the read master is active. A kernel
 load reads 6,400 bytes from ``KERNEL_BASE`` under the same rules without row
 ends. When a beat returns SLVERR or DECERR, the address of its burst is logged
-once, however many of its beats fail. No further burst is issued, the
-outstanding bursts are received and discarded, and the job or load ends with an
-error. A failed kernel load leaves ``KVALID``
+once, however many of its beats fail. Later failing beats of that burst do not
+set ``OVERFLOW``. A failing beat of another burst is a new error and sets it.
+No further burst is issued, the outstanding bursts are received and discarded,
+and the job or load ends with an error. A failed kernel load leaves ``KVALID``
 clear. A successful one sets it and KLOAD_DONE.
 
 The read master counts the beats of every burst against its ``o_arlen``. A
@@ -809,7 +839,8 @@ its address. The order of bursts is free, but every burst's data follows the
 order of the addresses. ``o_bready`` is high whenever the write master is active.
 On SLVERR or DECERR the burst address is logged, no further address is issued,
 the issued bursts complete and their responses are collected, and the job ends
-with ERROR.
+with ERROR. Every failing response is an error of its own, so a second one sets
+``OVERFLOW``.
 
 Sensor stream
 ~~~~~~~~~~~~~

@@ -90,25 +90,17 @@ Weaknesses
        run of about two hours. Its Verilator step needs about 11 GB of memory.
        The runs check the synthesis netlist with zero delay, not a routed
        netlist with its timing.
-   * - Outcomes the specification leaves open
-     - The specification does not give the outcome of these meetings, so no
-       test checks them. An ABORT accepted on the edge of the last write
-       response, or in the cycles between it and the DONE status, was seen
-       to end ABORTED, and one on the edge that sets DONE to leave DONE
-       (``top/collide_abort_end``). A write to ``KVALID`` during a job or a
-       kernel load is named only for the stopped state, though
-       ``top/window_busy`` expects it refused during a job. A write to
-       ``KERNEL_BASE`` during a kernel load may or may not reach the running
-       load. Whether later failing beats of the read burst that logged an
-       error set ``OVERFLOW`` is not said. The cycle in which an error is
-       logged, against its port event or its status bit, is not said.
-   * - Error log cleared in the cycle of an error
-     - ``top/collide_error_log`` clears the log from the edge that sets the
-       ERROR status of a failed START onward, because two edges after START
-       is the earliest an APB write can reach. The error is kept for a clear
-       on that edge and cleared by a later one. Because the specification does
-       not say in which cycle the error is logged, a design that logs one
-       cycle later and lets the clear win would give the same result.
+   * - Error log lost between read and clear
+     - Any write to ``ERR_CAUSE`` clears the whole log, so an error logged
+       between your read of ``ERR_CAUSE`` and your clearing write is lost
+       without a trace, ``OVERFLOW`` included. The Interrupt and error log
+       section tells you to clear the log only when no job or kernel load is
+       active. No test checks this loss.
+   * - Logging edge of read and stream errors
+     - ``top/collide_log_timing`` checks the logging edge of a failing write
+       response only. The same edge for a failing R beat and a malformed
+       stream beat is stated in the Interrupt and error log section but is
+       not swept by a test.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is

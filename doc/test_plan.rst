@@ -138,9 +138,11 @@ Features, tests and cover points
        ``protocol_*``
      - ``cover_error_log.cp_cause`` causes 1 to 8, ``cp_overflow``
    * - Status bit set and cleared in one cycle, error log cleared or read
-       while an error is logged (Interrupt and error log)
+       while an error is logged, the logging edge, OVERFLOW from one failing
+       burst (Interrupt and error log, Read master)
      - ``collide_irq_clear``, ``stream_collide_irq_clear``,
-       ``collide_error_log``
+       ``collide_error_log``, ``collide_log_timing``,
+       ``collide_read_overflow``
      - none, the tests find the edge of each set from ``o_irq``
    * - Write errors with bursts outstanding (Write master)
      - ``cover_write_errors``, ``write_slverr``, ``write_decerr``,
@@ -176,6 +178,10 @@ Features, tests and cover points
        ``collide_abort_end``, unit test ``ctl`` (its ``abort_phases`` case)
      - ``cover_abort.cp_phase`` idle, fill to drain, abort_drain,
        kernel_load
+   * - ``KVALID`` and ``KERNEL_BASE`` written during a kernel load or a job
+       (Registers)
+     - ``collide_kload_registers``, ``window_busy``
+     - none, the tests check PSLVERR and the registers after each write
    * - Q-channel (Q-channel)
      - ``qchannel``, ``window_idle``, ``cover_ignored_commands``,
        ``cover_qchannel_end``, ``random_jobs``, ``collide_qchannel_kload``,
@@ -396,7 +402,8 @@ the edge at which a status bit was set as the edge before ``o_irq`` rises.
      - A write to ``ERR_CAUSE`` 2 to 6 edges after a START with a bad size,
        once with an empty log and once with the log holding ALIGN. The log
        must hold SIZE alone or nothing, the outcome must change only once in
-       the sweep and at the same edge in both runs. Then ``ERR_CAUSE`` and
+       the sweep and at the same edge in both runs. That edge must be 2 edges
+       after START, the edge that sets ERROR. Then ``ERR_CAUSE`` and
        ``ERR_ADDR`` are read without a pause while a job logs a write error.
        Every read must show the empty log or the logged error, and a write
        with no strobes must clear the log
@@ -417,9 +424,37 @@ the edge at which a status bit was set as the edge before ``o_irq`` rises.
    * - ``collide_abort_end``
      - The write responses left once the image and map are written are held,
        released at one edge and ABORT is accepted from 20 edges before to 30
-       edges after the last one. An ABORT before the last response must end
-       ABORTED with every byte written once, one after DONE is set must leave
-       DONE, and the outcome must change only once in the sweep
+       edges after the last one. The edge that sets DONE is measured from the
+       last response in the runs that end with DONE and must be the same in
+       all of them. An ABORT on any edge before it must end ABORTED with every
+       byte written once, one on that edge or later must leave DONE, and the
+       sweep must land an ABORT one edge before and on that edge
+   * - ``collide_kload_registers``
+     - Memory build. ``KERNEL_BASE`` is written on the first edge an access
+       can reach after KLOAD, to a base whose reads all fail, then ``KVALID``
+       is written 1 and 0. Both ``KVALID`` writes must get PSLVERR and leave
+       it clear, ``KERNEL_BASE`` must read back the new value, and the load
+       must end with KLOAD_DONE alone, read every kernel byte from the old
+       base and set ``KVALID``. A ``KVALID`` write during a job must get
+       PSLVERR, the job must end with DONE and ``KVALID`` stay set, and a
+       job on the loaded kernels must match the model
+   * - ``collide_read_overflow``
+     - Memory build. Frame row 1, one 8-beat burst, returns SLVERR on every
+       beat, with the R channel held until 4 bursts are outstanding. The job
+       must end with ERROR, cause READ at the row's address and OVERFLOW
+       clear after all 8 failing beats. With rows 1 and 2 failing, OVERFLOW
+       must be set and the address must stay that of row 1
+   * - ``collide_log_timing``
+     - Memory build. Only the write burst of image row 0 fails, and the
+       write responses are held and released at one edge. ``ERR_CAUSE`` is
+       read, and in a second sweep cleared, 0 to 5 edges after the failing
+       response. A read up to 2 edges after it must return 0 and a later one
+       WRITE. A clear up to 2 edges after it must leave WRITE with the row's
+       address, and a later one must leave the log empty. ERROR must be set
+       no earlier than 2 edges after the response. Then ``ERR_CAUSE`` is read
+       2 to 4 edges after a START with a bad size. ERROR must be set 2 edges
+       after START, and a read on that edge must return 0 and a later one
+       SIZE. The R beat and stream beat paths are not swept
    * - ``collide_qchannel_kload``, ``stream_collide_qchannel_start``
      - KLOAD, or START in the stream build, written at nine offsets around a
        request's decision. The decision is taken as the edge at which
