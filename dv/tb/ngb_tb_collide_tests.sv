@@ -54,6 +54,9 @@ package ngb_tb_collide_tests_pkg;
         "collide_abort_read_error": test_abort_read_error();
         "stream_collide_abort_frame": test_abort_frame_error();
         "collide_abort_end": test_abort_end();
+        "collide_kload_registers": test_kload_registers();
+        "collide_read_overflow": test_read_overflow();
+        "collide_log_timing": test_log_timing();
         "collide_qchannel_kload": test_qchannel_kload();
         "collide_qchannel_denied", "stream_collide_qchannel_denied": test_qchannel_denied();
         "stream_collide_window": test_window_stopped();
@@ -340,6 +343,7 @@ package ngb_tb_collide_tests_pkg;
       bit stored_seen = 1'b0;
       bit cleared_seen = 1'b0;
       bit cleared_before = 1'b0;
+      int status_offset = -1;
       boundary = -1;
       for (int offset = 2; offset <= 6; offset++) begin
         int unsigned start_edge;
@@ -374,6 +378,7 @@ package ngb_tb_collide_tests_pkg;
                  address
                  ));
         if (irq_rise == 0) log.fail($sformatf("%s: ERROR never reached o_irq", step));
+        else status_offset = int'(status_edge()) - int'(start_edge);
         if (address != 0) log.fail($sformatf("%s: ERR_ADDR 0x%08h, expected 0", step, address));
         if (cause == CAUSE_SIZE) begin
           stored_seen = 1'b1;
@@ -392,6 +397,14 @@ package ngb_tb_collide_tests_pkg;
         log.fail($sformatf(
                  "%s: the clears did not reach both sides of the logging edge, the check did not run",
                  what
+                 ));
+      // A failed check is logged on the edge that sets ERROR, two edges after START
+      if (boundary != status_offset || boundary != 2)
+        log.fail($sformatf(
+                 "%s: the error was kept up to a clear %0d edges after START, ERROR set at %0d, expected both at 2",
+                 what,
+                 boundary,
+                 status_offset
                  ));
       clear_status();
       env.write_job(job);
@@ -949,9 +962,12 @@ package ngb_tb_collide_tests_pkg;
     task automatic test_abort_end();
       ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
-      int offsets[$] = '{-20, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 30};
-      int last_abort = -99;
-      int first_done = 99;
+      int offsets[$] = '{-20, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 30};
+      int deltas[$];
+      bit outcomes[$];
+      int done_lag = -99;
+      bit before_seen = 1'b0;
+      bit on_seen = 1'b0;
       bit aborted;
       int delta;
       int after_status;
@@ -960,19 +976,363 @@ package ngb_tb_collide_tests_pkg;
       void'(env.board.predict(frame_case, job));
       foreach (offsets[i]) begin
         abort_end_case(frame_case, job, offsets[i], aborted, delta, after_status);
-        if (aborted && delta > last_abort) last_abort = delta;
-        if (!aborted && delta < first_done) first_done = delta;
+        deltas.push_back(delta);
+        outcomes.push_back(aborted);
+        // Measure the DONE edge from the last write response
+        if (!aborted) begin
+          if (done_lag == -99) done_lag = delta - after_status;
+          else if (done_lag != delta - after_status)
+            log.fail($sformatf(
+                     "DONE set %0d edges after the last write response, %0d in an earlier run",
+                     delta - after_status,
+                     done_lag
+                     ));
+        end
       end
-      log.note($sformatf(
-               "ABORTED up to %0d edges from the last write response, DONE from %0d",
-               last_abort,
-               first_done
-               ));
-      if (last_abort >= first_done)
-        log.fail("ABORTED after a DONE at an earlier offset: the outcome is not ordered by time");
-      if (first_done > 30) log.fail("no ABORT after the job ended with DONE");
+      if (done_lag == -99) begin
+        log.fail("no run ended with DONE, the DONE edge was not measured");
+        return;
+      end
+      log.note($sformatf("DONE is set %0d edges after the last write response", done_lag));
+      // Expect ABORTED exactly for an ABORT before the edge that sets DONE
+      foreach (deltas[i]) begin
+        int from_done = deltas[i] - done_lag;
+        if (from_done == -1) before_seen = 1'b1;
+        if (from_done == 0) on_seen = 1'b1;
+        if (from_done < 0 && !outcomes[i])
+          log.fail($sformatf("ABORT %0d edges before DONE was set ended with DONE", -from_done));
+        if (from_done >= 0 && outcomes[i])
+          log.fail($sformatf("ABORT %0d edges from the DONE edge ended with ABORTED", from_done));
+      end
+      if (!before_seen || !on_seen)
+        log.fail("the sweep did not place an ABORT one edge before and on the DONE edge");
       env.job_on_case(frame_case, job, "job after the races");
     endtask
+
+`ifndef NGB_STREAM
+    //-------------------------------------------------------------------------
+    // KVALID and KERNEL_BASE written during a kernel load and a job
+    //-------------------------------------------------------------------------
+    task automatic test_kload_registers();
+      ngb_case frame_case = env.load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      bit [31:0] other_base = job.kernel_base + 32'h0001_0000;
+      ngb_error_range_t range;
+      int unsigned kload_edge;
+      int unsigned base_edge;
+      int unsigned kvalid_edge;
+      bit error;
+      bit [31:0] rdata;
+      env.bring_up(job);
+      env.backpressure(0);
+      env.reader.latency_min = 20;
+      env.reader.latency_max = 20;
+      clear_status();
+      // Fail every read of the other base, so a load that followed it would end with ERROR
+      range.low  = other_base;
+      range.high = other_base + KERNEL_BYTES - 1;
+      range.resp = AXI_RESP_SLVERR;
+      env.reader.error_ranges.push_back(range);
+      env.place_kernels(env.board.kernels, job.kernel_base);
+      env.reader.set_kernels(job.kernel_base);
+      env.write(REG_KERNEL_BASE, job.kernel_base);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      log.note("write KERNEL_BASE and KVALID on the first edges after KLOAD");
+      clear_events();
+      apb_on(1'b1, REG_CTRL, CMD_KLOAD, log.cycle + 4, 1'b1, error, rdata, kload_edge);
+      if (error) log.fail("KLOAD got PSLVERR");
+      apb_on(1'b1, REG_KERNEL_BASE, other_base, kload_edge + 2, 1'b1, error, rdata, base_edge);
+      if (error) log.fail("KERNEL_BASE write during the kernel load got PSLVERR");
+      apb_on(1'b1, REG_KVALID, 1, base_edge + 2, 1'b0, error, rdata, kvalid_edge);
+      if (!error) log.fail("KVALID write of 1 during the kernel load was not refused");
+      env.expect_read(REG_KVALID, 0, "KVALID after a refused write during the kernel load");
+      env.write_refused(REG_KVALID, 0, "KVALID write of 0 during the kernel load");
+      env.expect_read(REG_KERNEL_BASE, other_base, "KERNEL_BASE read back during the kernel load");
+      env.expect_read(REG_STATUS, STATUS_KLOAD_BUSY, "STATUS after the writes", STATUS_KLOAD_BUSY);
+      env.wait_irq(40000, "kernel load");
+      env.expect_irq_status(IRQ_KLOAD_DONE, "kernel load after the writes");
+      env.expect_read(REG_ERR_CAUSE, 0, "ERR_CAUSE after the kernel load");
+      env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
+      if (env.reader.unread_kernel_bytes() != 0)
+        log.fail($sformatf(
+                 "%0d kernel bytes not read from the base written before KLOAD",
+                 env.reader.unread_kernel_bytes()
+                 ));
+      log.note($sformatf(
+               "KLOAD at edge %0d, KERNEL_BASE written at %0d, KVALID refused at %0d",
+               kload_edge,
+               base_edge,
+               kvalid_edge
+               ));
+      env.reader.error_ranges.delete();
+      env.reader.latency_min = 1;
+      env.reader.latency_max = 1;
+      log.note("write KVALID during a job");
+      env.start_job(frame_case, job);
+      env.wait_cycles(20);
+      env.write_refused(REG_KVALID, 0, "KVALID write of 0 during a job");
+      env.expect_read(REG_STATUS, STATUS_BUSY | STATUS_KVALID, "STATUS after the refused write",
+                      STATUS_BUSY | STATUS_KVALID);
+      env.wait_irq(env.job_bound(job), "job after the refused write");
+      env.expect_irq_status(IRQ_DONE, "job after the refused write");
+      env.check_done(job, "job after the refused write");
+      env.expect_read(REG_KVALID, 1, "KVALID after the job");
+      env.job_on_case(frame_case, job, "job on the kernels of the load");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // OVERFLOW from the failing beats of one read burst and of two
+    //-------------------------------------------------------------------------
+    // Fail whole frame rows 1 to failing_rows, one 8-beat burst each. Hold the R channel until
+    // 4 bursts are outstanding, so every failing beat arrives after the first one.
+    task automatic read_overflow_case(ngb_case frame_case, ngb_job_t job,
+                                      int unsigned failing_rows);
+      ngb_error_range_t range;
+      int unsigned start;
+      int unsigned outstanding;
+      int unsigned beats_before = env.reader.error_beats;
+      bit [31:0] status;
+      bit [31:0] cause;
+      bit [31:0] address;
+      string what = $sformatf("%0d failing read bursts", failing_rows);
+      clear_status();
+      env.reader.error_ranges.delete();
+      range.low  = job.frame_base + job.width;
+      range.high = job.frame_base + job.width * (failing_rows + 1) - 1;
+      range.resp = AXI_RESP_SLVERR;
+      env.reader.error_ranges.push_back(range);
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      env.reader.r_stall_until = 32'hFFFF_FFFF;
+      env.write(REG_CTRL, CMD_START);
+      start = log.cycle;
+      while (env.reader.bursts.size() < 4 && log.cycle - start < 2000) env.wait_cycles(1);
+      outstanding = env.reader.bursts.size();
+      env.reader.r_stall_until = 0;
+      env.wait_irq(env.job_bound(job), what);
+      env.wait_idle(env.job_bound(job), what);
+      env.read(REG_IRQ_STATUS, status);
+      env.read(REG_ERR_CAUSE, cause);
+      env.read(REG_ERR_ADDR, address);
+      log.note($sformatf(
+               "%s: %0d bursts held, %0d error beats, IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h ERR_ADDR 0x%08h",
+               what,
+               outstanding,
+               env.reader.error_beats - beats_before,
+               status,
+               cause,
+               address
+               ));
+      if (outstanding < failing_rows + 1)
+        log.fail($sformatf(
+                 "%s: only %0d bursts outstanding, the failing ones were not all issued",
+                 what,
+                 outstanding
+                 ));
+      if (env.reader.error_beats - beats_before != 8 * failing_rows)
+        log.fail($sformatf(
+                 "%s: %0d error beats taken, expected %0d",
+                 what,
+                 env.reader.error_beats - beats_before,
+                 8 * failing_rows
+                 ));
+      if (status != IRQ_ERROR)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR", what, status));
+      if (cause[3:0] != CAUSE_READ)
+        log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected READ", what, cause));
+      if (cause[8] != (failing_rows > 1))
+        log.fail($sformatf("%s: OVERFLOW %0d, expected %0d", what, cause[8], failing_rows > 1));
+      if (address != job.frame_base + job.width)
+        log.fail($sformatf(
+                 "%s: ERR_ADDR 0x%08h, expected 0x%08h", what, address, job.frame_base + job.width
+                 ));
+      if (env.reader.bursts.size() != 0)
+        log.fail($sformatf(
+                 "%s: %0d read bursts outstanding after the end", what, env.reader.bursts.size()));
+      env.reader.error_ranges.delete();
+      clear_status();
+    endtask
+
+    task automatic test_read_overflow();
+      ngb_case  frame_case = env.load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      env.bring_up(job);
+      env.backpressure(0);
+      log.note("later failing beats of the logged burst leave OVERFLOW clear");
+      read_overflow_case(frame_case, job, 1);
+      log.note("a failing beat of a second burst sets OVERFLOW");
+      read_overflow_case(frame_case, job, 2);
+      env.job_on_case(frame_case, job, "job after the read errors");
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Edge on which a write error is logged
+    //-------------------------------------------------------------------------
+    // Fail the first image row only, hold the write responses, release them at one edge and
+    // read or clear the log offset edges from the failing response.
+    task automatic log_timing_case(ngb_case frame_case, ngb_job_t job, int offset, bit clear);
+      ngb_error_range_t range;
+      int unsigned release_edge;
+      int unsigned access_edge;
+      int unsigned start;
+      bit error;
+      bit [31:0] rdata;
+      bit [31:0] status;
+      bit [31:0] cause;
+      bit [31:0] address;
+      bit logged;
+      string what = $sformatf(
+          "%s %0d edges after the failing response", clear ? "clear" : "read", offset
+      );
+      clear_status();
+      env.writer.error_ranges.delete();
+      range.low  = job.image_base;
+      range.high = job.image_base + job.width - 1;
+      range.resp = AXI_RESP_SLVERR;
+      env.writer.error_ranges.push_back(range);
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      env.writer.b_stall_until = 32'hFFFF_FFFF;
+      clear_events();
+      env.write(REG_CTRL, CMD_START);
+      start = log.cycle;
+      while (env.writer.responses.size() == 0 && log.cycle - start < env.job_bound(
+          job
+      ))
+        env.wait_cycles(1);
+      if (env.writer.responses.size() == 0) begin
+        log.fail($sformatf("%s: no write burst completed", what));
+        env.writer.b_stall_until = 0;
+        return;
+      end
+      release_edge = log.cycle + 30;
+      fork
+        begin
+          @(negedge vif.clk);
+          #3;
+          while (log.cycle + 1 < release_edge) begin
+            @(negedge vif.clk);
+            #3;
+          end
+          env.writer.b_stall_until = release_edge - 1;
+        end
+        begin
+          apb_on(clear, REG_ERR_CAUSE, 0, release_edge + offset, 1'b0, error, rdata, access_edge);
+        end
+      join
+      env.wait_irq(env.job_bound(job), what);
+      env.wait_idle(env.job_bound(job), what);
+      env.read(REG_IRQ_STATUS, status);
+      env.read(REG_ERR_CAUSE, cause);
+      env.read(REG_ERR_ADDR, address);
+      log.note($sformatf(
+               "%s: response at edge %0d, access at %0d, ERROR at %0d, read 0x%0h, ERR_CAUSE 0x%0h ERR_ADDR 0x%08h",
+               what,
+               b_first_edge,
+               access_edge,
+               status_edge(),
+               rdata,
+               cause,
+               address
+               ));
+      if (error) log.fail($sformatf("%s: the access got PSLVERR", what));
+      if (b_first_edge != release_edge)
+        log.fail($sformatf(
+                 "%s: first response at edge %0d, released at %0d", what, b_first_edge, release_edge
+                 ));
+      if (env.writer.error_responses != 1 || env.writer.first_error_address != job.image_base)
+        log.fail($sformatf(
+                 "%s: %0d error responses, the first for 0x%08h, expected one for 0x%08h",
+                 what,
+                 env.writer.error_responses,
+                 env.writer.first_error_address,
+                 job.image_base
+                 ));
+      if (status != IRQ_ERROR)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR", what, status));
+      // The error is logged two edges after the response, and by the edge that sets ERROR
+      if (status_edge() < release_edge + 2)
+        log.fail($sformatf(
+                 "%s: ERROR set at edge %0d, before the logging edge %0d",
+                 what,
+                 status_edge(),
+                 release_edge + 2
+                 ));
+      logged = clear ? offset <= 2 : 1'b1;
+      if (!clear && rdata != (offset <= 2 ? 0 : 32'(CAUSE_WRITE)))
+        log.fail($sformatf(
+                 "%s: read 0x%0h, expected %s", what, rdata, offset <= 2 ? "the empty log" : "WRITE"
+                 ));
+      if (cause != (logged ? 32'(CAUSE_WRITE) : 0) || address != (logged ? job.image_base : 0))
+        log.fail($sformatf(
+                 "%s: ERR_CAUSE 0x%0h ERR_ADDR 0x%08h at the end, expected %s",
+                 what,
+                 cause,
+                 address,
+                 logged ? "WRITE at the first image row" : "an empty log"
+                 ));
+      env.check_partial(job, what);
+      env.writer.error_ranges.delete();
+      env.writer.b_stall_until = 0;
+      clear_status();
+    endtask
+
+    task automatic test_log_timing();
+      ngb_case  frame_case = env.load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      env.bring_up(job);
+      env.backpressure(0);
+      void'(env.board.predict(frame_case, job));
+      for (int offset = 0; offset <= 5; offset++) log_timing_case(frame_case, job, offset, 1'b0);
+      for (int offset = 0; offset <= 5; offset++) log_timing_case(frame_case, job, offset, 1'b1);
+      log.note("read the log around the edge that logs a failed START check");
+      for (int offset = 2; offset <= 4; offset++) begin
+        int unsigned start_edge;
+        int unsigned read_edge;
+        bit error;
+        bit [31:0] rdata;
+        string step = $sformatf("read %0d edges after a START with a bad size", offset);
+        clear_status();
+        env.write_job(job);
+        env.write(REG_WIDTH, 48);
+        env.write(REG_IRQ_ENABLE, IRQ_ERROR);
+        clear_events();
+        apb_on(1'b1, REG_CTRL, CMD_START, log.cycle + 4, offset == 2, error, rdata, start_edge);
+        apb_on(1'b0, REG_ERR_CAUSE, 0, start_edge + offset, 1'b0, error, rdata, read_edge);
+        env.wait_cycles(10);
+        log.note($sformatf(
+                 "%s: ERROR set at edge %0d, read 0x%0h at %0d",
+                 step,
+                 int'(status_edge()) - int'(start_edge),
+                 rdata,
+                 read_edge - start_edge
+                 ));
+        if (irq_rise == 0 || status_edge() != start_edge + 2)
+          log.fail($sformatf("%s: ERROR not set 2 edges after START", step));
+        if (rdata != (offset <= 2 ? 0 : 32'(CAUSE_SIZE)))
+          log.fail(
+              $sformatf(
+              "%s: read 0x%0h, expected %s", step, rdata, offset <= 2 ? "the empty log" : "SIZE"));
+      end
+      clear_status();
+      env.write_job(job);
+      env.job_on_case(frame_case, job, "job after the log timing");
+    endtask
+`else
+    task automatic test_kload_registers();
+      log.fail("collide_kload_registers runs in the memory build only");
+    endtask
+
+    task automatic test_read_overflow();
+      log.fail("collide_read_overflow runs in the memory build only");
+    endtask
+
+    task automatic test_log_timing();
+      log.fail("collide_log_timing runs in the memory build only");
+    endtask
+`endif
 
     //-------------------------------------------------------------------------
     // Q-channel against a kernel load
