@@ -42,7 +42,8 @@ done
 
 seed_override=${SEED:-}
 build_root=${BUILD_DIR:-build}
-timeout_seconds=${TOP_TIMEOUT:-900}
+# Allow the longest abort and reset tests about 1,000 s on a loaded machine
+timeout_seconds=${TOP_TIMEOUT:-1800}
 file_list_dir=${NGB_FILE_LIST_DIR:-rtl}
 case_dir=dv/tests/cases
 known_file=dv/tb/known_issues.txt
