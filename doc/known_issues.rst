@@ -132,40 +132,55 @@ Timing and layout
        timed only in ``make synth``, before placement and with ideal clocks.
        In a unit's layout the unit's ports carry the port delays of
        ``syn/README.rst`` in place of the units around it.
-   * - Setup miss of ``ngb_top_mem`` before placement
-     - ``make synth-ngb_top_mem``, the flow command of ``make synth`` for
-       that build, gives a worst setup slack of -5.670 ns at the slow corner.
-       The worst path is inside ``u_orient`` and starts at
-       ``u_orient/smooth_slot_r[0]``, which drives 967 loads on one net. The
-       Gabor filter's row select, which gave -85.030 ns in an earlier run, now
-       comes from 38 kept flop copies, and the Gabor filter alone meets 64 MHz
-       with +2.420 ns (``make synth-ngb_gabor``). The stream build was not
-       synthesized on this RTL. Whether the paths meet 64 MHz once placed is
-       not known.
+   * - Replicated selects kept by an attribute
+     - ``make synth`` meets 64 MHz before placement with +4.150 ns
+       (``ngb_top_mem``) and +3.170 ns (``ngb_top_stream``) because two
+       selects are replicated in the RTL: the Gabor tree's row select as 38
+       flop copies and the orientation unit's slot and column selects as one
+       copy per tap. Each copy sits in an ``always_ff`` block with a
+       ``(* keep *)`` attribute, since Yosys otherwise merges identical flops
+       back into one. Another synthesis tool needs its own don't-touch
+       setting for them. No check in CI measures fanout, so a change that
+       lets Yosys merge the copies shows only in ``make synth``. With
+       ``TREE_PAIRS`` below 112 the unused row select copies stay in the
+       netlist. The orientation copies were checked against the old read by
+       comparing the unit test's trace cycle by cycle, not by a proof.
    * - Layouts not finished
-     - Not every unit in ``make pnr`` finished its layout in the time
-       available. ``syn/README.rst`` lists the units that finished with their
-       figures and names the others.
-   * - Gabor filter not laid out
-     - The Gabor filter and its parts were not laid out. The pass 3 schedule
-       changed them after the other layouts had started, and no Gabor layout
-       has been run since. ``make synth`` gives their cells and flops at full
-       size. The multiply and add tree is past 40,000 cells and can be laid
-       out only at reduced size, through the ``PAIRS`` parameter of
-       ``ngb_gabor_tree``.
+     - Of the 13 runs of ``make pnr``, four have finished: ``ngb_ctl`` and
+       ``ngb_fill_axi`` on the committed RTL, and ``ngb_bmap`` and
+       ``ngb_fill_stream`` in earlier runs of the same module source. The
+       other runs were stopped before they finished, on a machine shared with
+       synthesis, CI and gate-level runs. Detailed route is the slow step.
+       ``ngb_grad`` took 58 min for its first iteration and left 23,444
+       violations for the next. ``syn/README.rst`` gives the stage each run
+       reached and the setup slack that the flow estimated after global
+       route, which is positive for every unit that got that far. No
+       finished layout has a negative slack, an unrouted net or a router DRC
+       violation, but the large units and the Gabor filter have no such
+       figures yet.
+   * - Gabor filter laid out only at reduced size
+     - The Gabor filter is past 40,000 cells, so its layout sets
+       ``TREE_PAIRS`` to 8 and the tree has 9 of its 113 multiply terms.
+       That run started from the RTL before the row select copies and was
+       stopped in the pin access of detailed route after 1 h 37 min, with
+       +1.606 ns setup slack estimated after global route. No Gabor layout
+       has finished. ``make synth`` gives the full-size cells, flops and
+       slack.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
        tied high. The flow gives each one a tie cell, about one extra cell
        per flop in the layout counts.
    * - Synthesis buffers of two units
-     - The flow's mapping script buffers ``ngb_orient`` to 51,995 cells
+     - The flow's mapping script buffered ``ngb_orient`` to 51,995 cells
        (21,681 of them ``sg13g2_buf_1``) and ``ngb_freq`` to 74,204 cells
        (32,572 of them ``sg13g2_buf_1``), past the 40,000-cell limit for one
        layout run. Their layouts drop the mapping buffers at floorplan
        (``REMOVE_ABC_BUFFERS=1``, which the flow marks as deprecated), which
        leaves 28,261 and 38,927 cells with tie cells, and let placement and
-       timing repair buffer again. The other units keep the mapping buffers.
+       timing repair buffer again. The ``ngb_orient`` figures are of the RTL
+       before its per-tap select copies, which synthesizes alone to 29,036
+       cells. The other units keep the mapping buffers.
    * - Macros placed by script
      - The flow's macro placer had not placed the 16 frame-buffer macros after
        15 minutes, nor the 2 kernel-bank macros after 10 minutes, on this
