@@ -85,10 +85,11 @@ Weaknesses
        rerun. After a change to ``ngb_gabor_prenorm.sv`` you rerun it with
        ``dv/mutants/eqy/run_eqy.sh 32``.
    * - Gate-level runs
-     - ``make gates`` ran from start to end and passed on netlists of the
-       sources of commit ``e4e5a94``. A later change to the RTL needs a new
-       run of about two hours. Its Verilator step needs about 11 GB of memory.
-       The runs check the synthesis netlist with zero delay, not a routed
+     - ``make gates GATES_FLAGS=--from-synth`` passed on the netlists of
+       ``make synth`` from the sources of commit ``9e7d2c4``. ``make gates``
+       with its own synthesis last ran from start to end on the sources of
+       ``e4e5a94``. The Verilator step needs about 8 to 11 GB of memory. The
+       runs check the synthesis netlist with zero delay, not a routed
        netlist with its timing.
    * - Error log lost between read and clear
      - Any write to ``ERR_CAUSE`` clears the whole log, so an error logged
