@@ -147,8 +147,8 @@ Timing and layout
        netlist. The orientation copies were checked against the old read by
        comparing the unit test's trace cycle by cycle, not by a proof.
    * - Layouts not finished
-     - Of the 13 runs of ``make pnr``, four have finished: ``ngb_ctl`` and
-       ``ngb_fill_axi`` on the committed RTL, and ``ngb_bmap`` and
+     - Of the 13 runs of ``make pnr``, five have finished: ``ngb_ctl``,
+       ``ngb_csr`` and ``ngb_fill_axi`` on the committed RTL, and ``ngb_bmap`` and
        ``ngb_fill_stream`` in earlier runs of the same module source. The
        other runs were stopped before they finished, on a machine shared with
        synthesis, CI and gate-level runs. Detailed route is the slow step.
