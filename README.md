@@ -75,28 +75,29 @@ fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
 A whole `.ci/run` on a fresh clone with an empty HOME and an empty compiler
-cache took 721 s on this 8-core machine, within the half-hour aim, while
-unit layouts ran beside it. A later run of the same targets, with nine layouts
-beside it and a load average near 35, took 2,363 s and also passed. A machine
-with 2 cores was not measured.
+cache took 1,439 s on this 8-core machine, within the half-hour aim, while a
+gate-level Verilator build and up to five unit layouts ran beside it at a
+load average between 10 and 28. An earlier run of fewer tests took 721 s
+beside lighter work. A machine with 2 cores was not measured.
 
 | Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 20 s | pass |
-| `make elab` | 46 s | pass |
-| `make test` | 709 s | pass, 85 top-level runs among them |
+| `make lint` | 60 s | pass |
+| `make elab` | 152 s | pass |
+| `make test` | 1,424 s | pass, 100 top-level runs among them |
 | `make coverage` | 8 s | pass |
-| `make formal` | 234 s | pass |
-| `make mutants` | 578 s | pass |
+| `make formal` | 713 s | pass |
+| `make mutants` | 1,203 s | pass |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
 its own (see `syn/README.rst`), and `make gates` synthesizes both builds,
 checks in Icarus that each netlist leaves reset from X with every control
 output known, and runs `job_64x64` on the `ngb_top_mem` netlist in Verilator
-(see `dv/gates/README.rst`). It passed from start to end in 112 minutes.
-After `make synth`, `make gates GATES_FLAGS=--from-synth` takes its netlists
-instead of synthesizing again.
+(see `dv/gates/README.rst`). After `make synth`,
+`make gates GATES_FLAGS=--from-synth` takes its netlists instead of
+synthesizing again, and it passed in 34 minutes on the netlists of the
+results below.
 
 ## Measured results
 
@@ -114,22 +115,21 @@ above, on the committed design.
 | Coherent foreground blocks in the same or an adjacent bin as the double-precision NumPy version, 23 synthetic prints | at least 98% | 100.00% | `make test` (accuracy targets) |
 | Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 97.18% | `make test` (accuracy targets) |
 | Filter error against `scipy.ndimage.correlate` with unquantized kernels, foreground pixels | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.060 LSB | `make test` (accuracy targets) |
-| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,568 lines) and 100.0% (1,028 branches) | `make coverage` |
+| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,595 lines) and 100.0% (1,034 branches) | `make coverage` |
 | Cover points of the test plan | every point | 244 covered, 13 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 29 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 4 of the 12 units of `make pnr` (`ngb_ctl`, `ngb_bmap`, `ngb_fill_stream`, and `ngb_fill_axi` before its read burst checks), no Gabor part | the flow command of `make pnr-<unit>` |
-| Setup slack of `ngb_top_mem` at 64 MHz before placement | none, layout carries the slack target | -5.670 ns, slow corner, worst path inside `u_orient` | `make synth-ngb_top_mem` (the flow command of `make synth` for that build) |
-| Cells and flops of `ngb_top_mem`, SRAM macros excluded | none | 435,671 cells, 29,842 flops, same run as above | `make synth-ngb_top_mem` |
-| Setup slack of `ngb_gabor` alone at 64 MHz before placement, its parts kept as modules | none, layout carries the slack target | +2.420 ns, slow corner (-52.060 ns before the row select copies, from the same flow command) | `make synth-ngb_gabor` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 5 of the 13 runs of `make pnr`: `ngb_ctl`, `ngb_csr` and `ngb_fill_axi` on this RTL, `ngb_bmap` and `ngb_fill_stream` from earlier runs of the same module source. The others were stopped before they finished, the Gabor filter among them | `make pnr-<unit>` |
+| Setup slack at 64 MHz before placement, slow corner | none, layout carries the slack target | +4.150 ns (`ngb_top_mem`), +3.170 ns (`ngb_top_stream`) | `make synth` |
+| Cells and flops, SRAM macros excluded | none | 393,505 and 29,885 (`ngb_top_mem`), 393,132 and 29,455 (`ngb_top_stream`) | `make synth` |
+| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above | `make gates GATES_FLAGS=--from-synth` |
 
 Pass 3 stays 631 cycles over the customer's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
-normalized before the first strip. The layouts of the other units had not
-finished, and the Gabor filter was not laid out. The worst path of `ngb_top_mem`
-before placement starts at `u_orient/smooth_slot_r[0]`, a flop with a fanout of
-967 inside `u_orient`. The stream build was not synthesized on this RTL. Two
-prints miss the analytic orientation figure on their own. These and the other
-known weaknesses are listed in `doc/known_issues.rst`.
+normalized before the first strip. Five of the 13 unit layouts of `make pnr` have
+finished, and the others were stopped in global or detailed route. `syn/README.rst`
+gives the stage each reached. Two prints miss the analytic
+orientation figure on their own. These and the other known weaknesses are
+listed in `doc/known_issues.rst`.
 
 ## Layout of the repository
 
