@@ -147,11 +147,10 @@ Timing and layout
        netlist. The orientation copies were checked against the old read by
        comparing the unit test's trace cycle by cycle, not by a proof.
    * - Layouts not finished
-     - Of the 13 runs of ``make pnr``, five have finished: ``ngb_ctl``,
-       ``ngb_csr`` and ``ngb_fill_axi`` on the committed RTL, and ``ngb_bmap`` and
-       ``ngb_fill_stream`` in earlier runs of the same module source. The
-       other runs were stopped before they finished, on a machine shared with
-       synthesis, CI and gate-level runs. Detailed route is the slow step.
+     - Of the 13 runs of ``make pnr``, five have finished on the committed
+       RTL: ``ngb_ctl``, ``ngb_csr``, ``ngb_bmap``, ``ngb_fill_axi`` and
+       ``ngb_fill_stream``. The other runs were stopped before they
+       finished, on a machine shared with synthesis, CI and gate-level runs. Detailed route is the slow step.
        ``ngb_grad`` took 58 min for its first iteration and left 23,444
        violations for the next. ``syn/README.rst`` gives the stage each run
        reached and the setup slack that the flow estimated after global

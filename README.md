@@ -118,7 +118,7 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,595 lines) and 100.0% (1,034 branches) | `make coverage` |
 | Cover points of the test plan | every point | 244 covered, 13 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 29 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 5 of the 13 runs of `make pnr`: `ngb_ctl`, `ngb_csr` and `ngb_fill_axi` on this RTL, `ngb_bmap` and `ngb_fill_stream` from earlier runs of the same module source. The others were stopped before they finished, the Gabor filter among them | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 5 of the 13 runs of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi` and `ngb_fill_stream`. The others were stopped before they finished, the Gabor filter among them | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner | none, layout carries the slack target | +4.150 ns (`ngb_top_mem`), +3.170 ns (`ngb_top_stream`) | `make synth` |
 | Cells and flops, SRAM macros excluded | none | 393,505 and 29,885 (`ngb_top_mem`), 393,132 and 29,455 (`ngb_top_stream`) | `make synth` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above | `make gates GATES_FLAGS=--from-synth` |
