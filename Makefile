@@ -162,12 +162,14 @@ synth-%:
 	  { echo "synth: $*: flow FAILED, see build/syn/$*/flow.log"; false; }
 	@python3 syn/flow_report.py synth build/syn/$* --top $*
 
-# Lay out each unit as its own flow top: ngb_gabor_tree at reduced size, see syn/README.rst
-PNR_UNITS := ngb_fbuf ngb_freq ngb_orient ngb_grad ngb_wdma ngb_csr ngb_ctl ngb_segm
-PNR_UNITS += ngb_kbank ngb_bmap ngb_fill_axi ngb_fill_stream ngb_gabor
-# Drop the synthesis buffers at floorplan where they put a unit past 40,000 cells
+# Lay out each unit as its own flow top, ngb_freq by its parts and ngb_gabor at
+# reduced size, see syn/README.rst
+PNR_UNITS := ngb_fbuf ngb_freq_walk ngb_freq_peaks ngb_freq_fill ngb_orient ngb_grad
+PNR_UNITS += ngb_wdma ngb_csr ngb_ctl ngb_segm ngb_kbank ngb_bmap ngb_fill_axi
+PNR_UNITS += ngb_fill_stream ngb_gabor
+# Drop the synthesis buffers at floorplan where they inflate the core
 PNR_VARIABLES_ngb_orient := REMOVE_ABC_BUFFERS=1
-PNR_VARIABLES_ngb_freq := REMOVE_ABC_BUFFERS=1
+PNR_VARIABLES_ngb_freq_fill := REMOVE_ABC_BUFFERS=1
 # Lay out the Gabor filter with 8 of the tree's 113 coefficient pairs
 PNR_VARIABLES_ngb_gabor := NGB_TOP_PARAMS='TREE_PAIRS 8'
 # Give the smallest unit the 100 um core that the power ring needs
