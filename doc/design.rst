@@ -56,7 +56,9 @@ Every unit follows the same convention.
   the AXI units, every response. The sequencer ignores it in the start cycle.
 - ``i_abort`` is a one-cycle pulse. A unit without AXI returns to idle within
   two cycles. The read master stops issuing and drains, and the write master
-  completes the data of issued bursts and collects their responses.
+  completes the data of issued bursts and collects their responses. The
+  stream capture holds ``o_tready`` low while ``i_abort`` is high, so it takes
+  no beat in the cycle before it is idle again.
 - ``o_error_valid`` with ``o_error`` reports one error per failing burst. After
   an error the unit stops issuing and drains by itself, and the sequencer
   aborts the others. The read master keeps the address and length of each

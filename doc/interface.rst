@@ -546,10 +546,11 @@ ABORT write ends on the rising edge that takes the failing response. That
 response is an R beat with an error or a protocol fault, a B response with
 SLVERR or DECERR, or the stream beat that makes the frame malformed. An ABORT
 one edge earlier, or any edge before that, ends the job as ABORTED, and a
-failing read beat or write response taken later only reaches the log. The
-stream capture stops with the ABORT, so a later stream beat is not checked and
-logs nothing. An ABORT one edge later, or on any later edge, finds the job
-already draining for the error and is ignored, so the job ends with ERROR.
+failing read beat or write response taken later only reaches the log. No
+stream beat is taken after the ABORT, because ``o_tready`` is low from the edge
+that ends its access phase on. An ABORT one edge later, or on any later edge,
+finds the job already draining for the error and is ignored, so the job ends
+with ERROR.
 
 A job runs until the edge that sets DONE in ``IRQ_STATUS``. An ABORT accepted
 on any earlier edge ends the job as ABORTED, even when the last write response
@@ -852,6 +853,14 @@ every line and on no other beat, and ``i_tuser`` on the first beat only. A beat
 that breaks either rule makes the frame malformed: the capture stops,
 ``o_tready`` falls, and the job ends with ERROR and cause FRAME before pass 1,
 so nothing is written. Beats after the last line are not taken.
+
+An ABORT stops the capture at once. ``o_tready`` is low from the rising edge
+that ends the APB access phase of the ABORT write until the fill phase of the
+next job, so that edge is the last one that can take a beat of the aborted
+job. A beat taken on it is checked like any other, and when it makes the
+frame malformed the job ends with ERROR, as the Commands section describes. A
+beat offered after that edge is left waiting for the next job, and the
+aborted job logs nothing for it.
 
 Algorithm
 ---------

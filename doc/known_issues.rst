@@ -106,13 +106,6 @@ Weaknesses
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is
        combinational from the kernel bank.
-   * - Stream beat in the first abort drain cycle
-     - The stream capture stops one cycle after the sequencer enters the
-       abort drain, so ``o_tready`` stays high for that cycle and a beat taken
-       there is dropped unchecked. The Sensor stream section of the
-       specification says that ``o_tready`` is high only in the fill phase.
-       ``top/stream_collide_abort_frame`` takes such a beat with an ABORT one
-       edge before it and does not fail on it.
    * - Unit error timing against ABORT
      - ERROR on the same edge as an ABORT relies on every unit error pulse
        trailing its port event by exactly one cycle. This holds for the read

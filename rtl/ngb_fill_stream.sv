@@ -150,7 +150,8 @@ module ngb_fill_stream
     end
   end
 
-  assign o_tready               = (state_r != STATE_IDLE);
+  // Drop ready while aborting, because the capture reaches idle one cycle later
+  assign o_tready               = (state_r != STATE_IDLE) && !i_abort;
   assign o_busy                 = busy_r;
   assign o_error_valid          = error_valid_r;
   assign o_error.cause          = CAUSE_FRAME;
@@ -193,6 +194,10 @@ module ngb_fill_stream
   // Check return to idle after abort
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> (!o_tready && !o_busy))
   else $error("ngb_fill_stream: abort did not return to idle");
+
+  // Check no beat is taken in an abort cycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> !o_tready)
+  else $error("ngb_fill_stream: ready while aborting");
 `endif
 
 endmodule
