@@ -420,7 +420,10 @@ the edge at which a status bit was set as the edge before ``o_irq`` rises.
      - The same against a stream frame made malformed by ``i_tuser`` on its
        second beat, held and released at one edge. A job that ends with
        ERROR must log FRAME, an aborted job must log nothing, and nothing may
-       be written
+       be written. ``o_tready`` must be low and no beat taken on any edge
+       after the ABORT until the job is idle, and the ABORTs one and two
+       edges before the malformed beat must find a valid beat waiting in the
+       first abort drain cycle
    * - ``collide_abort_end``
      - The write responses left once the image and map are written are held,
        released at one edge and ABORT is accepted from 20 edges before to 30

@@ -773,6 +773,11 @@ package ngb_tb_collide_tests_pkg;
       bit [31:0] rdata;
       bit [31:0] status;
       bit [31:0] cause;
+      bit ended;
+      bit drain_valid;
+      int unsigned late_ready;
+      int unsigned late_handshakes;
+      int unsigned first_late_edge;
       string what = $sformatf("ABORT %0d edges from the malformed stream beat", offset);
       aborted = 1'b0;
       clear_status();
@@ -788,45 +793,79 @@ package ngb_tb_collide_tests_pkg;
       release_edge = log.cycle + 60;
       malformed_edge = release_edge + 1;
       abort_edge = malformed_edge + offset;
-      // Release the first beat for edge release_edge, the second follows at the next edge
+      ended = 1'b0;
+      drain_valid = 1'b0;
+      late_ready = 0;
+      late_handshakes = 0;
+      first_late_edge = 0;
       fork
+        // Watch o_tready from the first abort drain cycle until the job is idle
+        watch_abort_ready(abort_edge, ended, drain_valid, late_ready, late_handshakes,
+                          first_late_edge);
         begin
-          @(negedge vif.clk);
-          #3;
-          while (log.cycle + 1 < release_edge) begin
-            @(negedge vif.clk);
-            #3;
-          end
-          env.stream.gap_until = release_edge - 1;
-        end
-        begin
-          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
+          // Release the first beat for edge release_edge, the second follows at the next edge
+          fork
+            begin
+              @(negedge vif.clk);
+              #3;
+              while (log.cycle + 1 < release_edge) begin
+                @(negedge vif.clk);
+                #3;
+              end
+              env.stream.gap_until = release_edge - 1;
+            end
+            begin
+              apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
+            end
+          join
+          env.wait_irq(env.job_bound(job), what);
+          env.wait_idle(env.job_bound(job), what);
+          ended = 1'b1;
         end
       join
-      env.wait_irq(env.job_bound(job), what);
-      env.wait_idle(env.job_bound(job), what);
       env.read(REG_IRQ_STATUS, status);
       env.read(REG_ERR_CAUSE, cause);
       log.note($sformatf(
-               "%s: second beat at edge %0d (%0d beats), ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h",
+               "%s: second beat at edge %0d (%0d beats), ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h, beat waiting in the first drain cycle %0d",
                what,
                t_second_edge,
                t_handshakes,
                abort_edge,
                int'(abort_edge) - int'(malformed_edge),
                status,
-               cause
+               cause,
+               drain_valid
                ));
       if (t_handshakes >= 2 && t_second_edge != malformed_edge)
         log.fail($sformatf(
                  "%s: second beat at edge %0d, expected %0d", what, t_second_edge, malformed_edge));
       if (offset >= 0 && t_handshakes < 2)
         log.fail($sformatf("%s: the malformed beat was not taken", what));
+      // o_tready falls on the edge that takes the ABORT, so no later edge takes a beat
+      if (late_handshakes != 0)
+        log.fail($sformatf(
+                 "%s: %0d beats taken after the ABORT at edge %0d, the first at edge %0d",
+                 what,
+                 late_handshakes,
+                 abort_edge,
+                 first_late_edge
+                 ));
+      if (late_ready != 0)
+        log.fail($sformatf(
+                 "%s: o_tready high in %0d cycles after the ABORT at edge %0d",
+                 what,
+                 late_ready,
+                 abort_edge
+                 ));
+      // The ABORT one or two edges before the malformed beat meets a valid beat in the first
+      // abort drain cycle. Without it the sweep does not reach the rule above.
+      if ((offset == -1 || offset == -2) && !drain_valid)
+        log.fail($sformatf("%s: no valid beat in the first abort drain cycle", what));
       if (error) log.fail($sformatf("%s: ABORT got PSLVERR", what));
       if (status != IRQ_ERROR && status != IRQ_ABORTED)
         log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR or ABORTED alone", what, status));
       aborted = status == IRQ_ABORTED;
-      // The capture stops with the ABORT, so an aborted job logs nothing
+      // No beat is taken after the ABORT, so an aborted job logs nothing
       if (status == IRQ_ERROR && cause != 32'(CAUSE_FRAME))
         log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected FRAME", what, cause));
       if (aborted && cause != 0)
@@ -837,6 +876,25 @@ package ngb_tb_collide_tests_pkg;
         log.fail($sformatf("%s: writes after a malformed frame", what));
       env.stream.clear();
       clear_status();
+    endtask
+
+    // Count the cycles after the ABORT edge with o_tready high and the beats taken, until
+    // ended is set. Note whether a valid beat waits in the first abort drain cycle.
+    task automatic watch_abort_ready(int unsigned abort_edge, ref bit ended, ref bit drain_valid,
+                                     ref int unsigned late_ready, ref int unsigned late_handshakes,
+                                     ref int unsigned first_late_edge);
+      while (!ended) begin
+        @(negedge vif.clk);
+        #3;
+        if (vif.rst_n === 1'b1 && log.cycle > abort_edge) begin
+          if (log.cycle == abort_edge + 1) drain_valid = vif.tvalid === 1'b1;
+          if (vif.tready !== 1'b0) late_ready++;
+          if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
+            if (late_handshakes == 0) first_late_edge = log.cycle;
+            late_handshakes++;
+          end
+        end
+      end
     endtask
 
     task automatic test_abort_frame_error();
