@@ -19,6 +19,7 @@ package ngb_tb_collide_tests_pkg;
     int unsigned r_handshakes;
     int unsigned t_second_edge;
     int unsigned t_handshakes;
+    int unsigned t_edges[$];
     bit stall_b_when_written;
 
     function new(virtual ngb_tb_if vif);
@@ -90,6 +91,7 @@ package ngb_tb_collide_tests_pkg;
         end
         if (vif.rst_n === 1'b1 && vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
           t_handshakes++;
+          t_edges.push_back(log.cycle);
           if (t_handshakes == 2) t_second_edge = log.cycle;
         end
         // Hold every further write response once the image and map are complete
@@ -110,6 +112,7 @@ package ngb_tb_collide_tests_pkg;
       r_handshakes = 0;
       t_second_edge = 0;
       t_handshakes = 0;
+      t_edges.delete();
     endfunction
 
     // Edge at which the status bit behind o_irq was set. o_irq rises one edge after the status.
@@ -122,44 +125,109 @@ package ngb_tb_collide_tests_pkg;
     task automatic apb_on(bit write, bit [13:0] address, bit [31:0] data, int unsigned target,
                           bit chain, output bit error, output bit [31:0] rdata,
                           output int unsigned transfer_edge, input bit [3:0] strobe = 4'hF);
-      int unsigned waits = 0;
-      @(negedge vif.clk);
-      #3;
-      if (log.cycle + 1 > target)
-        log.fail(
-            $sformatf(
-            "APB access to 0x%04h: edge %0d already passed (now %0d)", address, target, log.cycle));
-      while (log.cycle + 1 < target) begin
-        @(negedge vif.clk);
-        #3;
+      env.apb.access_at(write, address, data, strobe, target, chain, rdata, error, transfer_edge);
+    endtask
+
+    // Port channels that a test holds and then releases at one edge
+    typedef enum int {
+      CHANNEL_WRITE_RESPONSE,
+      CHANNEL_READ_DATA,
+      CHANNEL_STREAM
+    } channel_e;
+
+    function string channel_beat(channel_e channel);
+      case (channel)
+        CHANNEL_WRITE_RESPONSE: return "error response";
+        CHANNEL_READ_DATA: return "failing read beat";
+        default: return "malformed stream beat";
+      endcase
+    endfunction
+
+    // Hold the channel up to edge last_held, and release it after
+    function void hold_channel(channel_e channel, int unsigned last_held);
+      case (channel)
+        CHANNEL_WRITE_RESPONSE: env.writer.b_stall_until = last_held;
+        CHANNEL_READ_DATA: env.reader.r_stall_until = last_held;
+        default: env.stream.gap_until = last_held;
+      endcase
+    endfunction
+
+    // Something waits on the held channel: a write response, a read burst or a ready capture
+    function bit channel_waiting(channel_e channel);
+      case (channel)
+        CHANNEL_WRITE_RESPONSE: return env.writer.responses.size() != 0;
+        CHANNEL_READ_DATA: return env.reader.bursts.size() != 0;
+        default: return vif.tready === 1'b1;
+      endcase
+    endfunction
+
+    // Fail every burst that the bus model sees issued after edge stop
+    function void stop_channel(channel_e channel, int unsigned stop);
+      case (channel)
+        CHANNEL_WRITE_RESPONSE: env.writer.stop_cycle = stop;
+        CHANNEL_READ_DATA: env.reader.stop_cycle = stop;
+        default: ;
+      endcase
+    endfunction
+
+    // Edge that took the first handshake on the channel since clear_events
+    function int unsigned channel_first_edge(channel_e channel);
+      case (channel)
+        CHANNEL_WRITE_RESPONSE: return b_first_edge;
+        CHANNEL_READ_DATA: return r_first_edge;
+        default: return t_edges.size() == 0 ? 0 : t_edges[0];
+      endcase
+    endfunction
+
+    function bit [3:0] channel_cause(channel_e channel);
+      case (channel)
+        CHANNEL_WRITE_RESPONSE: return CAUSE_WRITE;
+        CHANNEL_READ_DATA: return CAUSE_READ;
+        default: return CAUSE_FRAME;
+      endcase
+    endfunction
+
+    // Write the command with the channel held, and return the edge lead edges after something
+    // waits on it. Return 0 if nothing came within the job's bound.
+    task automatic start_held(channel_e channel, bit [31:0] command, ngb_job_t job,
+                              int unsigned lead, string what, output int unsigned release_edge);
+      int unsigned start;
+      int unsigned bound = env.job_bound(job);
+      release_edge = 0;
+      hold_channel(channel, 32'hFFFF_FFFF);
+      env.write(REG_CTRL, command);
+      start = log.cycle;
+      while (!channel_waiting(channel) && log.cycle - start < bound) env.wait_cycles(1);
+      if (!channel_waiting(channel)) begin
+        log.fail($sformatf("%s: nothing arrived on the held channel", what));
+        hold_channel(channel, 0);
+        return;
       end
-      // Set up in the cycle before the transfer
-      vif.psel = 1'b1;
-      vif.penable = 1'b0;
-      vif.pwrite = write;
-      vif.paddr = address;
-      vif.pwdata = data;
-      vif.pstrb = write ? strobe : 4'h0;
-      vif.pprot = 3'b000;
-      @(negedge vif.clk);
-      #3;
-      vif.penable = 1'b1;
-      #1;
-      while (vif.pready !== 1'b1 && waits < 100) begin
-        waits++;
-        @(negedge vif.clk);
-        #4;
-      end
-      transfer_edge = log.cycle;
-      rdata = vif.prdata;
-      error = vif.pslverr;
-      if (waits != 0)
-        log.fail($sformatf(
-                 "APB access to 0x%04h took %0d wait states, expected none", address, waits));
-      if (!chain) begin
-        @(negedge vif.clk);
-        env.apb.idle();
-      end
+      release_edge = log.cycle + lead;
+    endtask
+
+    // Release the held channel for rising edge release_edge and run one APB access at edge
+    // target. With aborts set the bus model fails any burst issued 5 edges or more after it.
+    task automatic release_with_access(channel_e channel, int unsigned release_edge, bit write,
+                                       bit [13:0] address, bit [31:0] data, int unsigned target,
+                                       bit aborts, output bit error, output bit [31:0] rdata,
+                                       output int unsigned transfer_edge);
+      fork
+        begin
+          // Change the stall after the bus models drove this cycle, before they drive the next
+          @(negedge vif.clk);
+          #3;
+          while (log.cycle + 1 < release_edge) begin
+            @(negedge vif.clk);
+            #3;
+          end
+          hold_channel(channel, release_edge - 1);
+        end
+        begin
+          apb_on(write, address, data, target, 1'b0, error, rdata, transfer_edge);
+          if (aborts) stop_channel(channel, transfer_edge + 4);
+        end
+      join
     endtask
 
     // Clear the interrupt status and the error log
@@ -503,100 +571,114 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     //-------------------------------------------------------------------------
-    // ABORT against a write error
+    // ABORT against a write or read error
     //-------------------------------------------------------------------------
-    // Hold the write responses, which all fail, release them at one edge and place the ABORT
-    // offset edges from it. Return 1 if the job ended ABORTED.
-    task automatic abort_error_case(ngb_case frame_case, ngb_job_t job, int offset,
-                                    output bit aborted);
+    // Fail every write response, or every beat of the frame read, and hold the channel. Release
+    // it at one edge and place the ABORT offset edges from it. Return 1 if the job ended
+    // ABORTED.
+    task automatic abort_error_case(channel_e channel, ngb_case frame_case, ngb_job_t job,
+                                    int offset, output bit aborted);
+      bit read = channel == CHANNEL_READ_DATA;
       ngb_error_range_t range;
+      string noun = read ? "beat" : "response";
+      string cause_name = read ? "READ" : "WRITE";
       int unsigned release_edge;
       int unsigned abort_edge;
-      int unsigned start;
+      int unsigned first_edge;
+      int unsigned writes_before;
+      int unsigned errors;
+      int unsigned beats_before = env.reader.error_beats;
+      bit [31:0] first_address;
       bit error;
       bit [31:0] rdata;
       bit [31:0] status;
       bit [31:0] cause;
-      string what = $sformatf("ABORT %0d edges from the first error response", offset);
+      string what = $sformatf("ABORT %0d edges from the first %s", offset, channel_beat(channel));
       aborted = 1'b0;
       clear_status();
-      env.writer.error_ranges.delete();
-      range.low  = job.image_base;
-      range.high = job.image_base + job.width * job.height - 1;
+
+      // Fail the whole image and map, or the whole frame
       range.resp = AXI_RESP_SLVERR;
-      env.writer.error_ranges.push_back(range);
-      range.low  = job.map_base;
-      range.high = job.map_base + 4 * (job.width / 16) * (job.height / 16) - 1;
-      env.writer.error_ranges.push_back(range);
+      if (read) begin
+        env.reader.error_ranges.delete();
+        range.low  = job.frame_base;
+        range.high = job.frame_base + job.width * job.height - 1;
+        env.reader.error_ranges.push_back(range);
+      end else begin
+        env.writer.error_ranges.delete();
+        range.low  = job.image_base;
+        range.high = job.image_base + job.width * job.height - 1;
+        env.writer.error_ranges.push_back(range);
+        range.low  = job.map_base;
+        range.high = job.map_base + 4 * (job.width / 16) * (job.height / 16) - 1;
+        env.writer.error_ranges.push_back(range);
+      end
       env.arm_job(frame_case, job);
       env.write_job(job);
       env.write(REG_IRQ_ENABLE, 32'hF);
-      env.writer.b_stall_until = 32'hFFFF_FFFF;
+      writes_before = env.aw_valid_cycles + env.w_valid_cycles;
       clear_events();
-      env.write(REG_CTRL, CMD_START);
-      start = log.cycle;
-      while (env.writer.responses.size() == 0 && log.cycle - start < env.job_bound(
-          job
-      ))
-        env.wait_cycles(1);
-      if (env.writer.responses.size() == 0) begin
-        log.fail($sformatf("%s: no write burst completed", what));
-        env.writer.b_stall_until = 0;
-        return;
-      end
-      release_edge = log.cycle + 60;
-      abort_edge   = release_edge + offset;
-      // Release at the rising edge release_edge, and place the ABORT
-      fork
-        begin
-          // Change the stall after the bus models drove this cycle, before they drive the next
-          @(negedge vif.clk);
-          #3;
-          while (log.cycle + 1 < release_edge) begin
-            @(negedge vif.clk);
-            #3;
-          end
-          env.writer.b_stall_until = release_edge - 1;
-        end
-        begin
-          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
-          env.writer.stop_cycle = abort_edge + 4;
-        end
-      join
+
+      // Start, release the held channel and place the ABORT
+      start_held(channel, CMD_START, job, 60, what, release_edge);
+      if (release_edge == 0) return;
+      abort_edge = release_edge + offset;
+      release_with_access(channel, release_edge, 1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b1, error,
+                          rdata, abort_edge);
       env.wait_irq(env.job_bound(job), what);
       env.wait_idle(env.job_bound(job), what);
       env.read(REG_IRQ_STATUS, status);
       env.read(REG_ERR_CAUSE, cause);
+      errors = read ? env.reader.error_beats - beats_before : env.writer.error_responses;
+      first_address = read ? env.reader.first_error_address : env.writer.first_error_address;
+      first_edge = channel_first_edge(channel);
       log.note($sformatf(
-               "%s: first response at edge %0d, ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h, %0d error responses",
+               "%s: first %s at edge %0d, ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h, %0d error %ss",
                what,
-               b_first_edge,
+               noun,
+               first_edge,
                abort_edge,
-               int'(abort_edge) - int'(b_first_edge),
+               int'(abort_edge) - int'(first_edge),
                status,
                cause,
-               env.writer.error_responses
+               errors,
+               noun
                ));
-      if (b_first_edge != release_edge)
+      if (first_edge != release_edge)
         log.fail($sformatf(
-                 "%s: first response at edge %0d, released at %0d", what, b_first_edge, release_edge
+                 "%s: first %s at edge %0d, released at %0d", what, noun, first_edge, release_edge
                  ));
       if (error) log.fail($sformatf("%s: ABORT got PSLVERR", what));
       if (status != IRQ_ERROR && status != IRQ_ABORTED)
         log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR or ABORTED alone", what, status));
       aborted = status == IRQ_ABORTED;
-      // The error reaches the log whichever came first
-      if (cause[3:0] != CAUSE_WRITE || cause[8] != (env.writer.error_responses > 1))
+
+      // Check that the error reaches the log whichever came first. OVERFLOW is checked for the
+      // write responses only, because every failing response is an error of its own while
+      // the later failing beats of a read burst are not.
+      if (cause[3:0] != channel_cause(channel) || (!read && cause[8] != (errors > 1)))
         log.fail($sformatf(
-                 "%s: ERR_CAUSE 0x%0h after %0d error responses, expected WRITE",
+                 "%s: ERR_CAUSE 0x%0h after %0d error %ss, expected %s",
                  what,
                  cause,
-                 env.writer.error_responses
+                 errors,
+                 noun,
+                 cause_name
                  ));
-      env.expect_read(REG_ERR_ADDR, env.writer.first_error_address, {what, ": ERR_ADDR"});
-      env.check_partial(job, what);
-      env.writer.error_ranges.delete();
-      env.writer.b_stall_until = 0;
+      env.expect_read(REG_ERR_ADDR, first_address, {what, ": ERR_ADDR"});
+      if (read) begin
+        if (env.reader.bursts.size() != 0)
+          log.fail($sformatf(
+                   "%s: %0d read bursts outstanding after the end", what, env.reader.bursts.size()
+                   ));
+        if (env.aw_valid_cycles + env.w_valid_cycles != writes_before)
+          log.fail($sformatf("%s: writes after a frame read error", what));
+        env.reader.error_ranges.delete();
+      end else begin
+        env.check_partial(job, what);
+        env.writer.error_ranges.delete();
+      end
+      hold_channel(channel, 0);
       clear_status();
     endtask
 
@@ -630,7 +712,8 @@ package ngb_tb_collide_tests_pkg;
       end
     endfunction
 
-    task automatic test_abort_error();
+    // Sweep the ABORT across the first failing response or beat
+    task automatic abort_sweep(channel_e channel);
       ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
@@ -639,120 +722,20 @@ package ngb_tb_collide_tests_pkg;
       env.bring_up(job);
       env.backpressure(0);
       foreach (offsets[i]) begin
-        abort_error_case(frame_case, job, offsets[i], aborted);
+        abort_error_case(channel, frame_case, job, offsets[i], aborted);
         outcome[offsets[i]] = aborted;
       end
       check_abort_sweep(offsets, outcome);
       env.job_on_case(frame_case, job, "job after the races");
+    endtask
+
+    task automatic test_abort_error();
+      abort_sweep(CHANNEL_WRITE_RESPONSE);
     endtask
 
 `ifndef NGB_STREAM
-    // Hold the frame read data, which all fails, release it at one edge and place the ABORT
-    // offset edges from it. Return 1 if the job ended ABORTED.
-    task automatic abort_read_case(ngb_case frame_case, ngb_job_t job, int offset,
-                                   output bit aborted);
-      ngb_error_range_t range;
-      int unsigned release_edge;
-      int unsigned abort_edge;
-      int unsigned start;
-      int unsigned writes_before;
-      bit error;
-      bit [31:0] rdata;
-      bit [31:0] status;
-      bit [31:0] cause;
-      int unsigned beats_before = env.reader.error_beats;
-      string what = $sformatf("ABORT %0d edges from the first failing read beat", offset);
-      aborted = 1'b0;
-      clear_status();
-      env.reader.error_ranges.delete();
-      range.low  = job.frame_base;
-      range.high = job.frame_base + job.width * job.height - 1;
-      range.resp = AXI_RESP_SLVERR;
-      env.reader.error_ranges.push_back(range);
-      env.arm_job(frame_case, job);
-      env.write_job(job);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      env.reader.r_stall_until = 32'hFFFF_FFFF;
-      writes_before = env.aw_valid_cycles + env.w_valid_cycles;
-      clear_events();
-      env.write(REG_CTRL, CMD_START);
-      start = log.cycle;
-      while (env.reader.bursts.size() == 0 && log.cycle - start < env.job_bound(
-          job
-      ))
-        env.wait_cycles(1);
-      if (env.reader.bursts.size() == 0) begin
-        log.fail($sformatf("%s: no read burst issued", what));
-        env.reader.r_stall_until = 0;
-        return;
-      end
-      release_edge = log.cycle + 60;
-      abort_edge   = release_edge + offset;
-      fork
-        begin
-          @(negedge vif.clk);
-          #3;
-          while (log.cycle + 1 < release_edge) begin
-            @(negedge vif.clk);
-            #3;
-          end
-          env.reader.r_stall_until = release_edge - 1;
-        end
-        begin
-          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
-          env.reader.stop_cycle = abort_edge + 4;
-        end
-      join
-      env.wait_irq(env.job_bound(job), what);
-      env.wait_idle(env.job_bound(job), what);
-      env.read(REG_IRQ_STATUS, status);
-      env.read(REG_ERR_CAUSE, cause);
-      log.note($sformatf(
-               "%s: first beat at edge %0d, ABORT at edge %0d (%0d), IRQ_STATUS 0x%0h ERR_CAUSE 0x%0h, %0d error beats",
-               what,
-               r_first_edge,
-               abort_edge,
-               int'(abort_edge) - int'(r_first_edge),
-               status,
-               cause,
-               env.reader.error_beats - beats_before
-               ));
-      if (r_first_edge != release_edge)
-        log.fail($sformatf(
-                 "%s: first beat at edge %0d, released at %0d", what, r_first_edge, release_edge));
-      if (error) log.fail($sformatf("%s: ABORT got PSLVERR", what));
-      if (status != IRQ_ERROR && status != IRQ_ABORTED)
-        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR or ABORTED alone", what, status));
-      aborted = status == IRQ_ABORTED;
-      // The error reaches the log whichever came first. OVERFLOW is left out, because the
-      // specification does not say whether the later failing beats of one burst set it.
-      if (cause[3:0] != CAUSE_READ)
-        log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected READ", what, cause));
-      env.expect_read(REG_ERR_ADDR, env.reader.first_error_address, {what, ": ERR_ADDR"});
-      if (env.reader.bursts.size() != 0)
-        log.fail($sformatf(
-                 "%s: %0d read bursts outstanding after the end", what, env.reader.bursts.size()));
-      if (env.aw_valid_cycles + env.w_valid_cycles != writes_before)
-        log.fail($sformatf("%s: writes after a frame read error", what));
-      env.reader.error_ranges.delete();
-      env.reader.r_stall_until = 0;
-      clear_status();
-    endtask
-
     task automatic test_abort_read_error();
-      ngb_case frame_case = env.load_case("stripes_030_64x64");
-      ngb_job_t job = env.default_job(64, 64);
-      int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
-      bit aborted;
-      bit outcome[int];
-      env.bring_up(job);
-      env.backpressure(0);
-      foreach (offsets[i]) begin
-        abort_read_case(frame_case, job, offsets[i], aborted);
-        outcome[offsets[i]] = aborted;
-      end
-      check_abort_sweep(offsets, outcome);
-      env.job_on_case(frame_case, job, "job after the races");
+      abort_sweep(CHANNEL_READ_DATA);
     endtask
 `else
     task automatic test_abort_read_error();
@@ -899,22 +882,8 @@ package ngb_tb_collide_tests_pkg;
       release_edge = log.cycle + 30;
       predicted_last = release_edge + pending - 1;
       abort_edge = predicted_last + offset;
-      fork
-        begin
-          // Change the stall after the bus models drove this cycle, before they drive the next
-          @(negedge vif.clk);
-          #3;
-          while (log.cycle + 1 < release_edge) begin
-            @(negedge vif.clk);
-            #3;
-          end
-          env.writer.b_stall_until = release_edge - 1;
-        end
-        begin
-          apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
-          env.writer.stop_cycle = abort_edge + 4;
-        end
-      join
+      release_with_access(CHANNEL_WRITE_RESPONSE, release_edge, 1'b1, REG_CTRL, CMD_ABORT,
+                          abort_edge, 1'b1, error, rdata, abort_edge);
       env.wait_irq(env.job_bound(job), what);
       env.wait_idle(env.job_bound(job), what);
       env.read(REG_IRQ_STATUS, status);
@@ -1166,71 +1135,168 @@ package ngb_tb_collide_tests_pkg;
       env.job_on_case(frame_case, job, "job after the read errors");
     endtask
 
+`else
+    task automatic test_kload_registers();
+      log.fail("collide_kload_registers runs in the memory build only");
+    endtask
+
+    task automatic test_read_overflow();
+      log.fail("collide_read_overflow runs in the memory build only");
+    endtask
+`endif
+
     //-------------------------------------------------------------------------
-    // Edge on which a write error is logged
+    // Edge on which a port error is logged
     //-------------------------------------------------------------------------
-    // Fail the first image row only, hold the write responses, release them at one edge and
-    // read or clear the log offset edges from the failing response.
-    task automatic log_timing_case(ngb_case frame_case, ngb_job_t job, int offset, bit clear);
-      ngb_error_range_t range;
+    // Errors made at one handshake of a port
+    typedef enum int {
+      FAULT_WRITE_SLVERR,
+      FAULT_READ_SLVERR,
+      FAULT_READ_EARLY_LAST,
+      FAULT_KERNEL_SLVERR,
+      FAULT_TUSER_MID,
+      FAULT_TLAST_EARLY,
+      FAULT_TLAST_MISSING
+    } port_fault_e;
+
+    function string fault_name(port_fault_e fault);
+      case (fault)
+        FAULT_WRITE_SLVERR: return "SLVERR on the write response of image row 0";
+        FAULT_READ_SLVERR: return "SLVERR on the first frame beat";
+        FAULT_READ_EARLY_LAST: return "RLAST on the first beat of an 8-beat frame burst";
+        FAULT_KERNEL_SLVERR: return "SLVERR on the first kernel beat";
+        FAULT_TUSER_MID: return "TUSER on the second stream beat";
+        FAULT_TLAST_EARLY: return "TLAST on the second stream beat";
+        default: return "TLAST missing on the last beat of line 0";
+      endcase
+    endfunction
+
+    function channel_e fault_channel(port_fault_e fault);
+      case (fault)
+        FAULT_WRITE_SLVERR: return CHANNEL_WRITE_RESPONSE;
+        FAULT_READ_SLVERR, FAULT_READ_EARLY_LAST, FAULT_KERNEL_SLVERR: return CHANNEL_READ_DATA;
+        default: return CHANNEL_STREAM;
+      endcase
+    endfunction
+
+    function bit [31:0] fault_cause(port_fault_e fault);
+      case (fault)
+        FAULT_WRITE_SLVERR: return 32'(CAUSE_WRITE);
+        FAULT_READ_SLVERR: return 32'(CAUSE_READ);
+        FAULT_READ_EARLY_LAST: return 32'(CAUSE_PROTOCOL);
+        FAULT_KERNEL_SLVERR: return 32'(CAUSE_KERNEL_READ);
+        default: return 32'(CAUSE_FRAME);
+      endcase
+    endfunction
+
+    // Queue a frame start and the beats up to the one that breaks the rule, then one more beat.
+    // Return the index of the breaking beat.
+    function int unsigned queue_malformed(port_fault_e fault, ngb_job_t job);
+      int unsigned breaking = fault == FAULT_TLAST_MISSING ? job.width / 2 - 1 : 1;
+      env.stream.clear();
+      // Hold the beats at once, because a beat once offered stays valid until it is taken
+      env.stream.gap_until = 32'hFFFF_FFFF;
+      env.stream.push_beat(16'h0100, 1'b1, 1'b0);
+      for (int unsigned beat = 1; beat <= breaking; beat++) begin
+        env.stream.push_beat(16'(beat * 32'h0101), fault == FAULT_TUSER_MID,
+                             fault == FAULT_TLAST_EARLY);
+      end
+      env.stream.push_beat(16'hFFFF, 1'b0, 1'b0);
+      return breaking;
+    endfunction
+
+    // Make one error at a port handshake, hold the channel, release it at one edge and read or
+    // clear the log offset edges from the failing handshake
+    task automatic log_timing_case(port_fault_e fault, ngb_case frame_case, ngb_job_t job,
+                                   int offset, bit clear);
+      channel_e channel = fault_channel(fault);
+      bit kernel = fault == FAULT_KERNEL_SLVERR;
+      bit [31:0] expected_cause = fault_cause(fault);
+      bit [31:0] expected_status = kernel ? IRQ_KLOAD_DONE | IRQ_ERROR : IRQ_ERROR;
+      bit [31:0] expected_address;
       int unsigned release_edge;
+      int unsigned failing_beat = 0;
+      int unsigned failing_edge;
+      int unsigned seen_edge;
       int unsigned access_edge;
-      int unsigned start;
+      int unsigned writes_before;
+      int unsigned beats_before = env.reader.error_beats;
+      int unsigned errors = 0;
+      bit [31:0] first_address = 0;
       bit error;
       bit [31:0] rdata;
       bit [31:0] status;
       bit [31:0] cause;
       bit [31:0] address;
       bit logged;
-      string what = $sformatf(
-          "%s %0d edges after the failing response", clear ? "clear" : "read", offset
-      );
+      string action = clear ? "clear" : "read";
+      string what = $sformatf("%s, %s %0d edges after it", fault_name(fault), action, offset);
       clear_status();
+
+      // Arm one error
       env.writer.error_ranges.delete();
-      range.low  = job.image_base;
-      range.high = job.image_base + job.width - 1;
-      range.resp = AXI_RESP_SLVERR;
-      env.writer.error_ranges.push_back(range);
-      env.arm_job(frame_case, job);
+      env.reader.error_ranges.delete();
+      env.reader.clear_fault();
+      case (fault)
+        FAULT_WRITE_SLVERR: begin
+          ngb_error_range_t range;
+          range.low  = job.image_base;
+          range.high = job.image_base + job.width - 1;
+          range.resp = AXI_RESP_SLVERR;
+          env.writer.error_ranges.push_back(range);
+          env.arm_job(frame_case, job);
+          expected_address = job.image_base;
+        end
+        FAULT_READ_SLVERR: begin
+          env.reader.error_ranges.push_back(beat_error(job.frame_base, AXI_RESP_SLVERR));
+          env.reader.error_per_beat = 1'b1;
+          env.arm_job(frame_case, job);
+          expected_address = job.frame_base;
+        end
+        FAULT_READ_EARLY_LAST: begin
+          env.reader.arm_fault(READ_FAULT_EARLY_LAST, job.frame_base, 0, 1'b0);
+          env.arm_job(frame_case, job);
+          expected_address = job.frame_base;
+        end
+        FAULT_KERNEL_SLVERR: begin
+          env.reader.error_ranges.push_back(beat_error(job.kernel_base, AXI_RESP_SLVERR));
+          env.reader.error_per_beat = 1'b1;
+          env.place_kernels(env.board.kernels, job.kernel_base);
+          env.reader.set_kernels(job.kernel_base);
+          expected_address = job.kernel_base;
+        end
+        default: begin
+          failing_beat = queue_malformed(fault, job);
+          expected_address = 0;
+        end
+      endcase
       env.write_job(job);
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      env.writer.b_stall_until = 32'hFFFF_FFFF;
+      // Enable ERROR alone, so that o_irq gives the edge that sets it
+      env.write(REG_IRQ_ENABLE, IRQ_ERROR);
+      writes_before = env.aw_valid_cycles + env.w_valid_cycles;
       clear_events();
-      env.write(REG_CTRL, CMD_START);
-      start = log.cycle;
-      while (env.writer.responses.size() == 0 && log.cycle - start < env.job_bound(
-          job
-      ))
-        env.wait_cycles(1);
-      if (env.writer.responses.size() == 0) begin
-        log.fail($sformatf("%s: no write burst completed", what));
-        env.writer.b_stall_until = 0;
+
+      // Start, release the held channel and place the access
+      start_held(channel, kernel ? CMD_KLOAD : CMD_START, job, 30, what, release_edge);
+      if (release_edge == 0) begin
+        env.reader.error_per_beat = 1'b0;
         return;
       end
-      release_edge = log.cycle + 30;
-      fork
-        begin
-          @(negedge vif.clk);
-          #3;
-          while (log.cycle + 1 < release_edge) begin
-            @(negedge vif.clk);
-            #3;
-          end
-          env.writer.b_stall_until = release_edge - 1;
-        end
-        begin
-          apb_on(clear, REG_ERR_CAUSE, 0, release_edge + offset, 1'b0, error, rdata, access_edge);
-        end
-      join
+      failing_edge = release_edge + failing_beat;
+      release_with_access(channel, release_edge, clear, REG_ERR_CAUSE, 0, failing_edge + offset,
+                          1'b0, error, rdata, access_edge);
       env.wait_irq(env.job_bound(job), what);
       env.wait_idle(env.job_bound(job), what);
       env.read(REG_IRQ_STATUS, status);
       env.read(REG_ERR_CAUSE, cause);
       env.read(REG_ERR_ADDR, address);
+      if (channel == CHANNEL_STREAM)
+        seen_edge = t_edges.size() > failing_beat ? t_edges[failing_beat] : 0;
+      else seen_edge = channel_first_edge(channel);
       log.note($sformatf(
-               "%s: response at edge %0d, access at %0d, ERROR at %0d, read 0x%0h, ERR_CAUSE 0x%0h ERR_ADDR 0x%08h",
+               "%s: failing handshake at edge %0d, access at %0d, ERROR at %0d, read 0x%0h, ERR_CAUSE 0x%0h ERR_ADDR 0x%08h",
                what,
-               b_first_edge,
+               seen_edge,
                access_edge,
                status_edge(),
                rdata,
@@ -1238,55 +1304,102 @@ package ngb_tb_collide_tests_pkg;
                address
                ));
       if (error) log.fail($sformatf("%s: the access got PSLVERR", what));
-      if (b_first_edge != release_edge)
+      if (seen_edge != failing_edge)
         log.fail($sformatf(
-                 "%s: first response at edge %0d, released at %0d", what, b_first_edge, release_edge
-                 ));
-      if (env.writer.error_responses != 1 || env.writer.first_error_address != job.image_base)
+                 "%s: failing handshake at edge %0d, expected %0d", what, seen_edge, failing_edge));
+
+      // Check that exactly one error was made at the port
+      case (channel)
+        CHANNEL_WRITE_RESPONSE: begin
+          errors = env.writer.error_responses;
+          first_address = env.writer.first_error_address;
+        end
+        CHANNEL_READ_DATA: begin
+          errors = env.reader.error_beats - beats_before + (env.reader.fault_cycle >= 0 ? 1 : 0);
+          first_address = env.reader.first_error_address;
+        end
+        default: begin
+          errors = t_edges.size() > failing_beat ? 1 : 0;
+          if (t_edges.size() > failing_beat + 1)
+            log.note($sformatf("%s: the beat after the malformed one was taken too", what));
+        end
+      endcase
+      if (errors != 1 || first_address != expected_address)
         log.fail($sformatf(
-                 "%s: %0d error responses, the first for 0x%08h, expected one for 0x%08h",
+                 "%s: %0d errors at the port, the first for 0x%08h, expected one for 0x%08h",
                  what,
-                 env.writer.error_responses,
-                 env.writer.first_error_address,
-                 job.image_base
+                 errors,
+                 first_address,
+                 expected_address
                  ));
-      if (status != IRQ_ERROR)
-        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR", what, status));
-      // The error is logged two edges after the response, and by the edge that sets ERROR
-      if (status_edge() < release_edge + 2)
+      if (status != expected_status)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status, expected_status));
+
+      // Check the logging edge, two edges after the handshake and by the edge that sets ERROR
+      if (status_edge() < failing_edge + 2)
         log.fail($sformatf(
                  "%s: ERROR set at edge %0d, before the logging edge %0d",
                  what,
                  status_edge(),
-                 release_edge + 2
+                 failing_edge + 2
                  ));
       logged = clear ? offset <= 2 : 1'b1;
-      if (!clear && rdata != (offset <= 2 ? 0 : 32'(CAUSE_WRITE)))
+      if (!clear && rdata != (offset <= 2 ? 0 : expected_cause))
         log.fail($sformatf(
-                 "%s: read 0x%0h, expected %s", what, rdata, offset <= 2 ? "the empty log" : "WRITE"
+                 "%s: read 0x%0h, expected %s",
+                 what,
+                 rdata,
+                 offset <= 2 ? "the empty log" : $sformatf(
+                     "cause %0d", expected_cause
+                 )
                  ));
-      if (cause != (logged ? 32'(CAUSE_WRITE) : 0) || address != (logged ? job.image_base : 0))
+      if (cause != (logged ? expected_cause : 0) || address != (logged ? expected_address : 0))
         log.fail($sformatf(
                  "%s: ERR_CAUSE 0x%0h ERR_ADDR 0x%08h at the end, expected %s",
                  what,
                  cause,
                  address,
-                 logged ? "WRITE at the first image row" : "an empty log"
+                 logged ? $sformatf(
+                     "cause %0d at 0x%08h", expected_cause, expected_address
+                 ) : "an empty log"
                  ));
-      env.check_partial(job, what);
+
+      // Check what was written and tidy up
+      if (channel == CHANNEL_WRITE_RESPONSE) begin
+        env.check_partial(job, what);
+      end else if (env.aw_valid_cycles + env.w_valid_cycles != writes_before) begin
+        log.fail($sformatf("%s: writes after the error", what));
+      end
+      if (channel == CHANNEL_READ_DATA && env.reader.bursts.size() != 0)
+        log.fail($sformatf(
+                 "%s: %0d read bursts outstanding after the end", what, env.reader.bursts.size()));
+      if (kernel) env.expect_read(REG_KVALID, 0, {what, ": KVALID after the failed load"});
       env.writer.error_ranges.delete();
-      env.writer.b_stall_until = 0;
+      env.reader.error_ranges.delete();
+      env.reader.error_per_beat = 1'b0;
+      env.reader.clear_fault();
+      env.stream.clear();
+      hold_channel(channel, 0);
       clear_status();
     endtask
 
+    // Read the log on the edges 0 to 5 after the failing handshake, then clear it on them
+    task automatic log_timing_sweep(port_fault_e fault, ngb_case frame_case, ngb_job_t job);
+      log.note($sformatf("read and clear the log around the handshake of %s", fault_name(fault)));
+      for (int offset = 0; offset <= 5; offset++)
+        log_timing_case(fault, frame_case, job, offset, 1'b0);
+      for (int offset = 0; offset <= 5; offset++)
+        log_timing_case(fault, frame_case, job, offset, 1'b1);
+    endtask
+
+`ifndef NGB_STREAM
     task automatic test_log_timing();
       ngb_case  frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       env.bring_up(job);
       env.backpressure(0);
       void'(env.board.predict(frame_case, job));
-      for (int offset = 0; offset <= 5; offset++) log_timing_case(frame_case, job, offset, 1'b0);
-      for (int offset = 0; offset <= 5; offset++) log_timing_case(frame_case, job, offset, 1'b1);
+      log_timing_sweep(FAULT_WRITE_SLVERR, frame_case, job);
       log.note("read the log around the edge that logs a failed START check");
       for (int offset = 2; offset <= 4; offset++) begin
         int unsigned start_edge;
@@ -1321,14 +1434,6 @@ package ngb_tb_collide_tests_pkg;
       env.job_on_case(frame_case, job, "job after the log timing");
     endtask
 `else
-    task automatic test_kload_registers();
-      log.fail("collide_kload_registers runs in the memory build only");
-    endtask
-
-    task automatic test_read_overflow();
-      log.fail("collide_read_overflow runs in the memory build only");
-    endtask
-
     task automatic test_log_timing();
       log.fail("collide_log_timing runs in the memory build only");
     endtask

@@ -260,8 +260,34 @@ package ngb_tb_pkg;
     // Run one access, setup phase in the next cycle
     task automatic access (input bit write, input bit [13:0] address, input bit [31:0] wdata,
                            input bit [3:0] strobe, output bit [31:0] rdata, output bit error);
+      int unsigned transfer_edge;
+      access_at(write, address, wdata, strobe, 0, 1'b0, rdata, error, transfer_edge);
+    endtask
+
+    // Run one access whose transfer is at rising edge target, or with its setup phase in the
+    // next cycle when target is 0. A placed access must take no wait state. With chain set the
+    // bus is not idled after the transfer, so the next access may set up at once.
+    task automatic access_at(input bit write, input bit [13:0] address, input bit [31:0] wdata,
+                             input bit [3:0] strobe, input int unsigned target, input bit chain,
+                             output bit [31:0] rdata, output bit error,
+                             output int unsigned transfer_edge);
       int unsigned waits = 0;
       @(negedge vif.clk);
+      // Wait for the cycle before the transfer, reading the edge count 3 ns after the fall
+      if (target != 0) begin
+        #3;
+        if (log.cycle + 1 > target)
+          log.fail(
+              $sformatf(
+              "APB access to 0x%04h: edge %0d already passed (now %0d)", address, target, log.cycle
+              ));
+        while (log.cycle + 1 < target) begin
+          @(negedge vif.clk);
+          #3;
+        end
+      end
+
+      // Set up in the cycle before the transfer
       vif.psel = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite = write;
@@ -270,8 +296,12 @@ package ngb_tb_pkg;
       vif.pstrb = write ? strobe : 4'h0;
       vif.pprot = 3'b010;
       @(negedge vif.clk);
+      if (target != 0) #3;
       vif.penable = 1'b1;
-      #2;
+
+      // Sample 4 ns after the falling edge, after the edge count
+      if (target != 0) #1;
+      else #4;
       while (vif.pready !== 1'b1) begin
         waits++;
         if (waits > wait_limit) begin
@@ -280,13 +310,19 @@ package ngb_tb_pkg;
           break;
         end
         @(negedge vif.clk);
-        #2;
+        #4;
       end
+      transfer_edge = log.cycle;
       rdata = vif.prdata;
       error = vif.pslverr;
       accesses++;
-      @(negedge vif.clk);
-      idle();
+      if (target != 0 && waits != 0)
+        log.fail($sformatf(
+                 "APB access to 0x%04h took %0d wait states, expected none", address, waits));
+      if (!chain) begin
+        @(negedge vif.clk);
+        idle();
+      end
     endtask
 
     task automatic write(input bit [13:0] address, input bit [31:0] data, output bit error,
