@@ -297,11 +297,16 @@ package ngb_tb_pkg;
       vif.pprot = 3'b010;
       @(negedge vif.clk);
       if (target != 0) #3;
-      vif.penable = 1'b1;
+      vif.penable   = 1'b1;
 
-      // Sample 4 ns after the falling edge, after the edge count
+      // Take the edge count now, because the clock loop counts a falling edge 2 ns after it
+      transfer_edge = target != 0 ? log.cycle : log.cycle + 1;
+
+      // Sample 4 ns after the falling edge for a placed access and 2 ns for any other. Other
+      // tests keep the timing of the plain access, because a later sample reorders the test
+      // process against the clock loop at the next falling edge.
       if (target != 0) #1;
-      else #4;
+      else #2;
       while (vif.pready !== 1'b1) begin
         waits++;
         if (waits > wait_limit) begin
@@ -310,9 +315,10 @@ package ngb_tb_pkg;
           break;
         end
         @(negedge vif.clk);
-        #4;
+        transfer_edge++;
+        if (target != 0) #4;
+        else #2;
       end
-      transfer_edge = log.cycle;
       rdata = vif.prdata;
       error = vif.pslverr;
       accesses++;
