@@ -97,11 +97,14 @@ Weaknesses
        without a trace, ``OVERFLOW`` included. The Interrupt and error log
        section tells you to clear the log only when no job or kernel load is
        active. No test checks this loss.
-   * - Logging edge of read and stream errors
-     - ``top/collide_log_timing`` checks the logging edge of a failing write
-       response only. The same edge for a failing R beat and a malformed
-       stream beat is stated in the Interrupt and error log section but is
-       not swept by a test.
+   * - Logging edge of other port errors
+     - ``top/collide_log_timing``, ``top/collide_log_timing_read`` and
+       ``top/stream_collide_log_timing`` sweep the logging edge for SLVERR
+       on a write response, on a frame beat and on a kernel beat, for an
+       early RLAST in a frame read and for the three malformed stream beats.
+       DECERR, a missing RLAST, an R beat with no burst outstanding, a
+       protocol error in a kernel load and the edge that sets ``OVERFLOW``
+       are not swept.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is

@@ -142,6 +142,7 @@ Features, tests and cover points
        burst (Interrupt and error log, Read master)
      - ``collide_irq_clear``, ``stream_collide_irq_clear``,
        ``collide_error_log``, ``collide_log_timing``,
+       ``collide_log_timing_read``, ``stream_collide_log_timing``,
        ``collide_read_overflow``
      - none, the tests find the edge of each set from ``o_irq``
    * - Write errors with bursts outstanding (Write master)
@@ -383,8 +384,9 @@ coverage tests hit their points by construction.
        must be denied, and the test fails if one is accepted
 
 The collision tests place two requests on chosen clock edges. Each one
-stamps the edge of every APB transfer and write response it makes, and takes
-the edge at which a status bit was set as the edge before ``o_irq`` rises.
+stamps the edge of every APB transfer, write response, read beat and stream
+beat it makes, and takes the edge at which a status bit was set as the edge
+before ``o_irq`` rises.
 
 .. list-table::
    :header-rows: 1
@@ -454,7 +456,24 @@ the edge at which a status bit was set as the edge before ``o_irq`` rises.
        no earlier than 2 edges after the response. Then ``ERR_CAUSE`` is read
        2 to 4 edges after a START with a bad size. ERROR must be set 2 edges
        after START, and a read on that edge must return 0 and a later one
-       SIZE. The R beat and stream beat paths are not swept
+       SIZE
+   * - ``collide_log_timing_read``
+     - Memory build. The same sweep of reads and clears, 0 to 5 edges after
+       a failing R beat that is held and released at one edge, for three
+       errors in turn: SLVERR on the first frame beat alone (READ), RLAST on
+       the first beat of the first 8-beat frame burst (PROTOCOL) and SLVERR
+       on the first kernel beat of a KLOAD alone (KERNEL_READ). Each must be
+       logged 2 edges after the beat with its burst address, the job or load
+       must end with ERROR (and KLOAD_DONE for the load) no earlier, no
+       write may be made and no read burst left outstanding, and a failed
+       load must leave ``KVALID`` clear
+   * - ``stream_collide_log_timing``
+     - Stream build. The same sweep after the stream beat that makes the
+       frame malformed, held and released at one edge, for ``i_tuser`` on the
+       second beat, ``i_tlast`` on the second beat and ``i_tlast`` missing on
+       the last beat of line 0. Each must be logged as FRAME with address 0
+       2 edges after that beat, the job must end with ERROR no earlier, and
+       nothing may be written
    * - ``collide_qchannel_kload``, ``stream_collide_qchannel_start``
      - KLOAD, or START in the stream build, written at nine offsets around a
        request's decision. The decision is taken as the edge at which

@@ -58,6 +58,8 @@ package ngb_tb_collide_tests_pkg;
         "collide_kload_registers": test_kload_registers();
         "collide_read_overflow": test_read_overflow();
         "collide_log_timing": test_log_timing();
+        "collide_log_timing_read": test_log_timing_read();
+        "stream_collide_log_timing": test_log_timing_stream();
         "collide_qchannel_kload": test_qchannel_kload();
         "collide_qchannel_denied", "stream_collide_qchannel_denied": test_qchannel_denied();
         "stream_collide_window": test_window_stopped();
@@ -1433,9 +1435,43 @@ package ngb_tb_collide_tests_pkg;
       env.write_job(job);
       env.job_on_case(frame_case, job, "job after the log timing");
     endtask
+
+    task automatic test_log_timing_read();
+      ngb_case  frame_case = env.load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      env.bring_up(job);
+      env.backpressure(0);
+      log_timing_sweep(FAULT_READ_SLVERR, frame_case, job);
+      log_timing_sweep(FAULT_READ_EARLY_LAST, frame_case, job);
+      log_timing_sweep(FAULT_KERNEL_SLVERR, frame_case, job);
+      log.note("load the kernels again after the failed loads");
+      env.load_kernels(job, env.board.kernels);
+      env.job_on_case(frame_case, job, "job after the log timing");
+    endtask
 `else
     task automatic test_log_timing();
       log.fail("collide_log_timing runs in the memory build only");
+    endtask
+
+    task automatic test_log_timing_read();
+      log.fail("collide_log_timing_read runs in the memory build only");
+    endtask
+`endif
+
+`ifdef NGB_STREAM
+    task automatic test_log_timing_stream();
+      ngb_case  frame_case = env.load_case("stripes_030_64x64");
+      ngb_job_t job = env.default_job(64, 64);
+      env.bring_up(job);
+      env.backpressure(0);
+      log_timing_sweep(FAULT_TUSER_MID, frame_case, job);
+      log_timing_sweep(FAULT_TLAST_EARLY, frame_case, job);
+      log_timing_sweep(FAULT_TLAST_MISSING, frame_case, job);
+      env.job_on_case(frame_case, job, "job after the log timing");
+    endtask
+`else
+    task automatic test_log_timing_stream();
+      log.fail("stream_collide_log_timing runs in the stream build only");
     endtask
 `endif
 

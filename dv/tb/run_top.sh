@@ -77,9 +77,9 @@ mem_tests+=(cover_frames cover_write_errors cover_read_errors cover_ignored_comm
 # Collision tests: requests that meet on one register or resource
 mem_tests+=(collide_irq_clear collide_error_log collide_abort_error collide_abort_read_error
   collide_abort_end collide_qchannel_kload collide_qchannel_denied collide_kload_registers
-  collide_read_overflow collide_log_timing)
+  collide_read_overflow collide_log_timing collide_log_timing_read)
 stream_tests+=(stream_collide_irq_clear stream_collide_qchannel_start stream_collide_qchannel_denied
-  stream_collide_window stream_collide_abort_frame)
+  stream_collide_window stream_collide_abort_frame stream_collide_log_timing)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls)
