@@ -170,15 +170,10 @@ module ngb_formal_ctl
 
 `ifdef FORMAL
   // Start in reset
-  logic formal_initial_r = 1'b1;
-
-  always_ff @(posedge i_clk) formal_initial_r <= 1'b0;
-
-  always_comb begin
-    if (formal_initial_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  ngb_formal_reset u_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   // Prove the Q-channel handshake
   assert property (@(posedge i_clk) !accept_fell_on_high_request);

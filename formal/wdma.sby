@@ -21,15 +21,16 @@ data_odd: smtbmc bitwuzla
 data_map: smtbmc bitwuzla
 
 [script]
-data_map: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_MAP ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_wdma.sv --top ngb_formal_wdma
-data_even: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_EVEN_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_wdma.sv --top ngb_formal_wdma
-data_odd: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_ODD_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_wdma.sv --top ngb_formal_wdma
-address: read_slang -DFORMAL ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_wdma.sv --top ngb_formal_wdma
-write: read_slang -DFORMAL -DNGB_FORMAL_WRITE ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+data_map: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_MAP ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+data_even: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_EVEN_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+data_odd: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_ODD_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+address: read_slang -DFORMAL ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+write: read_slang -DFORMAL -DNGB_FORMAL_WRITE ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 prep -top ngb_formal_wdma
 
 [files]
 ../rtl/ngb_pkg.sv
 ../rtl/ngb_fifo.sv
 ../rtl/ngb_wdma.sv
+ngb_formal_reset.sv
 ngb_formal_wdma.sv
