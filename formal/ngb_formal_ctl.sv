@@ -201,85 +201,83 @@ module ngb_formal_ctl
 
   // Count property failures and the cycles that exercise each property
   localparam int CHECKS = 8;
-  string       check_name    [CHECKS];
-  int unsigned check_failures[CHECKS];
-  int unsigned check_triggers[CHECKS];
+  logic [CHECKS-1:0] check_triggered;
+
+  ngb_formal_checks #(
+      .CHECKS(CHECKS)
+  ) u_checks (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_triggered(check_triggered)
+  );
 
   initial begin
-    check_name[0] = "accept falls only on a low request";
-    check_name[1] = "accept rises only on a high request";
-    check_name[2] = "deny rises only on a low request";
-    check_name[3] = "deny falls only on a high request";
-    check_name[4] = "never accept and deny together";
-    check_name[5] = "no accept while active or pending";
-    check_name[6] = "run state after reset";
-    check_name[7] = "nothing runs while accepted";
-    for (int check = 0; check < CHECKS; check++) begin
-      check_failures[check] = 0;
-      check_triggers[check] = 0;
-    end
+    u_checks.name[0] = "accept falls only on a low request";
+    u_checks.name[1] = "accept rises only on a high request";
+    u_checks.name[2] = "deny rises only on a low request";
+    u_checks.name[3] = "deny falls only on a high request";
+    u_checks.name[4] = "never accept and deny together";
+    u_checks.name[5] = "no accept while active or pending";
+    u_checks.name[6] = "run state after reset";
+    u_checks.name[7] = "nothing runs while accepted";
   end
 
-  // Count the cycles in which each antecedent holds
-  always @(posedge i_clk) begin
-    if (i_rst_n) begin
-      check_triggers[0] <= check_triggers[0] + 32'(qacceptn && i_qreqn_sync);
-      check_triggers[1] <= check_triggers[1] + 32'(!qacceptn && !i_qreqn_sync);
-      check_triggers[2] <= check_triggers[2] + 32'(!qdeny && i_qreqn_sync);
-      check_triggers[3] <= check_triggers[3] + 32'(qdeny && !i_qreqn_sync);
-      check_triggers[4] <= check_triggers[4] + 32'(!qacceptn || qdeny);
-      check_triggers[5] <= check_triggers[5] + 32'(qacceptn && !i_qreqn_sync && !quiet);
-      check_triggers[6] <= check_triggers[6] + 32'(!previous_running_r);
-      check_triggers[7] <= check_triggers[7] + 32'(!qacceptn);
-    end
-  end
+  // Mark the cycles in which each antecedent holds
+  assign check_triggered[0] = qacceptn && i_qreqn_sync;
+  assign check_triggered[1] = !qacceptn && !i_qreqn_sync;
+  assign check_triggered[2] = !qdeny && i_qreqn_sync;
+  assign check_triggered[3] = qdeny && !i_qreqn_sync;
+  assign check_triggered[4] = !qacceptn || qdeny;
+  assign check_triggered[5] = qacceptn && !i_qreqn_sync && !quiet;
+  assign check_triggered[6] = !previous_running_r;
+  assign check_triggered[7] = !qacceptn;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (qacceptn && i_qreqn_sync) |=> qacceptn)
   else begin
-    check_failures[0]++;
+    u_checks.count_failure(0);
     $display("ngb_formal_ctl: accept fell while the request was high");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (!qacceptn && !i_qreqn_sync) |=> !qacceptn)
   else begin
-    check_failures[1]++;
+    u_checks.count_failure(1);
     $display("ngb_formal_ctl: accept rose while the request was low");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!qdeny && i_qreqn_sync) |=> !qdeny)
   else begin
-    check_failures[2]++;
+    u_checks.count_failure(2);
     $display("ngb_formal_ctl: deny rose while the request was high");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (qdeny && !i_qreqn_sync) |=> qdeny)
   else begin
-    check_failures[3]++;
+    u_checks.count_failure(3);
     $display("ngb_formal_ctl: deny fell while the request was low");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(!qacceptn && qdeny))
   else begin
-    check_failures[4]++;
+    u_checks.count_failure(4);
     $display("ngb_formal_ctl: accept and deny together");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (qacceptn && !quiet) |=> qacceptn)
   else begin
-    check_failures[5]++;
+    u_checks.count_failure(5);
     $display("ngb_formal_ctl: request accepted while active or with status pending");
   end
 
   assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> (qacceptn && !qdeny))
   else begin
-    check_failures[6]++;
+    u_checks.count_failure(6);
     $display("ngb_formal_ctl: not in the run state after reset");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !qacceptn |-> (!busy && !kload_busy))
   else begin
-    check_failures[7]++;
+    u_checks.count_failure(7);
     $display("ngb_formal_ctl: job or kernel load running while accepted");
   end
 `endif

@@ -6,6 +6,7 @@
 // with a random busy time.
 module ngb_formal_ctl_tb;
   import ngb_pkg::*;
+  import ngb_formal_random_pkg::*;
 
   localparam int SEED = 11;
   localparam int CYCLES = 20000;
@@ -35,7 +36,6 @@ module ngb_formal_ctl_tb;
   logic                               wdma_busy;
   logic                               wdma_error_valid;
   error_report_t                      wdma_error;
-  int unsigned                        random_state;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -66,14 +66,6 @@ module ngb_formal_ctl_tb;
       .i_wdma_error_valid(wdma_error_valid),
       .i_wdma_error      (wdma_error)
   );
-
-  // Repeatable random numbers
-  function automatic int unsigned random_below(input int unsigned limit);
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return random_state % limit;
-  endfunction
 
   // Register block: commands and window accesses decided in the access cycle
   logic command_allowed;
@@ -222,7 +214,7 @@ module ngb_formal_ctl_tb;
   initial begin
     int passed;
     int failed;
-    random_state = SEED;
+    random_seed(SEED);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -233,19 +225,7 @@ module ngb_formal_ctl_tb;
         $display("ctl harness: %0d cycles", cycle + 1);
       end
     end
-    passed = 0;
-    failed = 0;
-    for (int check = 0; check < u_harness.CHECKS; check++) begin
-      if (u_harness.check_failures[check] == 0 && u_harness.check_triggers[check] != 0) begin
-        passed++;
-        $display("  PASS %s (%0d cycles exercised)", u_harness.check_name[check],
-                 u_harness.check_triggers[check]);
-      end else begin
-        failed++;
-        $display("  FAIL %s (%0d failures, %0d cycles exercised)", u_harness.check_name[check],
-                 u_harness.check_failures[check], u_harness.check_triggers[check]);
-      end
-    end
+    u_harness.u_checks.report(passed, failed);
     $display("ctl harness: %0d passed, %0d failed", passed, failed);
     $finish;
   end

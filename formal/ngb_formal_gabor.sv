@@ -323,39 +323,38 @@ module ngb_formal_gabor
 `else
   // Count property failures and the cycles that exercise each property
   localparam int CHECKS = 6;
-  string       check_name    [CHECKS];
-  int unsigned check_failures[CHECKS];
-  int unsigned check_triggers[CHECKS];
+  logic [CHECKS-1:0] check_triggered;
+
+  ngb_formal_checks #(
+      .CHECKS(CHECKS)
+  ) u_checks (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_triggered(check_triggered)
+  );
 
   initial begin
-    check_name[0] = "strip reads written-back block rows only";
-    check_name[1] = "no write-back after a strip read";
-    check_name[2] = "no write-back after a strip read, at the ports";
-    check_name[3] = "every tile read told apart by its first row";
-    check_name[4] = "written-back count inside the frame";
-    check_name[5] = "helper invariants";
-    for (int check = 0; check < CHECKS; check++) begin
-      check_failures[check] = 0;
-      check_triggers[check] = 0;
-    end
+    u_checks.name[0] = "strip reads written-back block rows only";
+    u_checks.name[1] = "no write-back after a strip read";
+    u_checks.name[2] = "no write-back after a strip read, at the ports";
+    u_checks.name[3] = "every tile read told apart by its first row";
+    u_checks.name[4] = "written-back count inside the frame";
+    u_checks.name[5] = "helper invariants";
   end
 
-  always @(posedge i_clk) begin
-    if (i_rst_n) begin
-      check_triggers[0] <= check_triggers[0] + 32'(u_gabor.strips_tile_valid);
-      check_triggers[1] <= check_triggers[1] + 32'(write_valid && u_gabor.strips_read_rows_r != '0);
-      check_triggers[2] <= check_triggers[2] + 32'(write_valid && port_read_rows_r != '0);
-      check_triggers[3] <= check_triggers[3] + 32'(tile_valid);
-      check_triggers[4] <= check_triggers[4] + 32'(u_gabor.prenorm_busy);
-      check_triggers[5] <= check_triggers[5] + 32'(prenorm_busy || u_gabor.strips_busy);
-    end
-  end
+  // Mark the cycles in which each antecedent holds
+  assign check_triggered[0] = u_gabor.strips_tile_valid;
+  assign check_triggered[1] = write_valid && u_gabor.strips_read_rows_r != '0;
+  assign check_triggered[2] = write_valid && port_read_rows_r != '0;
+  assign check_triggered[3] = tile_valid;
+  assign check_triggered[4] = u_gabor.prenorm_busy;
+  assign check_triggered[5] = prenorm_busy || u_gabor.strips_busy;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    u_gabor.strips_tile_valid |->
                    u_gabor.strips_tile_block_row < u_gabor.prenorm_rows_done)
   else begin
-    check_failures[0]++;
+    u_checks.count_failure(0);
     $display("ngb_formal_gabor: strip reads block row %0d before it is written back",
              u_gabor.strips_tile_block_row);
   end
@@ -363,31 +362,31 @@ module ngb_formal_gabor
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    write_valid |-> u_gabor.write_block_row >= u_gabor.strips_read_rows_r)
   else begin
-    check_failures[1]++;
+    u_checks.count_failure(1);
     $display("ngb_formal_gabor: write-back to row %0d after a strip read it", write_row);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !port_write_after_read)
   else begin
-    check_failures[2]++;
+    u_checks.count_failure(2);
     $display("ngb_formal_gabor: port write to row %0d after a strip read its block row", write_row);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_unknown_kind && !strip_kind_wrong)
   else begin
-    check_failures[3]++;
+    u_checks.count_failure(3);
     $display("ngb_formal_gabor: tile read from row %0d not told apart", tile_request.first_row);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rows_done_past_frame)
   else begin
-    check_failures[4]++;
+    u_checks.count_failure(4);
     $display("ngb_formal_gabor: written-back count %0d past the frame", u_gabor.prenorm_rows_done);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) helper_failures == '0)
   else begin
-    check_failures[5]++;
+    u_checks.count_failure(5);
     $display("ngb_formal_gabor: helper invariants %b fail", helper_failures);
   end
 `endif

@@ -6,6 +6,7 @@
 // reset in mid-traffic.
 module ngb_formal_gabor_tb;
   import ngb_pkg::*;
+  import ngb_formal_random_pkg::*;
 
   localparam int SEED = 5;
   localparam int JOBS = 16;
@@ -40,7 +41,6 @@ module ngb_formal_gabor_tb;
   logic                                                     pixel_valid;
 
   // Environment state
-  int unsigned                                              random_state;
   int unsigned                                              job_number;
   int unsigned                                              hung_jobs;
   int unsigned                                              grant_percent;
@@ -78,14 +78,6 @@ module ngb_formal_gabor_tb;
       .o_advance       (advance),
       .o_pixel_valid   (pixel_valid)
   );
-
-  // Repeatable random numbers
-  function automatic int unsigned random_below(input int unsigned limit);
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return random_state % limit;
-  endfunction
 
   // Block map: grant from valid, the record of the granted address next cycle
   assign bmap_grant = bmap_valid && grant_want_r;
@@ -219,7 +211,7 @@ module ngb_formal_gabor_tb;
   initial begin
     int passed;
     int failed;
-    random_state = SEED;
+    random_seed(SEED);
     job_number   = 0;
     hung_jobs    = 0;
     rst_n        = 1'b0;
@@ -238,19 +230,7 @@ module ngb_formal_gabor_tb;
         default: run_job(END_NORMAL);
       endcase
     end
-    passed = 0;
-    failed = 0;
-    for (int check = 0; check < u_harness.CHECKS; check++) begin
-      if (u_harness.check_failures[check] == 0 && u_harness.check_triggers[check] != 0) begin
-        passed++;
-        $display("  PASS %s (%0d cycles exercised)", u_harness.check_name[check],
-                 u_harness.check_triggers[check]);
-      end else begin
-        failed++;
-        $display("  FAIL %s (%0d failures, %0d cycles exercised)", u_harness.check_name[check],
-                 u_harness.check_failures[check], u_harness.check_triggers[check]);
-      end
-    end
+    u_harness.u_checks.report(passed, failed);
     if (hung_jobs == 0) begin
       passed++;
       $display("  PASS every job ended");

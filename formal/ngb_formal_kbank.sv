@@ -99,53 +99,52 @@ module ngb_formal_kbank
 
   // Count property failures and the cycles that exercise each property
   localparam int CHECKS = 4;
-  string       check_name    [CHECKS];
-  int unsigned check_failures[CHECKS];
-  int unsigned check_triggers[CHECKS];
+  logic [CHECKS-1:0] check_triggered;
+
+  ngb_formal_checks #(
+      .CHECKS(CHECKS)
+  ) u_checks (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_triggered(check_triggered)
+  );
 
   initial begin
-    check_name[0] = "coefficients stable without advance";
-    check_name[1] = "active file never written";
-    check_name[2] = "load targets the shadow file";
-    check_name[3] = "coefficient word only while loading";
-    for (int check = 0; check < CHECKS; check++) begin
-      check_failures[check] = 0;
-      check_triggers[check] = 0;
-    end
+    u_checks.name[0] = "coefficients stable without advance";
+    u_checks.name[1] = "active file never written";
+    u_checks.name[2] = "load targets the shadow file";
+    u_checks.name[3] = "coefficient word only while loading";
   end
 
-  always @(posedge i_clk) begin
-    if (i_rst_n) begin
-      check_triggers[0] <= check_triggers[0] + 32'(!i_advance);
-      check_triggers[1] <= check_triggers[1] + 32'(u_kbank.word_valid_r);
-      check_triggers[2] <= check_triggers[2] + 32'(loader_reading);
-      check_triggers[3] <= check_triggers[3] + 32'(u_kbank.word_valid_r);
-    end
-  end
+  // Mark the cycles in which each antecedent holds
+  assign check_triggered[0] = !i_advance;
+  assign check_triggered[1] = u_kbank.word_valid_r;
+  assign check_triggered[2] = loader_reading;
+  assign check_triggered[3] = u_kbank.word_valid_r;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_advance |=> $stable(coefficients))
   else begin
-    check_failures[0]++;
+    u_checks.count_failure(0);
     $display("ngb_formal_kbank: active coefficients changed without advance");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    u_kbank.word_valid_r |-> (u_kbank.load_target_r != u_kbank.active_r))
   else begin
-    check_failures[1]++;
+    u_checks.count_failure(1);
     $display("ngb_formal_kbank: loader wrote the active file");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    loader_reading |-> (u_kbank.load_target_r != u_kbank.active_r))
   else begin
-    check_failures[2]++;
+    u_checks.count_failure(2);
     $display("ngb_formal_kbank: load targets the active file");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) u_kbank.word_valid_r |-> loader_reading)
   else begin
-    check_failures[3]++;
+    u_checks.count_failure(3);
     $display("ngb_formal_kbank: coefficient word outside a load");
   end
 `endif

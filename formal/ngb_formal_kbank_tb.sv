@@ -4,6 +4,7 @@
 // and window accesses between jobs, kernel requests and advances during pass 3.
 module ngb_formal_kbank_tb;
   import ngb_pkg::*;
+  import ngb_formal_random_pkg::*;
 
   localparam int SEED = 7;
   localparam int JOBS = 12;
@@ -11,22 +12,21 @@ module ngb_formal_kbank_tb;
   localparam int IDLE_CYCLES = 120;
   localparam int KERNEL_CHOICES = 3;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic                                 start;
-  logic                                 load_valid;
-  logic        [  KSRAM_ADDR_WIDTH-1:0] load_address;
-  logic        [  KSRAM_DATA_WIDTH-1:0] load_data;
-  logic                                 window_valid;
-  logic                                 window_write;
-  logic        [ WINDOW_WORD_WIDTH-1:0] window_address;
-  logic        [    APB_DATA_WIDTH-1:0] window_write_data;
-  logic        [                   3:0] window_write_strobe;
-  logic                                 next_valid;
-  logic        [KERNEL_INDEX_WIDTH-1:0] next_kernel;
-  logic        [   TRANSFORM_WIDTH-1:0] next_transform;
-  logic                                 advance;
-  int unsigned                          random_state;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          start;
+  logic                          load_valid;
+  logic [  KSRAM_ADDR_WIDTH-1:0] load_address;
+  logic [  KSRAM_DATA_WIDTH-1:0] load_data;
+  logic                          window_valid;
+  logic                          window_write;
+  logic [ WINDOW_WORD_WIDTH-1:0] window_address;
+  logic [    APB_DATA_WIDTH-1:0] window_write_data;
+  logic [                   3:0] window_write_strobe;
+  logic                          next_valid;
+  logic [KERNEL_INDEX_WIDTH-1:0] next_kernel;
+  logic [   TRANSFORM_WIDTH-1:0] next_transform;
+  logic                          advance;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -48,14 +48,6 @@ module ngb_formal_kbank_tb;
       .i_next_transform     (next_transform),
       .i_advance            (advance)
   );
-
-  // Repeatable random numbers
-  function automatic int unsigned random_below(input int unsigned limit);
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return random_state % limit;
-  endfunction
 
   function automatic logic [KSRAM_DATA_WIDTH-1:0] random_word();
     return {
@@ -127,7 +119,7 @@ module ngb_formal_kbank_tb;
   initial begin
     int passed;
     int failed;
-    random_state = SEED;
+    random_seed(SEED);
     rst_n = 1'b0;
     clear_inputs();
     repeat (4) @(posedge clk);
@@ -138,19 +130,7 @@ module ngb_formal_kbank_tb;
       run_job();
     end
     repeat (4) @(posedge clk);
-    passed = 0;
-    failed = 0;
-    for (int check = 0; check < u_harness.CHECKS; check++) begin
-      if (u_harness.check_failures[check] == 0 && u_harness.check_triggers[check] != 0) begin
-        passed++;
-        $display("  PASS %s (%0d cycles exercised)", u_harness.check_name[check],
-                 u_harness.check_triggers[check]);
-      end else begin
-        failed++;
-        $display("  FAIL %s (%0d failures, %0d cycles exercised)", u_harness.check_name[check],
-                 u_harness.check_failures[check], u_harness.check_triggers[check]);
-      end
-    end
+    u_harness.u_checks.report(passed, failed);
     $display("kbank harness: %0d passed, %0d failed", passed, failed);
     $finish;
   end

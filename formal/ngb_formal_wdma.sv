@@ -837,92 +837,90 @@ module ngb_formal_wdma
 
   // Count property failures and the cycles that exercise each property
   localparam int CHECKS = 26;
-  string       check_name    [CHECKS];
-  int unsigned check_failures[CHECKS];
-  int unsigned check_triggers[CHECKS];
+  logic [CHECKS-1:0] check_triggered;
+
+  ngb_formal_checks #(
+      .CHECKS(CHECKS)
+  ) u_checks (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_triggered(check_triggered)
+  );
 
   initial begin
-    check_name[0]  = "chosen beat covered by one burst";
-    check_name[1]  = "chosen byte written once";
-    check_name[2]  = "no write outside image and map";
-    check_name[3]  = "chosen byte has the right data";
-    check_name[4]  = "chosen byte written by the end";
-    check_name[5]  = "data never ahead of its address";
-    check_name[6]  = "credits never above the buffer";
-    check_name[7]  = "environment: start";
-    check_name[8]  = "environment: map start";
-    check_name[9]  = "environment: abort";
-    check_name[10] = "environment: filter bytes";
-    check_name[11] = "environment: write responses";
-    check_name[12] = "environment: buffers apart";
-    check_name[13] = "environment: block map records";
-    check_name[14] = "helper: plan consistent";
-    check_name[15] = "helper: new address consistent";
-    check_name[16] = "helper: coverage consistent";
-    check_name[17] = "helper: channel counts consistent";
-    check_name[18] = "helper: chosen burst consistent";
-    check_name[19] = "helper: job end consistent";
-    check_name[20] = "helper: buffer queues consistent";
-    check_name[21] = "helper: credits consistent";
-    check_name[22] = "helper: chosen image byte consistent";
-    check_name[23] = "helper: map records consistent";
-    check_name[24] = "helper: chosen map byte consistent";
-    check_name[25] = "helper: newest burst consistent";
-    for (int check = 0; check < CHECKS; check++) begin
-      check_failures[check] = 0;
-      check_triggers[check] = 0;
-    end
+    u_checks.name[0]  = "chosen beat covered by one burst";
+    u_checks.name[1]  = "chosen byte written once";
+    u_checks.name[2]  = "no write outside image and map";
+    u_checks.name[3]  = "chosen byte has the right data";
+    u_checks.name[4]  = "chosen byte written by the end";
+    u_checks.name[5]  = "data never ahead of its address";
+    u_checks.name[6]  = "credits never above the buffer";
+    u_checks.name[7]  = "environment: start";
+    u_checks.name[8]  = "environment: map start";
+    u_checks.name[9]  = "environment: abort";
+    u_checks.name[10] = "environment: filter bytes";
+    u_checks.name[11] = "environment: write responses";
+    u_checks.name[12] = "environment: buffers apart";
+    u_checks.name[13] = "environment: block map records";
+    u_checks.name[14] = "helper: plan consistent";
+    u_checks.name[15] = "helper: new address consistent";
+    u_checks.name[16] = "helper: coverage consistent";
+    u_checks.name[17] = "helper: channel counts consistent";
+    u_checks.name[18] = "helper: chosen burst consistent";
+    u_checks.name[19] = "helper: job end consistent";
+    u_checks.name[20] = "helper: buffer queues consistent";
+    u_checks.name[21] = "helper: credits consistent";
+    u_checks.name[22] = "helper: chosen image byte consistent";
+    u_checks.name[23] = "helper: map records consistent";
+    u_checks.name[24] = "helper: chosen map byte consistent";
+    u_checks.name[25] = "helper: newest burst consistent";
   end
 
-  // Count the cycles in which each antecedent holds
-  always @(posedge i_clk) begin
-    if (i_rst_n) begin
-      check_triggers[0]  <= check_triggers[0] + 32'(aw_new && aw_covers_chosen);
-      check_triggers[1]  <= check_triggers[1] + 32'(chosen_write);
-      check_triggers[2]  <= check_triggers[2] + 32'(w_transfer);
-      check_triggers[3]  <= check_triggers[3] + 32'(chosen_write);
-      check_triggers[4]  <= check_triggers[4] + 32'(job_end && !aborted_r && !failed_r);
-      check_triggers[5]  <= check_triggers[5] + 32'(w_transfer);
-      check_triggers[6]  <= check_triggers[6] + 32'(credit_return);
-      check_triggers[7]  <= check_triggers[7] + 32'(i_start);
-      check_triggers[8]  <= check_triggers[8] + 32'(i_map_start);
-      check_triggers[9]  <= check_triggers[9] + 32'(i_abort);
-      check_triggers[10] <= check_triggers[10] + 32'(i_pixel_valid);
-      check_triggers[11] <= check_triggers[11] + 32'(response);
-      check_triggers[12] <= check_triggers[12] + 32'(i_start);
-      check_triggers[13] <= check_triggers[13] + 32'(record_chosen);
-      check_triggers[14] <= check_triggers[14] + 32'(busy);
-      check_triggers[15] <= check_triggers[15] + 32'(aw_new);
-      check_triggers[16] <= check_triggers[16] + 32'(busy);
-      check_triggers[17] <= check_triggers[17] + 32'(busy);
-      check_triggers[18] <= check_triggers[18] + 32'(target_valid_r);
-      check_triggers[19] <= check_triggers[19] + 32'(job_end);
-      check_triggers[20] <= check_triggers[20] + 32'(busy);
-      check_triggers[21] <= check_triggers[21] + 32'(busy);
-      check_triggers[22] <= check_triggers[22] + 32'(busy && chosen_in_image);
-      check_triggers[23] <= check_triggers[23] + 32'(busy && u_wdma.map_active_r);
-      check_triggers[24] <= check_triggers[24] + 32'(busy && chosen_in_map);
-      check_triggers[25] <= check_triggers[25] + 32'(aw_new);
-    end
-  end
+  // Mark the cycles in which each antecedent holds
+  assign check_triggered[0]  = aw_new && aw_covers_chosen;
+  assign check_triggered[1]  = chosen_write;
+  assign check_triggered[2]  = w_transfer;
+  assign check_triggered[3]  = chosen_write;
+  assign check_triggered[4]  = job_end && !aborted_r && !failed_r;
+  assign check_triggered[5]  = w_transfer;
+  assign check_triggered[6]  = credit_return;
+  assign check_triggered[7]  = i_start;
+  assign check_triggered[8]  = i_map_start;
+  assign check_triggered[9]  = i_abort;
+  assign check_triggered[10] = i_pixel_valid;
+  assign check_triggered[11] = response;
+  assign check_triggered[12] = i_start;
+  assign check_triggered[13] = record_chosen;
+  assign check_triggered[14] = busy;
+  assign check_triggered[15] = aw_new;
+  assign check_triggered[16] = busy;
+  assign check_triggered[17] = busy;
+  assign check_triggered[18] = target_valid_r;
+  assign check_triggered[19] = job_end;
+  assign check_triggered[20] = busy;
+  assign check_triggered[21] = busy;
+  assign check_triggered[22] = busy && chosen_in_image;
+  assign check_triggered[23] = busy && u_wdma.map_active_r;
+  assign check_triggered[24] = busy && chosen_in_map;
+  assign check_triggered[25] = aw_new;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (aw_new && aw_covers_chosen) |-> !covered_r)
   else begin
-    check_failures[0]++;
+    u_checks.count_failure(0);
     $display("ngb_formal_wdma: beat of %h covered by two bursts", chosen_address);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_write |-> !written_r)
   else begin
-    check_failures[1]++;
+    u_checks.count_failure(1);
     $display("ngb_formal_wdma: byte %h written twice", chosen_address);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    chosen_write |-> (chosen_in_image || chosen_in_map))
   else begin
-    check_failures[2]++;
+    u_checks.count_failure(2);
     $display("ngb_formal_wdma: byte %h written outside image and map", chosen_address);
   end
 
@@ -930,7 +928,7 @@ module ngb_formal_wdma
                    (chosen_write && (chosen_in_image || chosen_in_map)) |->
                    (expected_valid_r && chosen_write_data == expected_r))
   else begin
-    check_failures[3]++;
+    u_checks.count_failure(3);
     $display("ngb_formal_wdma: byte %h written with %h, expected %h", chosen_address,
              chosen_write_data, expected_r);
   end
@@ -939,81 +937,81 @@ module ngb_formal_wdma
                    (job_end && !aborted_r && !failed_r && (chosen_in_image || chosen_in_map)) |->
                    written_r)
   else begin
-    check_failures[4]++;
+    u_checks.count_failure(4);
     $display("ngb_formal_wdma: job ended without writing byte %h", chosen_address);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    w_transfer |-> (w_bursts_r != aw_presented_r || aw_new))
   else begin
-    check_failures[5]++;
+    u_checks.count_failure(5);
     $display("ngb_formal_wdma: write data before its address");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    credit_return |=> credit_r <= CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES))
   else begin
-    check_failures[6]++;
+    u_checks.count_failure(6);
     $display("ngb_formal_wdma: credits above the buffer size");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> start_legal)
-  else check_failures[7]++;
+  else u_checks.count_failure(7);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_start |-> map_start_legal)
-  else check_failures[8]++;
+  else u_checks.count_failure(8);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> abort_legal)
-  else check_failures[9]++;
+  else u_checks.count_failure(9);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pixel_valid |-> pixel_legal)
-  else check_failures[10]++;
+  else u_checks.count_failure(10);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> response_legal)
-  else check_failures[11]++;
+  else u_checks.count_failure(11);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> buffers_apart)
-  else check_failures[12]++;
+  else u_checks.count_failure(12);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_chosen |-> record_stable)
-  else check_failures[13]++;
+  else u_checks.count_failure(13);
 
   // Check the proof helpers
   assert property (@(posedge i_clk) disable iff (!i_rst_n) plan_consistent)
-  else check_failures[14]++;
+  else u_checks.count_failure(14);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_consistent)
-  else check_failures[15]++;
+  else u_checks.count_failure(15);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) covered_consistent)
-  else check_failures[16]++;
+  else u_checks.count_failure(16);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) channel_counts_consistent)
-  else check_failures[17]++;
+  else u_checks.count_failure(17);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) target_consistent)
-  else check_failures[18]++;
+  else u_checks.count_failure(18);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_consistent)
-  else check_failures[19]++;
+  else u_checks.count_failure(19);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_consistent)
-  else check_failures[20]++;
+  else u_checks.count_failure(20);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_consistent)
-  else check_failures[21]++;
+  else u_checks.count_failure(21);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_data_consistent)
-  else check_failures[22]++;
+  else u_checks.count_failure(22);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) map_consistent)
-  else check_failures[23]++;
+  else u_checks.count_failure(23);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_map_consistent)
-  else check_failures[24]++;
+  else u_checks.count_failure(24);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) newest_consistent)
-  else check_failures[25]++;
+  else u_checks.count_failure(25);
 `endif
 
 endmodule

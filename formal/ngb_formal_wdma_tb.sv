@@ -6,6 +6,7 @@
 // write error.
 module ngb_formal_wdma_tb;
   import ngb_pkg::*;
+  import ngb_formal_random_pkg::*;
 
   localparam int SEED = 3;
   localparam int JOBS = 24;
@@ -31,7 +32,6 @@ module ngb_formal_wdma_tb;
   logic                             wready;
   logic        [               1:0] bresp;
   logic                             bvalid;
-  int unsigned                      random_state;
   int unsigned                      job_number;
   int unsigned                      pixel_percent;
   int unsigned                      ready_percent;
@@ -65,14 +65,6 @@ module ngb_formal_wdma_tb;
       .i_bresp         (bresp),
       .i_bvalid        (bvalid)
   );
-
-  // Repeatable random numbers
-  function automatic int unsigned random_below(input int unsigned limit);
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return random_state % limit;
-  endfunction
 
   // Filter: bytes in order while credit allows
   assign pixel_valid = pixel_want_r && u_harness.job_r && !u_harness.aborted_r &&
@@ -163,31 +155,19 @@ module ngb_formal_wdma_tb;
   initial begin
     int passed;
     int failed;
-    random_state = SEED;
-    job_number   = 0;
-    rst_n        = 1'b0;
-    start        = 1'b0;
-    map_start    = 1'b0;
-    abort        = 1'b0;
+    random_seed(SEED);
+    job_number = 0;
+    rst_n      = 1'b0;
+    start      = 1'b0;
+    map_start  = 1'b0;
+    abort      = 1'b0;
     repeat (4) step();
     rst_n = 1'b1;
     step();
     for (int job = 0; job < JOBS; job++) begin
       run_job(random_below(5) == 0);
     end
-    passed = 0;
-    failed = 0;
-    for (int check = 0; check < u_harness.CHECKS; check++) begin
-      if (u_harness.check_failures[check] == 0 && u_harness.check_triggers[check] != 0) begin
-        passed++;
-        $display("  PASS %s (%0d cycles exercised)", u_harness.check_name[check],
-                 u_harness.check_triggers[check]);
-      end else begin
-        failed++;
-        $display("  FAIL %s (%0d failures, %0d cycles exercised)", u_harness.check_name[check],
-                 u_harness.check_failures[check], u_harness.check_triggers[check]);
-      end
-    end
+    u_harness.u_checks.report(passed, failed);
     $display("wdma harness: %0d passed, %0d failed", passed, failed);
     $finish;
   end

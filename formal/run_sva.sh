@@ -31,7 +31,8 @@ check() {
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique \
       --top-module "ngb_formal_${name}_tb" -Mdir "$work/obj" -o sim \
-      $sources "formal/ngb_formal_$name.sv" "formal/ngb_formal_${name}_tb.sv" \
+      $sources formal/ngb_formal_checks.sv formal/ngb_formal_random_pkg.sv \
+      "formal/ngb_formal_$name.sv" "formal/ngb_formal_${name}_tb.sv" \
       >"$work/build.log" 2>&1; then
     echo "sva: $name FAIL, build error"
     echo FAIL >"$work/result"
