@@ -3,10 +3,10 @@
 
 set -uo pipefail
 
-root=$(cd "$(dirname "$0")/.." && pwd)
+# shellcheck source=formal/common.sh
+source "$(dirname "$0")/common.sh"
 build_dir=$root/build/formal
 time_limit=${FORMAL_TIMEOUT:-330}
-jobs=${FORMAL_JOBS:-$((($(nproc) + 1) / 2))}
 
 # Proofs: name, SymbiYosys file, task
 proofs=(
@@ -77,42 +77,14 @@ prove() {
 names=()
 for proof in "${proofs[@]}"; do
   read -r name file task <<<"$proof"
-  if [ ${#selected[@]} -ne 0 ] && [[ ! " ${selected[*]} " =~ " $name " ]]; then
-    continue
-  fi
+  is_selected "$name" "${selected[@]}" || continue
   names+=("$name")
   rm -f "$build_dir/$name.result"
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  wait_for_slot
   echo "formal: $name running, log in build/formal/$name.log"
   prove "$name" "$file" "$task" &
 done
 wait
 
-# Fail when no name matched
-if [ ${#names[@]} -eq 0 ]; then
-  echo "formal: FAIL, no proof is named $*"
-  exit 1
-fi
-
-# Count the verdicts
-passed=0
-failed=0
-known=0
-for name in "${names[@]}"; do
-  if [ "$(cat "$build_dir/$name.result" 2>/dev/null)" = PASS ]; then
-    passed=$((passed + 1))
-    continue
-  fi
-  [ -f "$build_dir/$name.result" ] || echo "formal: $name FAIL, no verdict"
-  failed=$((failed + 1))
-  if [[ " ${known_issues[*]} " =~ " $name " ]]; then
-    echo "formal: $name is a listed known issue"
-    known=$((known + 1))
-  fi
-done
-
-echo "formal: $passed passed, $failed failed"
-if [ $known -ne 0 ]; then
-  echo "formal: $known of the failures are listed known issues"
-fi
-[ $((failed - known)) -eq 0 ]
+require_match formal proof ${#names[@]} "$@"
+count_verdicts formal "${known_issues[*]}" "${names[@]}"

@@ -3,7 +3,8 @@
 
 set -uo pipefail
 
-root=$(cd "$(dirname "$0")/.." && pwd)
+# shellcheck source=formal/common.sh
+source "$(dirname "$0")/common.sh"
 build_dir=$root/build/formal/mutants
 time_limit=${FORMAL_TIMEOUT:-330}
 
@@ -26,9 +27,7 @@ passed=0
 failed=0
 for mutant in "${mutants[@]}"; do
   IFS='|' read -r name file task source text replacement <<<"$mutant"
-  if [ ${#selected[@]} -ne 0 ] && [[ ! " ${selected[*]} " =~ " $name " ]]; then
-    continue
-  fi
+  is_selected "$name" "${selected[@]}" || continue
   text=${text//\\/}
   replacement=${replacement//\\/}
   work=$build_dir/$name
@@ -68,11 +67,7 @@ PYTHON
   fi
 done
 
-# Fail when no name matched
-if [ $((passed + failed)) -eq 0 ]; then
-  echo "mutants: FAIL, no bug is named $*"
-  exit 1
-fi
+require_match mutants bug $((passed + failed)) "$@"
 
 echo "mutants: $passed passed, $failed failed"
 [ $failed -eq 0 ]

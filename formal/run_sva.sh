@@ -3,10 +3,10 @@
 
 set -uo pipefail
 
-root=$(cd "$(dirname "$0")/.." && pwd)
+# shellcheck source=formal/common.sh
+source "$(dirname "$0")/common.sh"
 build_dir=$root/build/formal/sva
 seed=${SEED:-1}
-jobs=${FORMAL_JOBS:-$((($(nproc) + 1) / 2))}
 
 # Harnesses: name and the design files each needs
 harnesses=(
@@ -24,9 +24,9 @@ cd "$root"
 # Build and run one harness and write its verdict, PASS or FAIL, to a result file
 check() {
   local name=$1 sources=$2
-  local work=$build_dir/$name status=0 summary
+  local work=$build_dir/$name result=$build_dir/$name.result status=0 summary
   mkdir -p "$work"
-  rm -f "$work/result"
+  rm -f "$result"
   echo "sva: $name building, log in build/formal/sva/$name/build.log"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j 2 --x-initial unique --x-assign unique \
@@ -35,7 +35,7 @@ check() {
       "formal/ngb_formal_$name.sv" "formal/ngb_formal_${name}_tb.sv" \
       >"$work/build.log" 2>&1; then
     echo "sva: $name FAIL, build error"
-    echo FAIL >"$work/result"
+    echo FAIL >"$result"
     return
   fi
   echo "sva: $name running with seed $seed, log in build/formal/sva/$name/run.log"
@@ -45,14 +45,14 @@ check() {
   if [ $status -ne 0 ] || [ -z "$summary" ] || grep -q "%Error" "$work/run.log"; then
     grep -E "FAIL|%Error" "$work/run.log" | head -n 5
     echo "sva: $name FAIL, ${summary:-no summary line}, exit status $status"
-    echo FAIL >"$work/result"
+    echo FAIL >"$result"
   elif [[ "$summary" =~ ", 0 failed" ]]; then
     echo "sva: $name PASS, ${summary#*: }"
-    echo PASS >"$work/result"
+    echo PASS >"$result"
   else
     grep -E "FAIL" "$work/run.log" | head -n 5
     echo "sva: $name FAIL, ${summary#*: }"
-    echo FAIL >"$work/result"
+    echo FAIL >"$result"
   fi
 }
 
@@ -60,31 +60,12 @@ check() {
 names=()
 for harness in "${harnesses[@]}"; do
   read -r name sources <<<"$harness"
-  if [ ${#selected[@]} -ne 0 ] && [[ ! " ${selected[*]} " =~ " $name " ]]; then
-    continue
-  fi
+  is_selected "$name" "${selected[@]}" || continue
   names+=("$name")
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  wait_for_slot
   check "$name" "$sources" &
 done
 wait
 
-# Fail when no name matched
-if [ ${#names[@]} -eq 0 ]; then
-  echo "sva: FAIL, no harness is named $*"
-  exit 1
-fi
-
-# Count the verdicts
-passed=0
-failed=0
-for name in "${names[@]}"; do
-  if [ "$(cat "$build_dir/$name/result" 2>/dev/null)" = PASS ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-  fi
-done
-
-echo "sva: $passed passed, $failed failed"
-[ $failed -eq 0 ]
+require_match sva harness ${#names[@]} "$@"
+count_verdicts sva "" "${names[@]}"
