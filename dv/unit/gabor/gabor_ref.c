@@ -2,6 +2,8 @@
 #include <stdint.h>
 #include <string.h>
 
+#include "../common/ngb_kernel_ref.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -9,11 +11,6 @@ extern "C" {
 #define REF_MAX_WIDTH 256
 #define REF_MAX_HEIGHT 400
 #define REF_MAX_BLOCKS ((REF_MAX_WIDTH / 16) * (REF_MAX_HEIGHT / 16))
-#define REF_KERNEL_WORDS 400
-#define REF_LANES 4
-#define REF_RADIUS 7
-#define REF_TAPS 15
-#define REF_LAST 112
 
 static int ref_width;
 static int ref_height;
@@ -21,7 +18,6 @@ static uint8_t ref_frame[REF_MAX_WIDTH * REF_MAX_HEIGHT];
 static int8_t ref_normalized[REF_MAX_WIDTH * REF_MAX_HEIGHT];
 static uint8_t ref_image[REF_MAX_WIDTH * REF_MAX_HEIGHT];
 static uint32_t ref_records[REF_MAX_BLOCKS];
-static uint32_t ref_kernels[REF_KERNEL_WORDS][REF_LANES];
 
 /* Floor shift of a signed value */
 static int64_t shift_floor(int64_t value, int amount) {
@@ -46,50 +42,6 @@ void ref_reset(int width, int height) {
 void ref_set_pixel(int y, int x, int value) { ref_frame[y * ref_width + x] = (uint8_t)value; }
 
 void ref_set_record(int block, int record) { ref_records[block] = (uint32_t)record; }
-
-void ref_set_kernel_lane(int word, int lane, int value) {
-  ref_kernels[word][lane] = (uint32_t)value;
-}
-
-/* Canonical coefficient i of kernel q, 10 bits two's complement */
-static int canonical(int q, int i) {
-  int word = 10 * q + i / 12;
-  int bit = 10 * (i % 12);
-  int field = 0;
-  int k;
-  for (k = 0; k < 10; k++) {
-    int b = bit + k;
-    field |= (int)((ref_kernels[word][b / 32] >> (b % 32)) & 1u) << k;
-  }
-  return field >= 512 ? field - 1024 : field;
-}
-
-/* Kernel coefficient at offset (dr, dc) under transform t */
-static int kernel_tap(int q, int t, int dr, int dc) {
-  int sr;
-  int sc;
-  int s;
-  switch (t & 7) {
-    case 0: sr = dr; sc = dc; break;
-    case 1: sr = dc; sc = dr; break;
-    case 2: sr = dc; sc = -dr; break;
-    case 3: sr = -dr; sc = dc; break;
-    case 4: sr = -dr; sc = -dc; break;
-    case 5: sr = -dc; sc = -dr; break;
-    case 6: sr = -dc; sc = dr; break;
-    default: sr = dr; sc = -dc; break;
-  }
-  s = REF_TAPS * (sr + REF_RADIUS) + (sc + REF_RADIUS);
-  if (s > REF_LAST) {
-    s = 2 * REF_LAST - s;
-  }
-  return canonical(q, s);
-}
-
-/* Coefficient i of the file loaded for kernel q and transform t */
-int ref_coefficient(int q, int t, int i) {
-  return kernel_tap(q, t, i / REF_TAPS - REF_RADIUS, i % REF_TAPS - REF_RADIUS);
-}
 
 /* Kernel and transform of an orientation bin */
 static void kernel_select(int k, int f, int *q, int *t) {
@@ -125,7 +77,7 @@ void ref_run(int output_shift, int output_offset, int fill_value) {
     for (t = 0; t < 8; t++) {
       for (dr = -REF_RADIUS; dr <= REF_RADIUS; dr++) {
         for (dc = -REF_RADIUS; dc <= REF_RADIUS; dc++) {
-          ref_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] = kernel_tap(q, t, dr, dc);
+          ref_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] = ref_kernel_tap(q, t, dr, dc);
         }
       }
     }

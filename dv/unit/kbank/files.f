@@ -1,4 +1,4 @@
 rtl/ngb_pkg.sv
 rtl/ngb_sram_sp.sv
 rtl/ngb_kbank.sv
-dv/unit/kbank/kbank_ref.c
+dv/unit/common/ngb_kernel_ref.c

@@ -1,15 +1,11 @@
-/* Coefficient file reference from the specification */
+/* Kernel file reference from the specification */
 #include <stdint.h>
+
+#include "ngb_kernel_ref.h"
 
 #ifdef __cplusplus
 extern "C" {
 #endif
-
-#define REF_KERNEL_WORDS 400
-#define REF_LANES 4
-#define REF_RADIUS 7
-#define REF_TAPS 15
-#define REF_LAST 112
 
 static uint32_t ref_kernels[REF_KERNEL_WORDS][REF_LANES];
 
@@ -32,10 +28,8 @@ static int canonical(int q, int i) {
   return field >= 512 ? field - 1024 : field;
 }
 
-/* Coefficient i of the file for kernel q under transform t */
-int ref_coefficient(int q, int t, int i) {
-  int dr = i / REF_TAPS - REF_RADIUS;
-  int dc = i % REF_TAPS - REF_RADIUS;
+/* Kernel coefficient at offset (dr, dc) under transform t */
+int ref_kernel_tap(int q, int t, int dr, int dc) {
   int sr;
   int sc;
   int s;
@@ -54,6 +48,11 @@ int ref_coefficient(int q, int t, int i) {
     s = 2 * REF_LAST - s;
   }
   return canonical(q, s);
+}
+
+/* Coefficient i of the file loaded for kernel q and transform t */
+int ref_coefficient(int q, int t, int i) {
+  return ref_kernel_tap(q, t, i / REF_TAPS - REF_RADIUS, i % REF_TAPS - REF_RADIUS);
 }
 
 #ifdef __cplusplus
