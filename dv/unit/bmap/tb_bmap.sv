@@ -3,6 +3,7 @@
 module tb_bmap;
 
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
 
   localparam int SEED = 5;
   localparam int CYCLES_PER_PHASE = 3000;
@@ -17,8 +18,10 @@ module tb_bmap;
   logic [BMAP_CLIENTS-1:0] read_valid;
   logic [RECORD_WIDTH-1:0] read_data;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_bmap u_bmap (
       .i_clk       (clk),
@@ -32,18 +35,8 @@ module tb_bmap;
   );
 
   logic [RECORD_WIDTH-1:0] memory[BMAP_DEPTH];
-  int passed;
-  int failed;
-  int errors;
-  int reports;
-
-  function automatic void report(input string message);
-    errors++;
-    reports++;
-    if (reports <= MAX_REPORTS) begin
-      $display("  %s", message);
-    end
-  endfunction
+  ngb_unit_tally tally = new("block map");
+  ngb_unit_errors errors = new("error", MAX_REPORTS);
 
   // Expected grant from phase and priority
   function automatic logic [BMAP_CLIENTS-1:0] expected_grant(input phase_e at_phase,
@@ -96,7 +89,7 @@ module tb_bmap;
       #1;
       wanted = expected_grant(at_phase, valid);
       if (grant !== wanted) begin
-        report(
+        errors.add(
             $sformatf(
             "phase %s valid %05b: grant %05b, expected %05b", at_phase.name(), valid, grant, wanted
             ));
@@ -120,39 +113,27 @@ module tb_bmap;
       valid = valid & ~wanted;
       if (read_valid !== read_expected ||
           (read_expected != '0 && read_data !== data_expected)) begin
-        report($sformatf(
-               "read valid %05b data %08h, expected %05b data %08h",
-               read_valid,
-               read_data,
-               read_expected,
-               data_expected
-               ));
+        errors.add($sformatf(
+                   "read valid %05b data %08h, expected %05b data %08h",
+                   read_valid,
+                   read_data,
+                   read_expected,
+                   data_expected
+                   ));
       end
     end
-    if (errors == 0) begin
-      passed++;
-      $display("PASS phase %s: %0d accesses", at_phase.name(), accesses);
-    end else begin
-      failed++;
-      $display("FAIL phase %s: %0d errors", at_phase.name(), errors);
-    end
-    errors  = 0;
-    reports = 0;
+    tally.judge({"phase ", at_phase.name()}, errors.count == 0, $sformatf("%0d accesses", accesses),
+                $sformatf("%0d errors", errors.count));
+    errors.clear();
   endtask
 
   initial begin
     void'($urandom(SEED));
-    passed  = 0;
-    failed  = 0;
-    errors  = 0;
-    reports = 0;
     phase   = PHASE_IDLE;
     valid   = '0;
     request = '0;
 
-    rst_n   = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(5);
 
     // Write every record with a full mask
     phase = PHASE_PASS1;
@@ -181,11 +162,7 @@ module tb_bmap;
     run_phase(PHASE_KLOAD);
     run_phase(PHASE_DRAIN);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "block map test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

@@ -1,6 +1,7 @@
 // Clock gate race test
 
 module tb_clock_gate;
+  import ngb_unit_pkg::*;
 
   // Domain 0 is the free clock, domains 1 and 2 are gated from it, domain 3 is gated from domain 1
   localparam int DOMAINS = 4;
@@ -31,8 +32,10 @@ module tb_clock_gate;
   count_t capture[DOMAINS][DOMAINS];
 
   // Free clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   assign domain_clk[0] = clk;
 
@@ -81,18 +84,15 @@ module tb_clock_gate;
   end
 
   // Check each edge against values sampled before it
-  int passed;
-  int failed;
-  int mismatches;
+  ngb_unit_tally tally = new("clock gate");
+  ngb_unit_errors mismatches = new("mismatch");
   int gated_edges;
 
   task automatic report_mismatch(input string what, input int domain, input int source,
                                  input count_t seen, input count_t expected);
-    mismatches++;
-    if (mismatches <= 10) begin
-      $display("  mismatch cycle %0d: %s domain %0d source %0d seen %0d expected %0d", cycle, what,
-               domain, source, seen, expected);
-    end
+    mismatches.add_at(
+        longint'(cycle), $sformatf(
+        "%s domain %0d source %0d seen %0d expected %0d", what, domain, source, seen, expected));
   endtask
 
   task automatic run_phase(input phase_e next_phase);
@@ -100,7 +100,7 @@ module tb_clock_gate;
     logic ticks[DOMAINS];
     phase = next_phase;
     test_enable = (next_phase == PHASE_TEST_ENABLE);
-    mismatches = 0;
+    mismatches.clear();
     gated_edges = 0;
     for (int step = 0; step < PHASE_CYCLES; step++) begin
       // Sample in the low half before the edge
@@ -133,41 +133,26 @@ module tb_clock_gate;
         end
       end
     end
-    if (mismatches == 0) begin
-      passed++;
-      $display("PASS %s: %0d cycles, %0d gated edges", next_phase.name(), PHASE_CYCLES,
-               gated_edges);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d mismatches in %0d cycles", next_phase.name(), mismatches,
-               PHASE_CYCLES);
-    end
+    tally.judge(next_phase.name(), mismatches.count == 0, $sformatf(
+                "%0d cycles, %0d gated edges", PHASE_CYCLES, gated_edges), $sformatf(
+                "%0d mismatches in %0d cycles", mismatches.count, PHASE_CYCLES));
   endtask
 
   initial begin
     void'($urandom(SEED));
-    passed = 0;
-    failed = 0;
     cycle = 0;
     phase = PHASE_ALWAYS_ON;
     test_enable = 1'b0;
 
     // Reset all domains with clocks running
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(4);
 
     // Run each enable pattern
     for (int next_phase = 0; next_phase < PHASE_COUNT; next_phase++) begin
       run_phase(phase_e'(next_phase));
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "clock gate test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

@@ -1,5 +1,2 @@
-rtl/ngb_pkg.sv
-rtl/ngb_sync.sv
-rtl/ngb_csr.sv
-rtl/ngb_ctl.sv
+-f dv/unit/ctl/files.f
 dv/unit/ctl/tb_ctl.sv

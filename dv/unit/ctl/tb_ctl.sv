@@ -1,6 +1,7 @@
 // Sequencer and register block test
 module tb_ctl
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
 #(
     parameter bit SENSOR_BUILD = 1'b0
 );
@@ -147,8 +148,12 @@ module tb_ctl
   int window_delay;
 
   // Free clock
-  initial clk = 1'b0;
-  always #CLOCK_HALF clk = ~clk;
+  ngb_unit_clock #(
+      .HALF_PERIOD(CLOCK_HALF)
+  ) u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -400,34 +405,25 @@ module tb_ctl
   end
 
   // Test bookkeeping
-  int passed;
-  int failed;
-  int test_errors;
+  ngb_unit_tally tally = new("ctl");
+  ngb_unit_errors test_errors = new();
   string test_name;
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
-      test_errors++;
-      if (test_errors <= 10) begin
-        $display("  FAIL %s cycle %0d: %s", test_name, cycle, message);
-      end
+      test_errors.add_at(longint'(cycle), message);
     end
   endtask
 
   task automatic begin_test(input string name);
-    test_name   = name;
-    test_errors = 0;
+    test_name = name;
+    test_errors.label = {"FAIL ", name};
+    test_errors.clear();
     $display("test %s", name);
   endtask
 
   task automatic end_test();
-    if (test_errors == 0) begin
-      passed++;
-      $display("PASS %s", test_name);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d errors", test_name, test_errors);
-    end
+    tally.judge(test_name, test_errors.count == 0, "", $sformatf("%0d errors", test_errors.count));
   endtask
 
   // Monitor events at each edge
@@ -572,9 +568,7 @@ module tb_ctl
   // Stop a hung simulation
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("watchdog: %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog expired");
+      tally.abandon($sformatf("%0d cycles", cycle));
     end
   end
 
@@ -735,11 +729,9 @@ module tb_ctl
   endtask
 
   task automatic apply_reset();
-    rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(4);
     @(negedge clk);
   endtask
 
@@ -793,7 +785,7 @@ module tb_ctl
     begin_test("reset_values");
 
     // Check ready and enables while reset is low
-    rst_n = 1'b0;
+    u_clock.assert_reset();
     psel = 1'b1;
     penable = 1'b1;
     pwrite = 1'b0;
@@ -806,7 +798,7 @@ module tb_ctl
     end
     psel = 1'b0;
     penable = 1'b0;
-    rst_n = 1'b1;
+    u_clock.release_reset();
 
     // Read every register
     expect_reg(ID, 32'h4E47_4231);
@@ -1761,8 +1753,6 @@ module tb_ctl
   // Run every test
   initial begin
     void'($urandom(SEED));
-    passed = 0;
-    failed = 0;
     monitor_errors = 0;
     cycle = 0;
     qreqn = 1'b1;
@@ -1796,11 +1786,7 @@ module tb_ctl
     check(monitor_errors == 0, $sformatf("%0d monitor errors", monitor_errors));
     end_test();
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_ctl failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

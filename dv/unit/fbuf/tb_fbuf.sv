@@ -3,6 +3,7 @@
 module tb_fbuf;
 
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
 
   localparam int SEED = 11;
   localparam int TILE_REQUESTS = 4000;
@@ -35,8 +36,10 @@ module tb_fbuf;
   logic [GATHER_SAMPLES-1:0][PIXEL_WIDTH-1:0] gather_pixels;
   logic [GATHER_TAG_WIDTH-1:0] gather_response_tag;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_fbuf u_fbuf (
       .i_clk           (clk),
@@ -61,34 +64,17 @@ module tb_fbuf;
 
   byte unsigned frame[MAX_FRAME_HEIGHT][MAX_FRAME_WIDTH];
   int width;
-  int passed;
-  int failed;
-  int errors;
-  int reports;
+  ngb_unit_tally tally = new("frame buffer");
+  ngb_unit_errors errors = new("error", MAX_REPORTS);
   response_t expected_responses[$];
-
-  function automatic void report(input string message);
-    errors++;
-    reports++;
-    if (reports <= MAX_REPORTS) begin
-      $display("  %s", message);
-    end
-  endfunction
 
   function automatic int clamp(input int value, input int low, input int high);
     return value < low ? low : (value > high ? high : value);
   endfunction
 
   function automatic void finish_step(input string name, input string detail);
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s: %s", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d errors", name, errors);
-    end
-    errors  = 0;
-    reports = 0;
+    tally.judge(name, errors.count == 0, detail, $sformatf("%0d errors", errors.count));
+    errors.clear();
   endfunction
 
   // Write a random frame through the write port
@@ -121,7 +107,7 @@ module tb_fbuf;
       @(negedge clk);
       if (previous_valid) begin
         if (!tile_response_valid) begin
-          report("tile response missing");
+          errors.add("tile response missing");
         end
         for (int lane = 0; lane < FBUF_BANKS; lane++) begin
           int row;
@@ -132,18 +118,18 @@ module tb_fbuf;
                 frame[row][int'(previous.col_word)*PIXELS_PER_WORD+pixel];
           end
           if (tile_data[lane] !== expected) begin
-            report($sformatf(
-                   "tile first row %0d word %0d lane %0d: seen %016h expected %016h",
-                   previous.first_row,
-                   previous.col_word,
-                   lane,
-                   tile_data[lane],
-                   expected
-                   ));
+            errors.add($sformatf(
+                       "tile first row %0d word %0d lane %0d: seen %016h expected %016h",
+                       previous.first_row,
+                       previous.col_word,
+                       lane,
+                       tile_data[lane],
+                       expected
+                       ));
           end
         end
       end else if (tile_response_valid) begin
-        report("tile response without request");
+        errors.add("tile response without request");
       end
       previous_valid = request < count && $urandom_range(0, 9) != 0;
       if (previous_valid) begin
@@ -235,18 +221,18 @@ module tb_fbuf;
     if (rst_n && gather_response_valid) begin
       responses_seen++;
       if (expected_responses.size() == 0) begin
-        report("gather response without request");
+        errors.add("gather response without request");
       end else begin
         response_t expected;
         expected = expected_responses.pop_front();
         if (gather_response_tag !== expected.tag || gather_pixels !== expected.pixels) begin
-          report($sformatf(
-                 "gather tag %04h pixels %08h, expected tag %04h pixels %08h",
-                 gather_response_tag,
-                 gather_pixels,
-                 expected.tag,
-                 expected.pixels
-                 ));
+          errors.add($sformatf(
+                     "gather tag %04h pixels %08h, expected tag %04h pixels %08h",
+                     gather_response_tag,
+                     gather_pixels,
+                     expected.tag,
+                     expected.pixels
+                     ));
         end
       end
     end
@@ -299,7 +285,7 @@ module tb_fbuf;
         waited++;
         #1;
         if (waited > 8) begin
-          report("gather request never accepted");
+          errors.add("gather request never accepted");
           break;
         end
       end
@@ -309,7 +295,7 @@ module tb_fbuf;
         continue;
       end
       if (waited != needed) begin
-        report($sformatf("gather took %0d cycles, expected %0d", waited, needed));
+        errors.add($sformatf("gather took %0d cycles, expected %0d", waited, needed));
       end
       if (needed == 1 && samples[0].row == samples[1].row) begin
         merged++;
@@ -326,7 +312,7 @@ module tb_fbuf;
     gather_valid = 1'b0;
     repeat (4) @(negedge clk);
     if (expected_responses.size() != 0 || responses_seen != accepted) begin
-      report($sformatf("%0d responses for %0d requests", responses_seen, accepted));
+      errors.add($sformatf("%0d responses for %0d requests", responses_seen, accepted));
       expected_responses.delete();
     end
     finish_step(allow_drop ? "gather with dropped requests" : "gather", $sformatf(
@@ -340,10 +326,6 @@ module tb_fbuf;
 
   initial begin
     void'($urandom(SEED));
-    passed = 0;
-    failed = 0;
-    errors = 0;
-    reports = 0;
     height = SIZE_WIDTH'(MAX_FRAME_HEIGHT);
     write_valid = 1'b0;
     write_row = '0;
@@ -356,9 +338,7 @@ module tb_fbuf;
     gather_tag = '0;
     responses_seen = 0;
 
-    rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(5);
 
     for (int trial = 0; trial < 4; trial++) begin
       int frame_width;
@@ -373,19 +353,13 @@ module tb_fbuf;
       run_gathers(GATHER_REQUESTS / 4, 1'b1);
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "frame buffer test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
   // Stop a hung test
   initial begin
     repeat (WATCHDOG_CYCLES * 20) @(posedge clk);
-    $display("watchdog: test did not finish");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "frame buffer test hung");
+    tally.abandon("test did not finish");
   end
 
 endmodule

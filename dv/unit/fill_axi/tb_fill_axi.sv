@@ -2,56 +2,53 @@
 
 module tb_fill_axi;
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
+  import ngb_unit_axi_pkg::*;
 
   localparam int SEED = 7;
   localparam int KERNEL_BEATS = 800;
   localparam int MAX_BURSTS = 64;
   localparam int WATCHDOG_CYCLES = 200000;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic                                 start;
-  logic                                 kload_start;
-  logic                                 abort;
-  job_config_t                          job_config;
-  logic          [  AXI_ADDR_WIDTH-1:0] kernel_base;
-  logic                                 busy;
-  logic                                 error_valid;
-  error_report_t                        error_report;
-  logic                                 fbuf_write_valid;
-  logic          [       ROW_WIDTH-1:0] fbuf_write_row;
-  logic          [  COL_WORD_WIDTH-1:0] fbuf_write_col_word;
-  logic          [ FBUF_DATA_WIDTH-1:0] fbuf_write_data;
-  logic                                 kernel_write_valid;
-  logic          [KSRAM_ADDR_WIDTH-1:0] kernel_write_address;
-  logic          [KSRAM_DATA_WIDTH-1:0] kernel_write_data;
-  logic          [    AXI_ID_WIDTH-1:0] arid;
-  logic          [  AXI_ADDR_WIDTH-1:0] araddr;
-  logic          [   AXI_LEN_WIDTH-1:0] arlen;
-  logic          [                 2:0] arsize;
-  logic          [                 1:0] arburst;
-  logic          [                 3:0] arcache;
-  logic          [                 2:0] arprot;
-  logic                                 arvalid;
-  logic                                 arready;
-  logic          [  AXI_DATA_WIDTH-1:0] rdata;
-  logic          [                 1:0] rresp;
-  logic                                 rlast;
-  logic                                 rvalid;
-  logic                                 rready;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  start;
+  logic                                  kload_start;
+  logic                                  abort;
+  job_config_t                           job_config;
+  logic           [  AXI_ADDR_WIDTH-1:0] kernel_base;
+  logic                                  busy;
+  logic                                  error_valid;
+  error_report_t                         error_report;
+  logic                                  fbuf_write_valid;
+  logic           [       ROW_WIDTH-1:0] fbuf_write_row;
+  logic           [  COL_WORD_WIDTH-1:0] fbuf_write_col_word;
+  logic           [ FBUF_DATA_WIDTH-1:0] fbuf_write_data;
+  logic                                  kernel_write_valid;
+  logic           [KSRAM_ADDR_WIDTH-1:0] kernel_write_address;
+  logic           [KSRAM_DATA_WIDTH-1:0] kernel_write_data;
+  logic           [    AXI_ID_WIDTH-1:0] arid;
+  logic           [  AXI_ADDR_WIDTH-1:0] araddr;
+  logic           [   AXI_LEN_WIDTH-1:0] arlen;
+  logic           [                 2:0] arsize;
+  logic           [                 1:0] arburst;
+  logic           [                 3:0] arcache;
+  logic           [                 2:0] arprot;
+  logic                                  arvalid;
+  logic                                  arready;
+  logic           [  AXI_DATA_WIDTH-1:0] rdata;
+  logic           [                 1:0] rresp;
+  logic                                  rlast;
+  logic                                  rvalid;
+  logic                                  rready;
 
   // Shared random source, repeatable for one seed
-  int unsigned                          random_state;
+  ngb_unit_random                        random_source;
 
-  function automatic int unsigned random_range(input int unsigned high, input int unsigned low);
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return low + random_state % (high - low + 1);
-  endfunction
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_fill_axi u_dut (
       .i_clk                 (clk),
@@ -147,21 +144,12 @@ module tb_fill_axi;
   int unsigned outstanding;
   int unsigned max_outstanding_seen;
   logic [AXI_ADDR_WIDTH-1:0] expected_address;
-  int unsigned protocol_errors;
+  ngb_unit_errors protocol_errors = new("protocol error");
   int unsigned ar_count;
   int unsigned ar_after_stop;
   int unsigned beats_received;
   logic stop_seen;
-  logic arvalid_q;
-  logic [AXI_ADDR_WIDTH-1:0] araddr_q;
-  logic [AXI_LEN_WIDTH-1:0] arlen_q;
-
-  task automatic protocol_error(input string message);
-    protocol_errors++;
-    if (protocol_errors <= 10) begin
-      $display("  protocol error at cycle %0d: %s", cycle, message);
-    end
-  endtask
+  ngb_unit_axi_hold ar_hold = new("AR");
 
   // Read slave with random backpressure, latency, error and protocol fault injection
   always @(posedge clk) begin
@@ -174,18 +162,10 @@ module tb_fill_axi;
       beat_index = 0;
       outstanding = 0;
       stray_presented = 1'b0;
-      arvalid_q <= 1'b0;
+      ar_hold.clear();
     end else begin
       // Check address stability
-      if (arvalid_q && !arvalid) begin
-        protocol_error("ARVALID dropped before ARREADY");
-      end
-      if (arvalid_q && arvalid && (araddr != araddr_q || arlen != arlen_q)) begin
-        protocol_error("AR payload changed before ARREADY");
-      end
-      arvalid_q <= arvalid && !arready;
-      araddr_q  <= araddr;
-      arlen_q   <= arlen;
+      ar_hold.check(protocol_errors, cycle, arvalid, arready, araddr, arlen);
       // Take the data beat
       if (rvalid && rready && stray_presented) begin
         stray_presented = 1'b0;
@@ -207,22 +187,18 @@ module tb_fill_axi;
         if (stop_seen) begin
           ar_after_stop++;
         end
-        if (arlen > 15) protocol_error("ARLEN above 15");
-        if (arsize != 3'd3 || arburst != 2'b01 || arcache != 4'b0011 || arprot != 3'd0 ||
-            arid != '0) begin
-          protocol_error("AR attributes");
-        end
-        if (araddr[2:0] != 0) protocol_error("ARADDR not aligned");
-        if ((32'(araddr[11:0]) + (32'(arlen) + 1) * 8) > 4096) protocol_error("burst crosses 4 KB");
+        check_axi_address(protocol_errors, cycle, "AR", araddr, arlen, arsize, arburst, arcache,
+                          arprot, arid);
         if (araddr != expected_address) begin
-          protocol_error($sformatf("ARADDR %h expected %h", araddr, expected_address));
+          protocol_errors.add_at(cycle, $sformatf("ARADDR %h expected %h", araddr, expected_address
+                                 ));
         end
         expected_address = araddr + (32'(arlen) + 1) * 8;
         burst.address = araddr;
         burst.beats = 32'(arlen) + 1;
         burst.send_beats = burst.beats;
         burst.last_beat = int'(burst.beats) - 1;
-        burst.ready_cycle = cycle + 64'(random_range(max_latency, min_latency));
+        burst.ready_cycle = cycle + 64'(random_source.range(max_latency, min_latency));
         burst.error_beat = -1;
         burst.response = 2'b00;
         for (int entry = 0; entry < error_address.size(); entry++) begin
@@ -254,13 +230,13 @@ module tb_fill_axi;
         if (outstanding > max_outstanding_seen) begin
           max_outstanding_seen = outstanding;
         end
-        if (outstanding > 4) protocol_error("more than 4 bursts outstanding");
+        if (outstanding > 4) protocol_errors.add_at(cycle, "more than 4 bursts outstanding");
       end
       // Hold addresses back until the stray beat has been taken
       if (fault_kind == FAULT_STRAY && ar_count >= stray_after_bursts && !fault_applied) begin
         stray_pending = 1'b1;
       end
-      arready <= !stray_pending && (random_range(99, 0) < arready_percent);
+      arready <= !stray_pending && (random_source.range(99, 0) < arready_percent);
       // Present the next beat, holding it until taken
       if (!(rvalid && !rready)) begin
         if (stray_pending && bursts.size() == 0) begin
@@ -271,7 +247,7 @@ module tb_fill_axi;
           rdata  <= 64'hDEAD_BEEF_0BAD_F00D;
           rlast  <= 1'b1;
           rresp  <= fault_response;
-        end else if (bursts.size() != 0 && cycle >= bursts[0].ready_cycle && random_range(
+        end else if (bursts.size() != 0 && cycle >= bursts[0].ready_cycle && random_source.range(
                 99, 0
             ) < rvalid_percent) begin
           logic [AXI_ADDR_WIDTH-1:0] beat_address;
@@ -293,19 +269,12 @@ module tb_fill_axi;
   logic [63:0] fbuf_words[MAX_FRAME_HEIGHT][32];
   logic fbuf_written[MAX_FRAME_HEIGHT][32];
   logic kernel_written[KSRAM_DEPTH];
-  int unsigned write_errors;
+  ngb_unit_errors write_errors = new("write error");
   int unsigned fbuf_writes;
   int unsigned kernel_writes;
   int unsigned error_reports;
   error_report_t reports[$];
   logic [AXI_ADDR_WIDTH-1:0] frame_base;
-
-  task automatic write_error(input string message);
-    write_errors++;
-    if (write_errors <= 10) begin
-      $display("  write error at cycle %0d: %s", cycle, message);
-    end
-  endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -313,26 +282,26 @@ module tb_fill_axi;
         fbuf_writes++;
         if (32'(fbuf_write_row) >= 32'(job_config.height) ||
             32'(fbuf_write_col_word) * 8 >= 32'(job_config.width)) begin
-          write_error($sformatf(
-                      "frame write outside at row %0d word %0d", fbuf_write_row, fbuf_write_col_word
-                      ));
+          write_errors.add_at(
+              cycle, $sformatf(
+              "frame write outside at row %0d word %0d", fbuf_write_row, fbuf_write_col_word));
         end else begin
           logic [63:0] expected;
           expected = memory_beat(frame_base + 32'(fbuf_write_row) * 32'(job_config.width) +
                                  32'(fbuf_write_col_word) * 8);
           if (fbuf_written[fbuf_write_row][fbuf_write_col_word]) begin
-            write_error(
-                $sformatf(
+            write_errors.add_at(
+                cycle, $sformatf(
                 "frame word row %0d word %0d written twice", fbuf_write_row, fbuf_write_col_word));
           end
           if (fbuf_write_data != expected) begin
-            write_error($sformatf(
-                        "frame word row %0d word %0d data %h expected %h",
-                        fbuf_write_row,
-                        fbuf_write_col_word,
-                        fbuf_write_data,
-                        expected
-                        ));
+            write_errors.add_at(cycle, $sformatf(
+                                "frame word row %0d word %0d data %h expected %h",
+                                fbuf_write_row,
+                                fbuf_write_col_word,
+                                fbuf_write_data,
+                                expected
+                                ));
           end
           fbuf_written[fbuf_write_row][fbuf_write_col_word] = 1'b1;
         end
@@ -345,16 +314,17 @@ module tb_fill_axi;
           memory_beat(kernel_base + 32'(kernel_write_address) * 16)
         };
         if (32'(kernel_write_address) >= KSRAM_DEPTH) begin
-          write_error("kernel write outside");
+          write_errors.add_at(cycle, "kernel write outside");
         end else begin
-          if (kernel_written[kernel_write_address]) write_error("kernel word written twice");
+          if (kernel_written[kernel_write_address])
+            write_errors.add_at(cycle, "kernel word written twice");
           if (kernel_write_data != expected) begin
-            write_error($sformatf(
-                        "kernel word %0d data %h expected %h",
-                        kernel_write_address,
-                        kernel_write_data,
-                        expected
-                        ));
+            write_errors.add_at(cycle, $sformatf(
+                                "kernel word %0d data %h expected %h",
+                                kernel_write_address,
+                                kernel_write_data,
+                                expected
+                                ));
           end
           kernel_written[kernel_write_address] = 1'b1;
         end
@@ -367,8 +337,7 @@ module tb_fill_axi;
     end
   end
 
-  int passed;
-  int failed;
+  ngb_unit_tally tally = new("fill_axi");
 
   task automatic clear_scoreboards();
     for (int row = 0; row < MAX_FRAME_HEIGHT; row++) begin
@@ -379,9 +348,9 @@ module tb_fill_axi;
     for (int word = 0; word < KSRAM_DEPTH; word++) begin
       kernel_written[word] = 1'b0;
     end
-    write_errors = 0;
-    protocol_errors = 0;
-    fbuf_writes = 0;
+    write_errors.clear();
+    protocol_errors.clear();
+    fbuf_writes   = 0;
     kernel_writes = 0;
     error_reports = 0;
     reports.delete();
@@ -468,14 +437,13 @@ module tb_fill_axi;
   endfunction
 
   task automatic judge(input string name, input logic ok, input string detail);
-    if (ok && write_errors == 0 && protocol_errors == 0) begin
-      passed++;
-      $display("PASS %s: %s", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s: %s (write errors %0d, protocol errors %0d)", name, detail, write_errors,
-               protocol_errors);
-    end
+    tally.judge(name, ok && write_errors.count == 0 && protocol_errors.count == 0, detail,
+                $sformatf(
+                "%s (write errors %0d, protocol errors %0d)",
+                detail,
+                write_errors.count,
+                protocol_errors.count
+                ));
   endtask
 
   // Read a whole frame and check every word
@@ -693,13 +661,7 @@ module tb_fill_axi;
   endtask
 
   initial begin
-    // Take the seed from the simulator seed option when given
-    if (!$value$plusargs("verilator+seed+%d", random_state) || random_state == 0) begin
-      random_state = SEED;
-    end
-    $display("Seed %0d", random_state);
-    passed = 0;
-    failed = 0;
+    random_source = new(SEED);
     cycle = 0;
     start = 1'b0;
     kload_start = 1'b0;
@@ -709,10 +671,7 @@ module tb_fill_axi;
     set_slave(60, 70, 1, 12);
     clear_scoreboards();
 
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(5);
     repeat (2) @(negedge clk);
 
     $display("Frame reads");
@@ -784,11 +743,7 @@ module tb_fill_axi;
     test_throughput("throughput_64_latency_40", 64, 40);
     test_throughput("throughput_256_latency_40", 256, 40);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "fill_axi unit test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

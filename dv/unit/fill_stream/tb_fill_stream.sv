@@ -2,44 +2,40 @@
 
 module tb_fill_stream;
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
 
   localparam int SEED = 11;
   localparam int WATCHDOG_CYCLES = 400000;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic                                 start;
-  logic                                 kload_start;
-  logic                                 abort;
-  job_config_t                          job_config;
-  logic                                 busy;
-  logic                                 error_valid;
-  error_report_t                        error_report;
-  logic                                 fbuf_write_valid;
-  logic          [       ROW_WIDTH-1:0] fbuf_write_row;
-  logic          [  COL_WORD_WIDTH-1:0] fbuf_write_col_word;
-  logic          [ FBUF_DATA_WIDTH-1:0] fbuf_write_data;
-  logic                                 kernel_write_valid;
-  logic          [KSRAM_ADDR_WIDTH-1:0] kernel_write_address;
-  logic          [KSRAM_DATA_WIDTH-1:0] kernel_write_data;
-  logic          [ AXIS_DATA_WIDTH-1:0] tdata;
-  logic                                 tuser;
-  logic                                 tlast;
-  logic                                 tvalid;
-  logic                                 tready;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  start;
+  logic                                  kload_start;
+  logic                                  abort;
+  job_config_t                           job_config;
+  logic                                  busy;
+  logic                                  error_valid;
+  error_report_t                         error_report;
+  logic                                  fbuf_write_valid;
+  logic           [       ROW_WIDTH-1:0] fbuf_write_row;
+  logic           [  COL_WORD_WIDTH-1:0] fbuf_write_col_word;
+  logic           [ FBUF_DATA_WIDTH-1:0] fbuf_write_data;
+  logic                                  kernel_write_valid;
+  logic           [KSRAM_ADDR_WIDTH-1:0] kernel_write_address;
+  logic           [KSRAM_DATA_WIDTH-1:0] kernel_write_data;
+  logic           [ AXIS_DATA_WIDTH-1:0] tdata;
+  logic                                  tuser;
+  logic                                  tlast;
+  logic                                  tvalid;
+  logic                                  tready;
 
   // Shared random source, repeatable for one seed
-  int unsigned                          random_state;
+  ngb_unit_random                        random_source;
 
-  function automatic int unsigned random_range(input int unsigned high, input int unsigned low);
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return low + random_state % (high - low + 1);
-  endfunction
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_fill_stream u_dut (
       .i_clk                 (clk),
@@ -85,17 +81,10 @@ module tb_fill_stream;
   int unsigned valid_percent;
   longint unsigned cycle;
   int unsigned beats_taken;
-  int unsigned protocol_errors;
+  ngb_unit_errors protocol_errors = new();
   logic final_taken_q;
   logic flush;
   logic ready_low_after_final;
-
-  task automatic protocol_error(input string message);
-    protocol_errors++;
-    if (protocol_errors <= 10) begin
-      $display("  error at cycle %0d: %s", cycle, message);
-    end
-  endtask
 
   // Stream source with random gaps
   always @(posedge clk) begin
@@ -118,7 +107,7 @@ module tb_fill_stream;
         beats.delete();
         tvalid <= 1'b0;
       end else if (!(tvalid && !tready)) begin
-        if (beats.size() != 0 && random_range(99, 0) < valid_percent) begin
+        if (beats.size() != 0 && random_source.range(99, 0) < valid_percent) begin
           tvalid <= 1'b1;
           tdata  <= beats[0].data;
           tuser  <= beats[0].user;
@@ -152,36 +141,36 @@ module tb_fill_stream;
         end
         if (32'(fbuf_write_row) >= 32'(job_config.height) ||
             32'(fbuf_write_col_word) * 8 >= 32'(job_config.width)) begin
-          protocol_error("write outside the frame");
+          protocol_errors.add_at(cycle, "write outside the frame");
         end else begin
-          if (written[fbuf_write_row][fbuf_write_col_word]) protocol_error("word written twice");
+          if (written[fbuf_write_row][fbuf_write_col_word])
+            protocol_errors.add_at(cycle, "word written twice");
           written[fbuf_write_row][fbuf_write_col_word] = 1'b1;
           last_write_order = 32'(fbuf_write_row) * 32 + 32'(fbuf_write_col_word);
           if (fbuf_write_data != expected) begin
-            protocol_error($sformatf(
-                           "row %0d word %0d data %h expected %h",
-                           fbuf_write_row,
-                           fbuf_write_col_word,
-                           fbuf_write_data,
-                           expected
-                           ));
+            protocol_errors.add_at(cycle, $sformatf(
+                                   "row %0d word %0d data %h expected %h",
+                                   fbuf_write_row,
+                                   fbuf_write_col_word,
+                                   fbuf_write_data,
+                                   expected
+                                   ));
           end
         end
       end
       if (kernel_write_valid || kernel_write_address != '0 || kernel_write_data != '0) begin
-        protocol_error("kernel port not tied off");
+        protocol_errors.add_at(cycle, "kernel port not tied off");
       end
       if (error_valid) begin
         reports.push_back(error_report);
       end
       if (!busy && (tready || fbuf_write_valid || error_valid)) begin
-        protocol_error("output active while idle");
+        protocol_errors.add_at(cycle, "output active while idle");
       end
     end
   end
 
-  int passed;
-  int failed;
+  ngb_unit_tally tally = new("fill_stream");
 
   // Kinds of damage to a frame
   typedef enum int {
@@ -260,7 +249,7 @@ module tb_fill_stream;
     reports.delete();
     writes = 0;
     write_errors = 0;
-    protocol_errors = 0;
+    protocol_errors.clear();
     beats_taken = 0;
     ready_low_after_final = 1'b1;
     frame_number++;
@@ -306,13 +295,8 @@ module tb_fill_stream;
   endtask
 
   task automatic judge(input string name, input logic ok, input string detail);
-    if (ok && protocol_errors == 0) begin
-      passed++;
-      $display("PASS %s: %s", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s: %s (%0d errors)", name, detail, protocol_errors);
-    end
+    tally.judge(name, ok && protocol_errors.count == 0, detail, $sformatf(
+                "%s (%0d errors)", detail, protocol_errors.count));
   endtask
 
   task automatic test_good(input string name, input int width, input int height,
@@ -423,13 +407,7 @@ module tb_fill_stream;
   endtask
 
   initial begin
-    // Take the seed from the simulator seed option when given
-    if (!$value$plusargs("verilator+seed+%d", random_state) || random_state == 0) begin
-      random_state = SEED;
-    end
-    $display("Seed %0d", random_state);
-    passed = 0;
-    failed = 0;
+    random_source = new(SEED);
     cycle = 0;
     frame_number = 0;
     start = 1'b0;
@@ -440,10 +418,7 @@ module tb_fill_stream;
     flush = 1'b0;
     clear_state();
 
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(5);
     repeat (2) @(negedge clk);
 
     $display("Good frames");
@@ -469,11 +444,7 @@ module tb_fill_stream;
     test_kload_ignored("kload_ignored");
     test_good("frame_after_abort", 128, 64, 1, 95);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "fill_stream unit test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

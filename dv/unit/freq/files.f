@@ -9,3 +9,4 @@ rtl/ngb_freq_fill.sv
 rtl/ngb_freq.sv
 dv/model/ngb_model.c
 dv/unit/freq/freq_reference.c
+-f dv/unit/common/files.f

@@ -3,6 +3,7 @@
 module tb_freq;
 
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
 
   import "DPI-C" function void freq_reference_size(
     input int frame_width,
@@ -85,8 +86,10 @@ module tb_freq;
   logic busy;
   logic fill_in;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_fbuf u_fbuf (
       .i_clk           (clk),
@@ -150,9 +153,8 @@ module tb_freq;
 
   int width;
   int height;
-  int passed;
-  int failed;
-  int reports;
+  ngb_unit_tally tally = new("frequency");
+  ngb_unit_errors reports = new("error", MAX_REPORTS);
 
   // Coverage of the reference outcomes
   int covered_two_peaks;
@@ -288,13 +290,6 @@ module tb_freq;
     freq_reference_run(default_bin);
   endtask
 
-  function automatic void report(input string message);
-    reports++;
-    if (reports <= MAX_REPORTS) begin
-      $display("  %s", message);
-    end
-  endfunction
-
   // Compare the pass 2 map with the reference
   function automatic int check_pass2();
     int errors;
@@ -314,29 +309,48 @@ module tb_freq;
         if (seen_foreground !== foreground[br][bc] || int'(seen_valid) != expected_valid ||
             (expected_valid != 0 && seen_bin != expected_bin)) begin
           errors++;
-          report($sformatf(
-                 {
-                   "pass 2 block (%0d,%0d) bin %0d: seen fg %0d valid %0d bin %0d, ",
-                   "expected fg %0d valid %0d bin %0d peaks %0d"
-                 },
-                 br,
-                 bc,
-                 orientation[br][bc],
-                 seen_foreground,
-                 seen_valid,
-                 seen_bin,
-                 foreground[br][bc],
-                 expected_valid,
-                 expected_bin,
-                 freq_reference_peaks(
-                     br, bc
-                 )
-                 ));
+          reports.add($sformatf(
+                      {
+                        "pass 2 block (%0d,%0d) bin %0d: seen fg %0d valid %0d bin %0d, ",
+                        "expected fg %0d valid %0d bin %0d peaks %0d"
+                      },
+                      br,
+                      bc,
+                      orientation[br][bc],
+                      seen_foreground,
+                      seen_valid,
+                      seen_bin,
+                      foreground[br][bc],
+                      expected_valid,
+                      expected_bin,
+                      freq_reference_peaks(
+                          br, bc
+                      )
+                      ));
         end
       end
     end
     return errors;
   endfunction
+
+  // Configure the job and load its frame and records
+  task automatic load_case(input int default_bin);
+    reports.clear();
+    job = '0;
+    job.width = SIZE_WIDTH'(width);
+    job.height = SIZE_WIDTH'(height);
+    job.default_frequency = FREQ_BIN_WIDTH'(default_bin);
+    load_frame();
+    load_records();
+  endtask
+
+  task automatic start_pass2();
+    @(negedge clk);
+    phase = PHASE_PASS2;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+  endtask
 
   // Start the unit and follow its phases
   task automatic run_freq(output int errors);
@@ -344,14 +358,10 @@ module tb_freq;
     errors = 0;
     cycles = 0;
     conflict_cycles = 0;
-    @(negedge clk);
-    phase = PHASE_PASS2;
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    start_pass2();
     if (!busy) begin
       errors++;
-      report("busy low after start");
+      reports.add("busy low after start");
     end
     cycles = 1;
     while (!fill_in && cycles < WATCHDOG_CYCLES) begin
@@ -364,7 +374,7 @@ module tb_freq;
     pass2_cycles = cycles;
     if (!fill_in) begin
       errors++;
-      report("watchdog: pass 2 did not end");
+      reports.add("watchdog: pass 2 did not end");
       return;
     end
     errors += check_pass2();
@@ -375,13 +385,13 @@ module tb_freq;
       cycles++;
       if (busy != fill_in) begin
         errors++;
-        report("fill-in flag and busy differ in the fill-in");
+        reports.add("fill-in flag and busy differ in the fill-in");
       end
     end
     fill_in_cycles = cycles;
     if (busy) begin
       errors++;
-      report("watchdog: fill-in did not end");
+      reports.add("watchdog: fill-in did not end");
     end
     phase = PHASE_IDLE;
   endtask
@@ -404,14 +414,14 @@ module tb_freq;
         expected[6:4] = FREQ_BIN_WIDTH'(freq_reference_final(br, bc));
         if (!bmap_read_valid[BMAP_WDMA] || bmap_read_data !== expected) begin
           errors++;
-          report($sformatf(
-                 "record (%0d,%0d): seen %08h valid %0d, expected %08h",
-                 br,
-                 bc,
-                 bmap_read_data,
-                 bmap_read_valid[BMAP_WDMA],
-                 expected
-                 ));
+          reports.add($sformatf(
+                      "record (%0d,%0d): seen %08h valid %0d, expected %08h",
+                      br,
+                      bc,
+                      bmap_read_data,
+                      bmap_read_valid[BMAP_WDMA],
+                      expected
+                      ));
         end
       end
       bmap_valid[BMAP_WDMA] = index < total;
@@ -453,44 +463,28 @@ module tb_freq;
   task automatic run_case(input string name, input int default_bin);
     int errors;
     int record_errors;
-    reports = 0;
-    job = '0;
-    job.width = SIZE_WIDTH'(width);
-    job.height = SIZE_WIDTH'(height);
-    job.default_frequency = FREQ_BIN_WIDTH'(default_bin);
-    load_frame();
-    load_records();
+    load_case(default_bin);
     run_reference(default_bin);
     run_freq(errors);
     check_records(record_errors);
     errors += record_errors;
     collect_coverage();
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s: %0dx%0d, pass 2 %0d cycles, %0d conflict cycles, fill-in %0d cycles",
-               name, width, height, pass2_cycles, conflict_cycles, fill_in_cycles);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d errors", name, errors);
-    end
+    tally.judge(name, errors == 0, $sformatf(
+                "%0dx%0d, pass 2 %0d cycles, %0d conflict cycles, fill-in %0d cycles",
+                width,
+                height,
+                pass2_cycles,
+                conflict_cycles,
+                fill_in_cycles
+                ), $sformatf("%0d errors", errors));
   endtask
 
   // Abort in the middle, then run the same case again
   task automatic run_abort_case(input string name, input int abort_cycle);
     int errors;
     errors = 0;
-    reports = 0;
-    job = '0;
-    job.width = SIZE_WIDTH'(width);
-    job.height = SIZE_WIDTH'(height);
-    job.default_frequency = 3'd2;
-    load_frame();
-    load_records();
-    @(negedge clk);
-    phase = PHASE_PASS2;
-    start = 1'b1;
-    @(negedge clk);
-    start = 1'b0;
+    load_case(2);
+    start_pass2();
     repeat (abort_cycle) @(negedge clk);
     abort = 1'b1;
     phase = PHASE_ABORT;
@@ -499,17 +493,12 @@ module tb_freq;
     @(negedge clk);
     if (busy || gather_valid || bmap_valid[BMAP_FREQ] || fill_in) begin
       errors++;
-      report("not idle 2 cycles after abort");
+      reports.add("not idle 2 cycles after abort");
     end
     phase = PHASE_IDLE;
     repeat (5) @(negedge clk);
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s: idle after abort at cycle %0d", name, abort_cycle);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d errors", name, errors);
-    end
+    tally.judge(name, errors == 0, $sformatf("idle after abort at cycle %0d", abort_cycle),
+                $sformatf("%0d errors", errors));
     run_case({name, " rerun"}, 2);
   endtask
 
@@ -518,18 +507,8 @@ module tb_freq;
     int errors;
     int cycles;
     errors = 0;
-    reports = 0;
-    job = '0;
-    job.width = SIZE_WIDTH'(width);
-    job.height = SIZE_WIDTH'(height);
-    job.default_frequency = 3'd6;
-    load_frame();
-    load_records();
-    @(negedge clk);
-    phase = PHASE_PASS2;
-    start = 1'b1;
-    @(negedge clk);
-    start  = 1'b0;
+    load_case(6);
+    start_pass2();
     cycles = 0;
     if (in_fill_in) begin
       while (!fill_in && cycles < WATCHDOG_CYCLES) begin
@@ -539,33 +518,26 @@ module tb_freq;
       phase = PHASE_FILLIN;
     end
     repeat (reset_cycle) @(negedge clk);
-    rst_n = 1'b0;
+    u_clock.assert_reset();
     phase = PHASE_IDLE;
     repeat (4) @(negedge clk);
     if (busy || gather_valid || bmap_valid[BMAP_FREQ] || fill_in) begin
       errors++;
-      report("not idle in reset");
+      reports.add("not idle in reset");
     end
-    rst_n = 1'b1;
+    u_clock.release_reset();
     repeat (3) @(negedge clk);
     if (busy || gather_valid || bmap_valid[BMAP_FREQ] || fill_in || gather_response_valid) begin
       errors++;
-      report("not idle after reset");
+      reports.add("not idle after reset");
     end
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s: idle after reset at cycle %0d", name, reset_cycle);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d errors", name, errors);
-    end
+    tally.judge(name, errors == 0, $sformatf("idle after reset at cycle %0d", reset_cycle),
+                $sformatf("%0d errors", errors));
     run_case({name, " rerun"}, 1);
   endtask
 
   initial begin
     void'($urandom(SEED));
-    passed = 0;
-    failed = 0;
     covered_two_peaks = 0;
     covered_no_peak_frames = 0;
     covered_clamped = 0;
@@ -582,9 +554,7 @@ module tb_freq;
     bmap_valid = '0;
     bmap_request = '0;
 
-    rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(5);
 
     // Stripes of periods 5, 10 and 15 at every bin
     $display("stripes at every bin");
@@ -686,9 +656,13 @@ module tb_freq;
       $display("  bin %0d: %0d cycles per block, %0d conflict cycles", bin,
                pass2_cycles / MAX_BLOCKS, conflict_cycles);
       if (pass2_cycles > PASS2_BUDGET || fill_in_cycles > FILL_IN_BUDGET) begin
-        failed++;
-        $display("FAIL budget bin %0d: pass 2 %0d of %0d, fill-in %0d of %0d", bin, pass2_cycles,
-                 PASS2_BUDGET, fill_in_cycles, FILL_IN_BUDGET);
+        tally.judge($sformatf("budget bin %0d", bin), 1'b0, "", $sformatf(
+                    "pass 2 %0d of %0d, fill-in %0d of %0d",
+                    pass2_cycles,
+                    PASS2_BUDGET,
+                    fill_in_cycles,
+                    FILL_IN_BUDGET
+                    ));
       end
     end
 
@@ -710,20 +684,13 @@ module tb_freq;
     end
     $display("coverage: %0d blocks given the default bin", covered_filled[FILLED_DEFAULT]);
     $display("coverage: %0d samples clamped to the frame edge", covered_clamped);
-    if (covered_two_peaks == 0 || covered_no_peak_frames == 0 || covered_filled[1] == 0 ||
-        covered_filled[2] == 0 || covered_filled[3] == 0 || covered_filled[FILLED_DEFAULT] == 0 ||
-        covered_clamped == 0 || bins_missing != 0) begin
-      failed++;
-      $display("FAIL coverage: a case missed its purpose");
-    end else begin
-      passed++;
-      $display("PASS coverage");
-    end
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "frequency test failed");
-    end
-    $finish;
+    tally.judge("coverage",
+                !(covered_two_peaks == 0 || covered_no_peak_frames == 0 ||
+                              covered_filled[1] == 0 || covered_filled[2] == 0 ||
+                              covered_filled[3] == 0 || covered_filled[FILLED_DEFAULT] == 0 ||
+                              covered_clamped == 0 || bins_missing != 0),
+                "", "a case missed its purpose");
+    tally.finish();
   end
 
 endmodule

@@ -14,3 +14,4 @@ rtl/ngb_gabor_tree.sv
 rtl/ngb_gabor.sv
 dv/unit/gabor/gabor_ref.c
 dv/unit/common/ngb_kernel_ref.c
+-f dv/unit/common/files.f

@@ -2,6 +2,7 @@
 
 module tb_gabor;
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
 
   import "DPI-C" function void ref_reset(
     input int width,
@@ -88,8 +89,10 @@ module tb_gabor;
   logic clk;
   logic rst_n;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   // Control
   logic                                                        start;
@@ -500,8 +503,7 @@ module tb_gabor;
     end
   end
 
-  int passed;
-  int failed;
+  ngb_unit_tally tally = new("gabor");
   int tile_errors;
 
   // Write all kernel words through the load port
@@ -831,13 +833,7 @@ module tb_gabor;
       $display("  %s: enable ratio above %0d%%", job.name, TREE_TARGET_PERCENT);
       ok = 1'b0;
     end
-    if (ok) begin
-      passed++;
-      $display("PASS %s", job.name);
-    end else begin
-      failed++;
-      $display("FAIL %s", job.name);
-    end
+    tally.judge(job.name, ok);
   endtask
 
   // Abort or reset a job midway and check busy falls. With wait_overlap the
@@ -877,9 +873,9 @@ module tb_gabor;
                job.name, what, prenorm_busy_at_stop ? "busy" : "done", overlap_writes);
     end
     if (use_reset) begin
-      rst_n <= 1'b0;
+      u_clock.assert_reset();
       repeat (3) @(posedge clk);
-      rst_n <= 1'b1;
+      u_clock.release_reset();
     end else begin
       abort <= 1'b1;
       @(posedge clk);
@@ -892,16 +888,17 @@ module tb_gabor;
     end
     counting <= 1'b0;
     repeat (4) @(posedge clk);
-    if (idle_cycles <= ABORT_IDLE_CYCLES && !busy && !pixel_valid && !next_valid &&
-        !gabor_write_valid && write_errors == 0 && order_errors == 0 &&
-        (!wait_overlap || (overlap_writes != 0 && prenorm_busy_at_stop))) begin
-      passed++;
-      $display("PASS %s: busy low %0d cycles after %s", job.name, idle_cycles + 1, what);
-    end else begin
-      failed++;
-      $display("FAIL %s: busy high %0d cycles after %s, %0d write-back errors, %0d order errors",
-               job.name, idle_cycles + 1, what, write_errors, order_errors);
-    end
+    tally.judge(job.name,
+                idle_cycles <= ABORT_IDLE_CYCLES && !busy && !pixel_valid &&
+                !next_valid && !gabor_write_valid && write_errors == 0 && order_errors == 0 &&
+                (!wait_overlap || (overlap_writes != 0 && prenorm_busy_at_stop)),
+                $sformatf("busy low %0d cycles after %s", idle_cycles + 1, what), $sformatf(
+                "busy high %0d cycles after %s, %0d write-back errors, %0d order errors",
+                idle_cycles + 1,
+                what,
+                write_errors,
+                order_errors
+                ));
     // Reload the kernels, since reset clears the active tag
     if (use_reset) load_kernels();
   endtask
@@ -927,11 +924,29 @@ module tb_gabor;
     return job;
   endfunction
 
+  // Job at full rate, credits and block-map grants at once, with strip timing checked
+  function automatic job_t make_fast_job(string name, int width, int height, mask_e mask);
+    job_t job;
+    job               = make_job(name, width, height, mask);
+    job.credits       = CREDITS_FAST;
+    job.grant_percent = 100;
+    job.check_timing  = 1'b1;
+    return job;
+  endfunction
+
+  // Full-size fast job on ridges that must overlap write-backs with the strips
+  function automatic job_t make_ridge_job(string name, mask_e mask);
+    job_t job;
+    job               = make_fast_job(name, MAX_FRAME_WIDTH, MAX_FRAME_HEIGHT, mask);
+    job.ridges        = 1'b1;
+    job.check_overlap = 1'b1;
+    job.output_shift  = 6;
+    return job;
+  endfunction
+
   initial begin
     job_t job;
     void'($urandom(SEED));
-    passed              = 0;
-    failed              = 0;
     cycle               = 0;
     start               = 1'b0;
     abort               = 1'b0;
@@ -948,9 +963,7 @@ module tb_gabor;
     counting            = 1'b0;
     job_config          = '0;
 
-    rst_n               = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    u_clock.reset(4);
     @(posedge clk);
 
     $display("loading random kernels");
@@ -958,27 +971,18 @@ module tb_gabor;
     load_kernels();
 
     // Frame corners, all foreground
-    job = make_job("corners_64x64", 64, 64, MASK_ALL);
-    job.credits = CREDITS_FAST;
-    job.grant_percent = 100;
-    job.check_timing = 1'b1;
+    job = make_fast_job("corners_64x64", 64, 64, MASK_ALL);
     job.check_overlap = 1'b1;
     run_job(job);
 
     // First and last block rows meet the overlap
-    job = make_job("corners_80x80", 80, 80, MASK_ALL);
-    job.credits = CREDITS_FAST;
-    job.grant_percent = 100;
-    job.check_timing = 1'b1;
+    job = make_fast_job("corners_80x80", 80, 80, MASK_ALL);
     job.check_overlap = 1'b1;
     run_job(job);
     job = make_job("tall_64x400", 64, 400, MASK_ALL);
     job.check_overlap = 1'b1;
     run_job(job);
-    job = make_job("wide_256x64", 256, 64, MASK_ALL);
-    job.credits = CREDITS_FAST;
-    job.grant_percent = 100;
-    job.check_timing = 1'b1;
+    job = make_fast_job("wide_256x64", 256, 64, MASK_ALL);
     job.check_overlap = 1'b1;
     run_job(job);
 
@@ -1008,10 +1012,7 @@ module tb_gabor;
     job = make_job("bands_128x160", 128, 160, MASK_BANDS);
     job.check_overlap = 1'b1;
     run_job(job);
-    job = make_job("background_64x64", 64, 64, MASK_NONE);
-    job.check_timing = 1'b1;
-    job.credits = CREDITS_FAST;
-    job.grant_percent = 100;
+    job = make_fast_job("background_64x64", 64, 64, MASK_NONE);
     run_job(job);
 
     // Credit starvation
@@ -1060,39 +1061,17 @@ module tb_gabor;
     $display("loading %s", KERNEL_FILE);
     file_kernels();
     load_kernels();
-    job = make_job("budget_256x400", 256, 400, MASK_ALL);
-    job.ridges = 1'b1;
-    job.credits = CREDITS_FAST;
-    job.grant_percent = 100;
-    job.check_timing = 1'b1;
+    job = make_ridge_job("budget_256x400", MASK_ALL);
     job.check_budget = 1'b1;
-    job.check_overlap = 1'b1;
-    job.output_shift = 6;
     run_job(job);
-    job = make_job("partial_256x400", 256, 400, MASK_PARTIAL);
-    job.ridges = 1'b1;
-    job.credits = CREDITS_FAST;
-    job.grant_percent = 100;
-    job.check_timing = 1'b1;
+    job = make_ridge_job("partial_256x400", MASK_PARTIAL);
     job.check_ratio = 1'b1;
-    job.check_overlap = 1'b1;
-    job.output_shift = 6;
     run_job(job);
-    job = make_job("split_256x400", 256, 400, MASK_SPLIT);
-    job.ridges = 1'b1;
-    job.credits = CREDITS_FAST;
-    job.grant_percent = 100;
-    job.check_timing = 1'b1;
+    job = make_ridge_job("split_256x400", MASK_SPLIT);
     job.check_ratio = 1'b1;
-    job.check_overlap = 1'b1;
-    job.output_shift = 6;
     run_job(job);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "gabor test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

@@ -18,6 +18,7 @@ module tb_grad;
 
   // Expected values from the project's C model
   import ngb_model_dpi_pkg::*;
+  import ngb_unit_pkg::*;
 
   logic clk;
   logic rst_n;
@@ -33,8 +34,10 @@ module tb_grad;
   block_sums_t sums;
   logic sums_ready;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_grad u_dut (
       .i_clk         (clk),
@@ -63,10 +66,9 @@ module tb_grad;
   bit slow_ready;
 
   int cycle;
-  int errors;
+  ngb_unit_errors errors = new();
   int blocks_seen;
-  int passed;
-  int failed;
+  ngb_unit_tally tally = new("grad");
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -96,20 +98,13 @@ module tb_grad;
     end
   end
 
-  task automatic report(input string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("  error cycle %0d: %s", cycle, what);
-    end
-  endtask
-
   // Check each block's sums in raster order
   always @(posedge clk) begin
     if (rst_n && sums_valid && sums_ready) begin
       longint expected[5];
       longint seen[5];
       if (blocks_seen >= block_count) begin
-        report("sums beyond the last block");
+        errors.add_at(longint'(cycle), "sums beyond the last block");
       end else begin
         seen[0] = longint'(sums.gxx);
         seen[1] = longint'(sums.gyy);
@@ -119,8 +114,9 @@ module tb_grad;
         for (int k = 0; k < 5; k++) begin
           expected[k] = expected_sums[blocks_seen][k];
           if (seen[k] != expected[k]) begin
-            report($sformatf(
-                   "block %0d sum %0d is %0d expected %0d", blocks_seen, k, seen[k], expected[k]));
+            errors.add_at(
+                longint'(cycle), $sformatf(
+                "block %0d sum %0d is %0d expected %0d", blocks_seen, k, seen[k], expected[k]));
           end
         end
       end
@@ -167,11 +163,11 @@ module tb_grad;
                            input frame_e pattern, input bit ready_random, input bit check_budget);
     int start_cycle;
     int cycles;
-    frame_width = width;
+    frame_width  = width;
     frame_height = height;
-    block_count = (width / 16) * (height / 16);
+    block_count  = (width / 16) * (height / 16);
     random_ready = ready_random;
-    errors = 0;
+    errors.clear();
     blocks_seen = 0;
     make_frame(pattern);
     job_config = '0;
@@ -185,34 +181,30 @@ module tb_grad;
     while (busy && cycle - start_cycle < WATCHDOG_CYCLES) @(negedge clk);
     cycles = cycle - start_cycle;
     if (busy) begin
-      report("watchdog expired");
+      errors.add_at(longint'(cycle), "watchdog expired");
     end
     if (blocks_seen != block_count) begin
-      report($sformatf("%0d blocks for %0d", blocks_seen, block_count));
+      errors.add_at(longint'(cycle), $sformatf("%0d blocks for %0d", blocks_seen, block_count));
     end
     if (check_budget && cycles > width * height / 4 + PASS1_MARGIN) begin
-      report($sformatf(
-             "%0d cycles over the budget of %0d", cycles, width * height / 4 + PASS1_MARGIN));
+      errors.add_at(longint'(cycle), $sformatf(
+                    "%0d cycles over the budget of %0d", cycles, width * height / 4 + PASS1_MARGIN
+                    ));
     end
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s: %0dx%0d, %0d cycles (W*H/4 = %0d)", name, width, height, cycles,
-               width * height / 4);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d errors", name, errors);
-    end
+    tally.judge(name, errors.count == 0, $sformatf(
+                "%0dx%0d, %0d cycles (W*H/4 = %0d)", width, height, cycles, width * height / 4),
+                $sformatf("%0d errors", errors.count));
   endtask
 
   // Abort in mid-frame and check that the unit goes idle
   task automatic run_abort();
     int abort_errors;
     abort_errors = 0;
-    frame_width = 64;
+    frame_width  = 64;
     frame_height = 64;
-    block_count = 16;
+    block_count  = 16;
     random_ready = 1'b0;
-    errors = 0;
+    errors.clear();
     blocks_seen = 0;
     make_frame(FRAME_RANDOM);
     job_config.width  = SIZE_WIDTH'(64);
@@ -232,19 +224,12 @@ module tb_grad;
       end
       @(negedge clk);
     end
-    if (abort_errors == 0 && errors == 0) begin
-      passed++;
-      $display("PASS abort: idle within 2 cycles");
-    end else begin
-      failed++;
-      $display("FAIL abort: %0d cycles not idle, %0d errors", abort_errors, errors);
-    end
+    tally.judge("abort", abort_errors == 0 && errors.count == 0, "idle within 2 cycles", $sformatf(
+                "%0d cycles not idle, %0d errors", abort_errors, errors.count));
   endtask
 
   initial begin
     void'($urandom(SEED));
-    passed = 0;
-    failed = 0;
     cycle = 0;
     start = 1'b0;
     abort = 1'b0;
@@ -255,9 +240,7 @@ module tb_grad;
     random_ready = 1'b0;
     slow_ready = 1'b0;
 
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(4);
 
     $display("grad: frames");
     run_frame("random 64x64", 64, 64, FRAME_RANDOM, 1'b0, 1'b1);
@@ -282,11 +265,7 @@ module tb_grad;
     run_frame("random 256x400", 256, 400, FRAME_RANDOM, 1'b0, 1'b1);
     run_frame("checker 256x400", 256, 400, FRAME_CHECKER, 1'b0, 1'b1);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "grad test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

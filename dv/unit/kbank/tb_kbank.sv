@@ -2,6 +2,7 @@
 
 module tb_kbank;
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
 
   import "DPI-C" function void ref_set_kernel_lane(
     input int word,
@@ -28,8 +29,10 @@ module tb_kbank;
   logic clk;
   logic rst_n;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   logic start;
   logic load_valid;
@@ -82,16 +85,10 @@ module tb_kbank;
     end
   end
 
-  int passed;
-  int failed;
+  ngb_unit_tally tally = new("kbank");
 
   task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %s", what);
-    end
+    tally.judge(what, ok);
   endtask
 
   // Write one word through the load port
@@ -157,15 +154,13 @@ module tb_kbank;
       @(negedge clk);
       cycles++;
       if (coefficients != coefficients_before) begin
-        $display("  active file changed during a load");
-        failed++;
+        tally.judge("load", 1'b0, "", "active file changed during a load");
       end
     end
     repeat ($urandom_range(3)) @(negedge clk);
     advance = 1'b1;
     if (coefficients != coefficients_before) begin
-      $display("  active file changed before the advance cycle ended");
-      failed++;
+      tally.judge("advance", 1'b0, "", "active file changed before the advance cycle ended");
     end
     @(negedge clk);
     advance = 1'b0;
@@ -198,8 +193,6 @@ module tb_kbank;
     int errors;
     int worst;
     void'($urandom(SEED));
-    passed              = 0;
-    failed              = 0;
     ram_reads           = 0;
     start               = 1'b0;
     load_valid          = 1'b0;
@@ -215,10 +208,7 @@ module tb_kbank;
     next_transform      = '0;
     advance             = 1'b0;
 
-    rst_n               = 1'b0;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(4);
 
     $display("loading random kernels");
     load_random_kernels();
@@ -346,11 +336,7 @@ module tb_kbank;
     end
     check(errors == 0, "coefficients after window writes");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "kbank test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

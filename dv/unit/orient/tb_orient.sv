@@ -20,6 +20,7 @@ module tb_orient;
 
   // Expected values from the project's C model
   import ngb_model_dpi_pkg::*;
+  import ngb_unit_pkg::*;
 
   logic clk;
   logic rst_n;
@@ -37,8 +38,10 @@ module tb_orient;
   bmap_request_t bmap_request;
   logic bmap_grant;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_orient u_dut (
       .i_clk            (clk),
@@ -107,15 +110,14 @@ module tb_orient;
 
   // Job observations
   int cycle;
-  int errors;
+  ngb_unit_errors errors = new();
   int coherence_seen;
   int writes_seen;
   int write_count[MAX_BLOCKS];
   int last_accept_cycle;
   int last_write_cycle;
   int field_write_gap_max;
-  int passed;
-  int failed;
+  ngb_unit_tally tally = new("orient");
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -125,24 +127,18 @@ module tb_orient;
     bmap_grant      <= random_grant ? 1'(bmap_valid && $urandom_range(2) == 0) : bmap_valid;
   end
 
-  task automatic report(input string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("  error cycle %0d: %s", cycle, what);
-    end
-  endtask
-
   // Check coherences in raster order
   always @(posedge clk) begin
     if (rst_n && coherence_valid && coherence_ready) begin
       int expected;
       if (coherence_seen >= block_count) begin
-        report("coherence beyond the last block");
+        errors.add_at(longint'(cycle), "coherence beyond the last block");
       end else begin
         expected = expected_coherence[coherence_seen];
         if (int'(coherence) != expected) begin
-          report($sformatf(
-                 "block %0d coherence %0d expected %0d", coherence_seen, coherence, expected));
+          errors.add_at(longint'(cycle), $sformatf(
+                        "block %0d coherence %0d expected %0d", coherence_seen, coherence, expected
+                        ));
         end
       end
       coherence_seen++;
@@ -157,27 +153,27 @@ module tb_orient;
       int coherence_expected;
       b = int'(bmap_request.address);
       if (b >= block_count) begin
-        report($sformatf("write to block %0d of %0d", b, block_count));
+        errors.add_at(longint'(cycle), $sformatf("write to block %0d of %0d", b, block_count));
       end else begin
         bin_expected = expected_bin[b];
         coherence_expected = expected_coherence[b];
         write_count[b]++;
         if (!bmap_request.write || bmap_request.write_mask != 32'h0000_FF0F) begin
-          report(
-              $sformatf(
+          errors.add_at(
+              longint'(cycle), $sformatf(
               "block %0d write flag %0d mask %08h", b, bmap_request.write, bmap_request.write_mask
               ));
         end
         if (int'(bmap_request.write_data[3:0]) != bin_expected ||
             int'(bmap_request.write_data[15:8]) != coherence_expected) begin
-          report($sformatf(
-                 "block %0d bin %0d coherence %0d expected %0d and %0d",
-                 b,
-                 bmap_request.write_data[3:0],
-                 bmap_request.write_data[15:8],
-                 bin_expected,
-                 coherence_expected
-                 ));
+          errors.add_at(longint'(cycle), $sformatf(
+                        "block %0d bin %0d coherence %0d expected %0d and %0d",
+                        b,
+                        bmap_request.write_data[3:0],
+                        bmap_request.write_data[15:8],
+                        bin_expected,
+                        coherence_expected
+                        ));
         end
       end
       if (cycle > last_accept_cycle && last_accept_cycle >= 0 && last_write_cycle >= 0 &&
@@ -295,7 +291,7 @@ module tb_orient;
         end
       end
       if (edge_angle == 0) begin
-        report("no vector found beside a bin edge");
+        errors.add_at(longint'(cycle), "no vector found beside a bin edge");
       end
       edge_x = found_x;
       edge_y = found_y;
@@ -387,13 +383,13 @@ module tb_orient;
                          input int edge_side = 1);
     int start_cycle;
     int pass1_end;
-    block_cols = cols;
-    block_rows = rows;
-    block_count = cols * rows;
+    block_cols   = cols;
+    block_rows   = rows;
+    block_count  = cols * rows;
     random_ready = ready_random;
     random_grant = grant_random;
-    paced_sums = paced;
-    errors = 0;
+    paced_sums   = paced;
+    errors.clear();
     coherence_seen = 0;
     writes_seen = 0;
     last_accept_cycle = -1;
@@ -416,7 +412,7 @@ module tb_orient;
       feed_sums(block_count);
       begin
         repeat (WATCHDOG_CYCLES) @(negedge clk);
-        report("watchdog expired");
+        errors.add_at(longint'(cycle), "watchdog expired");
       end
       begin
         while (busy) @(negedge clk);
@@ -426,39 +422,33 @@ module tb_orient;
     pass1_end = last_accept_cycle;
     while (busy && cycle - start_cycle < WATCHDOG_CYCLES) @(negedge clk);
     if (busy) begin
-      report("busy never fell");
+      errors.add_at(longint'(cycle), "busy never fell");
     end
 
     // Check counts
     if (coherence_seen != block_count) begin
-      report($sformatf("%0d coherences for %0d blocks", coherence_seen, block_count));
+      errors.add_at(longint'(cycle), $sformatf(
+                    "%0d coherences for %0d blocks", coherence_seen, block_count));
     end
     for (int b = 0; b < block_count; b++) begin
       if (write_count[b] != 1) begin
-        report($sformatf("block %0d written %0d times", b, write_count[b]));
+        errors.add_at(longint'(cycle), $sformatf("block %0d written %0d times", b, write_count[b]));
       end
     end
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s: %0dx%0d blocks, field phase %0d cycles, field write gap up to %0d cycles",
-               name, cols, rows, cycle - pass1_end, field_write_gap_max);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d errors", name, errors);
-    end
+    tally.judge(name, errors.count == 0, $sformatf(
+                "%0dx%0d blocks, field phase %0d cycles, field write gap up to %0d cycles",
+                cols,
+                rows,
+                cycle - pass1_end,
+                field_write_gap_max
+                ), $sformatf("%0d errors", errors.count));
   endtask
 
   // Check corner cases met by the last job
   task automatic expect_case(input string name, input int which);
     int count;
     count = case_count(which);
-    if (count > 0) begin
-      passed++;
-      $display("PASS case %s: %0d blocks", name, count);
-    end else begin
-      failed++;
-      $display("FAIL case %s: no block", name);
-    end
+    tally.judge({"case ", name}, count > 0, $sformatf("%0d blocks", count), "no block");
   endtask
 
   // Compare the standalone CORDIC on directed and random vectors
@@ -533,20 +523,15 @@ module tb_orient;
         end
       end
     end
-    if (cordic_errors == 0) begin
-      passed++;
-      $display("PASS cordic: %0d vectors", vectors);
-    end else begin
-      failed++;
-      $display("FAIL cordic: %0d of %0d vectors", cordic_errors, vectors);
-    end
+    tally.judge("cordic", cordic_errors == 0, $sformatf("%0d vectors", vectors), $sformatf(
+                "%0d of %0d vectors", cordic_errors, vectors));
   endtask
 
   // Abort in mid-job and check that the unit goes idle
   task automatic run_abort();
     int abort_errors;
     abort_errors = 0;
-    errors = 0;
+    errors.clear();
     coherence_seen = 0;
     for (int b = 0; b < MAX_BLOCKS; b++) begin
       write_count[b] = 0;
@@ -575,19 +560,12 @@ module tb_orient;
       end
       @(negedge clk);
     end
-    if (abort_errors == 0 && errors == 0) begin
-      passed++;
-      $display("PASS abort: idle within 2 cycles");
-    end else begin
-      failed++;
-      $display("FAIL abort: %0d cycles not idle, %0d errors", abort_errors, errors);
-    end
+    tally.judge("abort", abort_errors == 0 && errors.count == 0, "idle within 2 cycles", $sformatf(
+                "%0d cycles not idle, %0d errors", abort_errors, errors.count));
   endtask
 
   initial begin
     void'($urandom(SEED));
-    passed = 0;
-    failed = 0;
     cycle = 0;
     start = 1'b0;
     abort = 1'b0;
@@ -602,9 +580,7 @@ module tb_orient;
     random_ready = 1'b0;
     random_grant = 1'b0;
 
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(4);
 
     $display("orient: CORDIC");
     run_cordic(2000);
@@ -635,11 +611,7 @@ module tb_orient;
     $display("orient: timing at 256x400 with sums every 64 cycles");
     run_job("loop 16x25 paced", 16, 25, FIELD_LOOP, 1'b0, 1'b0, 1'b1);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "orient test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

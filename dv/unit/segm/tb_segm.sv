@@ -18,6 +18,7 @@ module tb_segm;
 
   // Expected values from the project's C model
   import ngb_model_dpi_pkg::*;
+  import ngb_unit_pkg::*;
 
   logic clk;
   logic rst_n;
@@ -35,8 +36,10 @@ module tb_segm;
   bmap_request_t bmap_request;
   logic bmap_grant;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_segm u_dut (
       .i_clk            (clk),
@@ -72,13 +75,12 @@ module tb_segm;
 
   // Observations
   int cycle;
-  int errors;
+  ngb_unit_errors errors = new();
   int value_writes[MAX_BLOCKS];
   int mask_writes[MAX_BLOCKS];
   int value_write_total;
   int last_sums_cycle;
-  int passed;
-  int failed;
+  ngb_unit_tally tally = new("segm");
   int gain_ranges[8];
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -87,48 +89,43 @@ module tb_segm;
     bmap_grant <= random_grant ? 1'(bmap_valid && $urandom_range(2) == 0) : bmap_valid;
   end
 
-  task automatic report(input string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("  error cycle %0d: %s", cycle, what);
-    end
-  endtask
-
   // Check block-map writes
   always @(posedge clk) begin
     if (rst_n && bmap_valid && bmap_grant) begin
       int b;
       b = int'(bmap_request.address);
       if (b >= block_count || !bmap_request.write) begin
-        report($sformatf("write to block %0d of %0d, flag %0d", b, block_count, bmap_request.write
-               ));
+        errors.add_at(longint'(cycle), $sformatf(
+                      "write to block %0d of %0d, flag %0d", b, block_count, bmap_request.write));
       end else if (bmap_request.write_mask == 32'hFFFF_0000) begin
         value_writes[b]++;
         value_write_total++;
         if (int'(bmap_request.write_data[23:16]) != expected_mean[b] ||
             int'(bmap_request.write_data[31:24]) != expected_gain[b]) begin
-          report($sformatf(
-                 "block %0d mean %0d gain %0d expected %0d and %0d",
-                 b,
-                 bmap_request.write_data[23:16],
-                 bmap_request.write_data[31:24],
-                 expected_mean[b],
-                 expected_gain[b]
-                 ));
+          errors.add_at(longint'(cycle), $sformatf(
+                        "block %0d mean %0d gain %0d expected %0d and %0d",
+                        b,
+                        bmap_request.write_data[23:16],
+                        bmap_request.write_data[31:24],
+                        expected_mean[b],
+                        expected_gain[b]
+                        ));
         end
       end else if (bmap_request.write_mask == 32'h0000_0080) begin
         mask_writes[b]++;
         if (value_write_total != block_count) begin
-          report($sformatf("block %0d mask written before every mean and gain", b));
+          errors.add_at(longint'(cycle), $sformatf(
+                        "block %0d mask written before every mean and gain", b));
         end
         if (bmap_request.write_data[7] != final_mask[b][0]) begin
-          report(
-              $sformatf(
+          errors.add_at(
+              longint'(cycle), $sformatf(
               "block %0d foreground %0d expected %0d", b, bmap_request.write_data[7], final_mask[b]
               ));
         end
       end else begin
-        report($sformatf("block %0d mask %08h", b, bmap_request.write_mask));
+        errors.add_at(longint'(cycle), $sformatf("block %0d mask %08h", b, bmap_request.write_mask
+                      ));
       end
     end
   end
@@ -211,12 +208,12 @@ module tb_segm;
     int start_cycle;
     int variance;
     int target;
-    block_cols = cols;
-    block_rows = rows;
-    block_count = cols * rows;
+    block_cols   = cols;
+    block_rows   = rows;
+    block_count  = cols * rows;
     random_grant = grant_random;
-    paced_sums = paced;
-    errors = 0;
+    paced_sums   = paced;
+    errors.clear();
     value_write_total = 0;
     for (int b = 0; b < MAX_BLOCKS; b++) begin
       value_writes[b] = 0;
@@ -271,30 +268,26 @@ module tb_segm;
       feed_blocks(block_count);
       begin
         repeat (WATCHDOG_CYCLES) @(negedge clk);
-        report("watchdog expired");
+        errors.add_at(longint'(cycle), "watchdog expired");
       end
     join_any
     disable fork;
     while (busy && cycle - start_cycle < WATCHDOG_CYCLES) @(negedge clk);
     if (busy) begin
-      report("busy never fell");
+      errors.add_at(longint'(cycle), "busy never fell");
     end
     for (int b = 0; b < block_count; b++) begin
       if (value_writes[b] != 1 || mask_writes[b] != 1) begin
-        report(
-            $sformatf(
+        errors.add_at(
+            longint'(cycle), $sformatf(
             "block %0d has %0d mean writes and %0d mask writes", b, value_writes[b], mask_writes[b]
             ));
       end
     end
-    if (errors == 0) begin
-      passed++;
-      $display("PASS %s: %0dx%0d blocks, %0d cycles after the last sums", name, cols, rows,
-               cycle - last_sums_cycle);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d errors", name, errors);
-    end
+    tally.judge(
+        name, errors.count == 0, $sformatf(
+        "%0dx%0d blocks, %0d cycles after the last sums", cols, rows, cycle - last_sums_cycle),
+        $sformatf("%0d errors", errors.count));
   endtask
 
   // Abort in mid-job and check that the unit goes idle
@@ -316,9 +309,9 @@ module tb_segm;
           32'(job_config.target_deviation)
       ));
     end
-    job_config.width = SIZE_WIDTH'(96);
+    job_config.width  = SIZE_WIDTH'(96);
     job_config.height = SIZE_WIDTH'(80);
-    errors = 0;
+    errors.clear();
     @(negedge clk);
     start = 1'b1;
     @(negedge clk);
@@ -334,19 +327,12 @@ module tb_segm;
       end
       @(negedge clk);
     end
-    if (abort_errors == 0 && errors == 0) begin
-      passed++;
-      $display("PASS abort: idle within 2 cycles");
-    end else begin
-      failed++;
-      $display("FAIL abort: %0d cycles not idle, %0d errors", abort_errors, errors);
-    end
+    tally.judge("abort", abort_errors == 0 && errors.count == 0, "idle within 2 cycles", $sformatf(
+                "%0d cycles not idle, %0d errors", abort_errors, errors.count));
   endtask
 
   initial begin
     void'($urandom(SEED));
-    passed = 0;
-    failed = 0;
     cycle = 0;
     start = 1'b0;
     abort = 1'b0;
@@ -361,9 +347,7 @@ module tb_segm;
       gain_ranges[e] = 0;
     end
 
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(4);
 
     $display("segm: masks and gains");
     run_job("random 4x4", 4, 4, MASK_RANDOM, 1'b1, 1'b0);
@@ -387,17 +371,12 @@ module tb_segm;
     // Every variance scale of the gain must have been met
     for (int e = 0; e < 8; e++) begin
       if (gain_ranges[e] == 0) begin
-        failed++;
-        $display("FAIL gain range %0d never met", e);
+        tally.judge($sformatf("gain range %0d", e), 1'b0, "", "never met");
       end
     end
     $display("  variance ranges met: %p", gain_ranges);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "segm test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

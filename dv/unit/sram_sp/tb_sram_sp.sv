@@ -1,6 +1,7 @@
 // RAM wrapper test
 
 module tb_sram_sp;
+  import ngb_unit_pkg::*;
 
   localparam int SHAPES = 3;
   localparam int MAX_WIDTH = 128;
@@ -15,9 +16,11 @@ module tb_sram_sp;
   int checks[SHAPES];
   int mismatches[SHAPES];
 
-  // Free clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  // Free clock, the RAM has no reset
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n()
+  );
 
   for (genvar shape = 0; shape < SHAPES; shape++) begin : g_shape
     localparam int DEPTH = DEPTHS[shape];
@@ -114,27 +117,17 @@ module tb_sram_sp;
   end
 
   // Report each shape
+  ngb_unit_tally tally = new("RAM wrapper");
+
   initial begin
-    int passed;
-    int failed;
-    passed = 0;
-    failed = 0;
     repeat (CYCLES + 2) @(posedge clk);
     for (int shape = 0; shape < SHAPES; shape++) begin
-      if (mismatches[shape] == 0 && checks[shape] == CYCLES) begin
-        passed++;
-        $display("PASS %0d x %0d: %0d cycles checked", DEPTHS[shape], WIDTHS[shape], checks[shape]);
-      end else begin
-        failed++;
-        $display("FAIL %0d x %0d: %0d mismatches in %0d cycles checked", DEPTHS[shape],
-                 WIDTHS[shape], mismatches[shape], checks[shape]);
-      end
+      tally.judge($sformatf("%0d x %0d", DEPTHS[shape], WIDTHS[shape]),
+                  mismatches[shape] == 0 && checks[shape] == CYCLES, $sformatf(
+                  "%0d cycles checked", checks[shape]), $sformatf(
+                  "%0d mismatches in %0d cycles checked", mismatches[shape], checks[shape]));
     end
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "RAM wrapper test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

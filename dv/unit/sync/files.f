@@ -1,1 +1,2 @@
 rtl/ngb_sync.sv
+-f dv/unit/common/files.f

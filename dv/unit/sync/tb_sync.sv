@@ -1,6 +1,7 @@
 // Synchronizer test
 
 module tb_sync;
+  import ngb_unit_pkg::*;
 
   localparam int WIDTH = 3;
   localparam logic [WIDTH-1:0] RESET_VALUE = 3'b101;
@@ -11,9 +12,8 @@ module tb_sync;
   logic [WIDTH-1:0] data;
   logic [WIDTH-1:0] synced;
   logic [WIDTH-1:0] history[2];
-  int passed;
-  int failed;
-  int mismatches;
+  ngb_unit_tally tally = new("synchronizer");
+  ngb_unit_errors mismatches = new("mismatch", 5);
 
   ngb_sync #(
       .WIDTH      (WIDTH),
@@ -25,38 +25,27 @@ module tb_sync;
       .o_data (synced)
   );
 
-  // Free clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  // Free clock, reset from the start
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   task automatic check(input string what, input logic [WIDTH-1:0] expected);
     if (synced !== expected) begin
-      mismatches++;
-      if (mismatches <= 5) begin
-        $display("  mismatch %s: seen %b expected %b", what, synced, expected);
-      end
+      mismatches.add($sformatf("mismatch %s: seen %b expected %b", what, synced, expected));
     end
   endtask
 
   task automatic finish_step(input string name);
-    if (mismatches == 0) begin
-      passed++;
-      $display("PASS %s", name);
-    end else begin
-      failed++;
-      $display("FAIL %s: %0d mismatches", name, mismatches);
-    end
-    mismatches = 0;
+    tally.judge(name, mismatches.count == 0, "", $sformatf("%0d mismatches", mismatches.count));
+    mismatches.clear();
   endtask
 
   initial begin
-    passed = 0;
-    failed = 0;
-    mismatches = 0;
     data = '0;
 
     // Reset from random state
-    rst_n = 1'b0;
     repeat (2) @(negedge clk);
     check("reset", RESET_VALUE);
     data = ~RESET_VALUE;
@@ -65,7 +54,7 @@ module tb_sync;
     finish_step("reset value");
 
     // Follow random data two cycles late
-    rst_n = 1'b1;
+    u_clock.release_reset();
     history[0] = RESET_VALUE;
     history[1] = RESET_VALUE;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -78,18 +67,14 @@ module tb_sync;
     finish_step("two-cycle latency");
 
     // Reset in mid-traffic
-    rst_n = 1'b0;
+    u_clock.assert_reset();
     @(negedge clk);
     check("reset in traffic", RESET_VALUE);
     @(negedge clk);
     check("reset held", RESET_VALUE);
     finish_step("reset in traffic");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "synchronizer test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule

@@ -2,58 +2,55 @@
 
 module tb_wdma;
   import ngb_pkg::*;
+  import ngb_unit_pkg::*;
+  import ngb_unit_axi_pkg::*;
 
   localparam int SEED = 5;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int STRIP_OVERHEAD = 28;
 
-  logic                               clk;
-  logic                               rst_n;
-  logic                               start;
-  logic                               map_start;
-  logic                               abort;
-  job_config_t                        job_config;
-  logic                               busy;
-  logic                               error_valid;
-  error_report_t                      error_report;
-  logic                               pixel_valid;
-  logic          [   PIXEL_WIDTH-1:0] pixel;
-  logic                               credit_return;
-  logic                               bmap_valid;
-  bmap_request_t                      bmap_request;
-  logic                               bmap_grant;
-  logic                               bmap_read_valid;
-  logic          [  RECORD_WIDTH-1:0] bmap_read_data;
-  logic          [  AXI_ID_WIDTH-1:0] awid;
-  logic          [AXI_ADDR_WIDTH-1:0] awaddr;
-  logic          [ AXI_LEN_WIDTH-1:0] awlen;
-  logic          [               2:0] awsize;
-  logic          [               1:0] awburst;
-  logic          [               3:0] awcache;
-  logic          [               2:0] awprot;
-  logic                               awvalid;
-  logic                               awready;
-  logic          [AXI_DATA_WIDTH-1:0] wdata;
-  logic          [AXI_STRB_WIDTH-1:0] wstrb;
-  logic                               wlast;
-  logic                               wvalid;
-  logic                               wready;
-  logic          [               1:0] bresp;
-  logic                               bvalid;
-  logic                               bready;
+  logic                                clk;
+  logic                                rst_n;
+  logic                                start;
+  logic                                map_start;
+  logic                                abort;
+  job_config_t                         job_config;
+  logic                                busy;
+  logic                                error_valid;
+  error_report_t                       error_report;
+  logic                                pixel_valid;
+  logic           [   PIXEL_WIDTH-1:0] pixel;
+  logic                                credit_return;
+  logic                                bmap_valid;
+  bmap_request_t                       bmap_request;
+  logic                                bmap_grant;
+  logic                                bmap_read_valid;
+  logic           [  RECORD_WIDTH-1:0] bmap_read_data;
+  logic           [  AXI_ID_WIDTH-1:0] awid;
+  logic           [AXI_ADDR_WIDTH-1:0] awaddr;
+  logic           [ AXI_LEN_WIDTH-1:0] awlen;
+  logic           [               2:0] awsize;
+  logic           [               1:0] awburst;
+  logic           [               3:0] awcache;
+  logic           [               2:0] awprot;
+  logic                                awvalid;
+  logic                                awready;
+  logic           [AXI_DATA_WIDTH-1:0] wdata;
+  logic           [AXI_STRB_WIDTH-1:0] wstrb;
+  logic                                wlast;
+  logic                                wvalid;
+  logic                                wready;
+  logic           [               1:0] bresp;
+  logic                                bvalid;
+  logic                                bready;
 
   // Shared random source, repeatable for one seed
-  int unsigned                        random_state;
+  ngb_unit_random                      random_source;
 
-  function automatic int unsigned random_range(input int unsigned high, input int unsigned low);
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return low + random_state % (high - low + 1);
-  endfunction
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ngb_unit_clock u_clock (
+      .o_clk  (clk),
+      .o_rst_n(rst_n)
+  );
 
   ngb_wdma u_dut (
       .i_clk            (clk),
@@ -101,14 +98,7 @@ module tb_wdma;
   logic [AXI_ADDR_WIDTH-1:0] map_base;
   int job_number;
   longint unsigned cycle;
-  int unsigned checker_errors;
-
-  task automatic checker_error(input string message);
-    checker_errors++;
-    if (checker_errors <= 12) begin
-      $display("  error at cycle %0d: %s", cycle, message);
-    end
-  endtask
+  ngb_unit_errors checker_errors = new("error", 12);
 
   // Expected image byte and map record
   function automatic logic [7:0] image_byte(input int row, input int col);
@@ -155,14 +145,15 @@ module tb_wdma;
       if (credit_return) begin
         credit += CREDIT_RETURN_BYTES;
         credit_pulses++;
-        if (credit > IMAGE_BUFFER_BYTES) checker_error("credit above the buffer size");
+        if (credit > IMAGE_BUFFER_BYTES)
+          checker_errors.add_at(cycle, "credit above the buffer size");
       end
       // Issue a column every other cycle of the strip, if credit allows
       if (filter_running && columns_issued < width * height / 2) begin
         logic issue_slot;
         issue_slot = (strip_phase < 2 * width) && (strip_phase % 2 == 0);
         if (pacing_random_percent != 0) begin
-          issue_slot &= (random_range(99, 0) < pacing_random_percent);
+          issue_slot &= (random_source.range(99, 0) < pacing_random_percent);
         end
         if (issue_slot || (strip_phase < 2 * width && strip_phase % 2 == 1)) begin
           if (strip_phase % 2 == 1) begin
@@ -209,13 +200,13 @@ module tb_wdma;
   assign bmap_grant = bmap_valid && grant_enable;
 
   always @(posedge clk) begin
-    grant_enable <= (random_range(99, 0) < grant_percent);
+    grant_enable <= (random_source.range(99, 0) < grant_percent);
     bmap_read_valid <= 1'b0;
     if (rst_n && bmap_valid && bmap_grant) begin
-      if (bmap_request.write) checker_error("map request is a write");
+      if (bmap_request.write) checker_errors.add_at(cycle, "map request is a write");
       if (int'(bmap_request.address) != map_requests) begin
-        checker_error($sformatf("map request %0d expected %0d", bmap_request.address, map_requests
-                      ));
+        checker_errors.add_at(cycle, $sformatf(
+                              "map request %0d expected %0d", bmap_request.address, map_requests));
       end
       map_requests++;
       bmap_read_valid <= 1'b1;
@@ -256,9 +247,7 @@ module tb_wdma;
   int stall_cycles_left;
   int stall_count;
   logic stop_seen;
-  logic awvalid_q;
-  logic [AXI_ADDR_WIDTH-1:0] awaddr_q;
-  logic [AXI_LEN_WIDTH-1:0] awlen_q;
+  ngb_unit_axi_hold aw_hold = new("AW");
   logic wvalid_q;
   beat_t wbeat_q;
   logic awvalid_seen;
@@ -278,17 +267,19 @@ module tb_wdma;
     offset = int'(address - image_base);
     last_byte = offset + beats * 8 - 1;
     if (offset >= 0 && last_byte < width * height) begin
-      if (offset / width != last_byte / width) checker_error("image burst crosses a row end");
+      if (offset / width != last_byte / width)
+        checker_errors.add_at(cycle, "image burst crosses a row end");
       if (output_index(last_byte / width, last_byte % width) >= bytes_emitted) begin
-        checker_error($sformatf("address %h issued before its data", address));
+        checker_errors.add_at(cycle, $sformatf("address %h issued before its data", address));
       end
     end else begin
       offset = int'(address - map_base);
       last_byte = offset + beats * 8 - 1;
       if (offset < 0 || offset >= records * 4) begin
-        checker_error($sformatf("burst at %h outside image and map", address));
+        checker_errors.add_at(cycle, $sformatf("burst at %h outside image and map", address));
       end else if (last_byte / 4 >= map_requests + 1 && last_byte / 4 < records) begin
-        checker_error($sformatf("map address %h issued before its records", address));
+        checker_errors.add_at(cycle, $sformatf("map address %h issued before its records", address
+                              ));
       end
     end
   endtask
@@ -303,13 +294,13 @@ module tb_wdma;
           logic [7:0] expected;
           expected = image_byte(offset / width, offset % width);
           if (image_written[offset] != 0) begin
-            checker_error($sformatf("image byte %0d written twice", offset));
+            checker_errors.add_at(cycle, $sformatf("image byte %0d written twice", offset));
           end
           image_written[offset]++;
           if (beat.data[8*lane+:8] != expected) begin
-            checker_error($sformatf(
-                          "image byte %0d is %h expected %h", offset, beat.data[8*lane+:8], expected
-                          ));
+            checker_errors.add_at(
+                cycle, $sformatf(
+                "image byte %0d is %h expected %h", offset, beat.data[8*lane+:8], expected));
           end
         end else begin
           offset = int'(address + 32'(lane) - map_base);
@@ -317,20 +308,20 @@ module tb_wdma;
             logic [31:0] expected_record;
             expected_record = map_record(offset / 4);
             if (map_written[offset] != 0) begin
-              checker_error($sformatf("map byte %0d written twice", offset));
+              checker_errors.add_at(cycle, $sformatf("map byte %0d written twice", offset));
             end
             map_written[offset]++;
             if (beat.data[8*lane+:8] != expected_record[8*(offset%4)+:8]) begin
-              checker_error($sformatf(
-                            "map byte %0d is %h expected %h",
-                            offset,
-                            beat.data[8*lane+:8],
-                            expected_record[8*(offset%4)+:8]
-                            ));
+              checker_errors.add_at(cycle, $sformatf(
+                                    "map byte %0d is %h expected %h",
+                                    offset,
+                                    beat.data[8*lane+:8],
+                                    expected_record[8*(offset%4)+:8]
+                                    ));
             end
           end else begin
-            checker_error($sformatf("byte written outside image and map at %h", address + 32'(lane)
-                          ));
+            checker_errors.add_at(cycle, $sformatf(
+                                  "byte written outside image and map at %h", address + 32'(lane)));
           end
         end
       end
@@ -340,24 +331,19 @@ module tb_wdma;
   always @(posedge clk) begin
     if (!rst_n) begin
       awready <= 1'b0;
-      wready <= 1'b0;
-      bvalid <= 1'b0;
-      awvalid_q <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      aw_hold.clear();
       wvalid_q <= 1'b0;
       awvalid_seen <= 1'b0;
       stall_cycles_left = 0;
     end else begin
       // Check channel stability
-      if (awvalid_q && (!awvalid || awaddr != awaddr_q || awlen != awlen_q)) begin
-        checker_error("AW changed before AWREADY");
-      end
+      aw_hold.check(checker_errors, cycle, awvalid, awready, awaddr, awlen);
       if (wvalid_q && (!wvalid || wdata != wbeat_q.data || wstrb != wbeat_q.strobe ||
                        wlast != wbeat_q.last)) begin
-        checker_error("W changed before WREADY");
+        checker_errors.add_at(cycle, "W changed before WREADY");
       end
-      awvalid_q <= awvalid && !awready;
-      awaddr_q <= awaddr;
-      awlen_q <= awlen;
       wvalid_q <= wvalid && !wready;
       wbeat_q.data <= wdata;
       wbeat_q.strobe <= wstrb;
@@ -377,13 +363,8 @@ module tb_wdma;
         burst_t burst;
         aw_count++;
         if (stop_seen) aw_after_stop++;
-        if (awlen > 15) checker_error("AWLEN above 15");
-        if (awsize != 3'd3 || awburst != 2'b01 || awcache != 4'b0011 || awprot != 3'd0 ||
-            awid != '0) begin
-          checker_error("AW attributes");
-        end
-        if (awaddr[2:0] != 0) checker_error("AWADDR not aligned");
-        if ((32'(awaddr[11:0]) + (32'(awlen) + 1) * 8) > 4096) checker_error("burst crosses 4 KB");
+        check_axi_address(checker_errors, cycle, "AW", awaddr, awlen, awsize, awburst, awcache,
+                          awprot, awid);
         burst.address = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.beat = 0;
@@ -398,7 +379,7 @@ module tb_wdma;
         address_queue.push_back(burst);
         outstanding++;
         if (outstanding > max_outstanding_seen) max_outstanding_seen = outstanding;
-        if (outstanding > 4) checker_error("more than 4 bursts outstanding");
+        if (outstanding > 4) checker_errors.add_at(cycle, "more than 4 bursts outstanding");
       end
       // Take a data beat
       if (wvalid && wready) begin
@@ -417,27 +398,29 @@ module tb_wdma;
         beat_address = address_queue[0].address + 32'(address_queue[0].beat) * 8;
         is_last = (address_queue[0].beat == address_queue[0].beats - 1);
         if (beat.last != is_last)
-          checker_error($sformatf("WLAST wrong in burst at %h", address_queue[0].address));
+          checker_errors.add_at(cycle, $sformatf(
+                                "WLAST wrong in burst at %h", address_queue[0].address));
         if (beat.strobe != 8'hFF && !(beat.strobe == 8'h0F && records % 2 == 1 &&
                                       beat_address == map_base + 32'(records / 2) * 8)) begin
-          checker_error($sformatf("strobe %h at %h", beat.strobe, beat_address));
+          checker_errors.add_at(cycle, $sformatf("strobe %h at %h", beat.strobe, beat_address));
         end
         if (beat_address == map_base + 32'(records / 2) * 8 && records % 2 == 1 &&
             beat.strobe != 8'h0F) begin
-          checker_error("last map beat of an odd count not strobed 0x0F");
+          checker_errors.add_at(cycle, "last map beat of an odd count not strobed 0x0F");
         end
         write_beat(beat_address, beat);
         address_queue[0].beat++;
         if (is_last) begin
           burst_t done;
           done = address_queue.pop_front();
-          done.ready_cycle = cycle + 64'(random_range(max_response_latency, min_response_latency));
+          done.ready_cycle = cycle +
+              64'(random_source.range(max_response_latency, min_response_latency));
           response_queue.push_back(done);
         end
       end
       // Long stalls of address and data channels
-      if (stall_cycles_left == 0 && random_range(999, 0) < stall_percent_per_mille) begin
-        stall_cycles_left = random_range(800, 100);
+      if (stall_cycles_left == 0 && random_source.range(999, 0) < stall_percent_per_mille) begin
+        stall_cycles_left = random_source.range(800, 100);
         stall_count++;
       end
       if (stall_cycles_left != 0) begin
@@ -445,8 +428,8 @@ module tb_wdma;
         awready <= 1'b0;
         wready  <= 1'b0;
       end else begin
-        awready <= (random_range(99, 0) < awready_percent);
-        wready  <= (random_range(99, 0) < wready_percent);
+        awready <= (random_source.range(99, 0) < awready_percent);
+        wready  <= (random_source.range(99, 0) < wready_percent);
       end
       // Respond in order, the taken response is already removed
       if (!(bvalid && !bready)) begin
@@ -473,8 +456,7 @@ module tb_wdma;
     end
   end
 
-  int passed;
-  int failed;
+  ngb_unit_tally tally = new("wdma");
 
   task automatic set_slave(input int unsigned aw_percent, input int unsigned w_percent,
                            input int unsigned stall_per_mille, input int unsigned latency_low,
@@ -488,7 +470,7 @@ module tb_wdma;
 
   task automatic clear_state();
     job_number++;
-    checker_errors = 0;
+    checker_errors.clear();
     reports.delete();
     failed_bursts.delete();
     error_address.delete();
@@ -574,13 +556,8 @@ module tb_wdma;
   endfunction
 
   task automatic judge(input string name, input logic ok, input string detail);
-    if (ok && checker_errors == 0) begin
-      passed++;
-      $display("PASS %s: %s", name, detail);
-    end else begin
-      failed++;
-      $display("FAIL %s: %s (%0d checker errors)", name, detail, checker_errors);
-    end
+    tally.judge(name, ok && checker_errors.count == 0, detail, $sformatf(
+                "%s (%0d checker errors)", detail, checker_errors.count));
   endtask
 
   // Write a whole image and map and check every byte
@@ -685,13 +662,7 @@ module tb_wdma;
   int unsigned failing_strip[$];
 
   initial begin
-    // Take the seed from the simulator seed option when given
-    if (!$value$plusargs("verilator+seed+%d", random_state) || random_state == 0) begin
-      random_state = SEED;
-    end
-    $display("Seed %0d", random_state);
-    passed = 0;
-    failed = 0;
+    random_source = new(SEED);
     cycle = 0;
     job_number = 0;
     start = 1'b0;
@@ -705,10 +676,7 @@ module tb_wdma;
     set_slave(100, 100, 0, 2, 2);
     clear_state();
 
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.reset(5);
     repeat (2) @(negedge clk);
 
     $display("Throughput with an always-ready slave");
@@ -758,11 +726,7 @@ module tb_wdma;
     set_slave(100, 100, 0, 2, 2);
     test_job("job_after_abort", 64, 80, 32'h0600_0FF0, 32'h0600_4000, 0);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "wdma unit test failed");
-    end
-    $finish;
+    tally.finish();
   end
 
 endmodule
