@@ -316,8 +316,9 @@ module tb_fill_axi;
         if (32'(kernel_write_address) >= KSRAM_DEPTH) begin
           write_errors.add_at(cycle, "kernel write outside");
         end else begin
-          if (kernel_written[kernel_write_address])
+          if (kernel_written[kernel_write_address]) begin
             write_errors.add_at(cycle, "kernel word written twice");
+          end
           if (kernel_write_data != expected) begin
             write_errors.add_at(cycle, $sformatf(
                                 "kernel word %0d data %h expected %h",

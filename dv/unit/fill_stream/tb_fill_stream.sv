@@ -143,8 +143,9 @@ module tb_fill_stream;
             32'(fbuf_write_col_word) * 8 >= 32'(job_config.width)) begin
           protocol_errors.add_at(cycle, "write outside the frame");
         end else begin
-          if (written[fbuf_write_row][fbuf_write_col_word])
+          if (written[fbuf_write_row][fbuf_write_col_word]) begin
             protocol_errors.add_at(cycle, "word written twice");
+          end
           written[fbuf_write_row][fbuf_write_col_word] = 1'b1;
           last_write_order = 32'(fbuf_write_row) * 32 + 32'(fbuf_write_col_word);
           if (fbuf_write_data != expected) begin

@@ -145,8 +145,9 @@ module tb_wdma;
       if (credit_return) begin
         credit += CREDIT_RETURN_BYTES;
         credit_pulses++;
-        if (credit > IMAGE_BUFFER_BYTES)
+        if (credit > IMAGE_BUFFER_BYTES) begin
           checker_errors.add_at(cycle, "credit above the buffer size");
+        end
       end
       // Issue a column every other cycle of the strip, if credit allows
       if (filter_running && columns_issued < width * height / 2) begin
@@ -267,8 +268,9 @@ module tb_wdma;
     offset = int'(address - image_base);
     last_byte = offset + beats * 8 - 1;
     if (offset >= 0 && last_byte < width * height) begin
-      if (offset / width != last_byte / width)
+      if (offset / width != last_byte / width) begin
         checker_errors.add_at(cycle, "image burst crosses a row end");
+      end
       if (output_index(last_byte / width, last_byte % width) >= bytes_emitted) begin
         checker_errors.add_at(cycle, $sformatf("address %h issued before its data", address));
       end
@@ -397,9 +399,10 @@ module tb_wdma;
         beat = data_queue.pop_front();
         beat_address = address_queue[0].address + 32'(address_queue[0].beat) * 8;
         is_last = (address_queue[0].beat == address_queue[0].beats - 1);
-        if (beat.last != is_last)
+        if (beat.last != is_last) begin
           checker_errors.add_at(cycle, $sformatf(
                                 "WLAST wrong in burst at %h", address_queue[0].address));
+        end
         if (beat.strobe != 8'hFF && !(beat.strobe == 8'h0F && records % 2 == 1 &&
                                       beat_address == map_base + 32'(records / 2) * 8)) begin
           checker_errors.add_at(cycle, $sformatf("strobe %h at %h", beat.strobe, beat_address));
