@@ -7,7 +7,8 @@ package ngb_unit_axi_pkg;
   localparam int AXI_PAGE_BYTES = 4096;
   localparam int AXI_MAX_LENGTH = 15;
 
-  // Check the fixed attributes, alignment and page of one burst address
+  // Check the fixed attributes, alignment and page of one burst address. The values are
+  // spelled out, not taken from the design's constants, so a wrong constant is caught.
   function automatic void check_axi_address(
       input ngb_unit_errors errors, input longint cycle, input string channel,
       input logic [AXI_ADDR_WIDTH-1:0] address, input logic [AXI_LEN_WIDTH-1:0] length,
@@ -34,8 +35,8 @@ package ngb_unit_axi_pkg;
     logic [AXI_ADDR_WIDTH-1:0] address;
     logic [AXI_LEN_WIDTH-1:0] length;
 
-    function new(input string channel);
-      this.channel = channel;
+    function new(input string channel_name);
+      channel = channel_name;
       waiting = 1'b0;
     endfunction
 

@@ -27,9 +27,9 @@ package ngb_unit_pkg;
     int unsigned limit;
     int unsigned count;
 
-    function new(input string label = "error", input int unsigned limit = 10);
-      this.label = label;
-      this.limit = limit;
+    function new(input string error_label = "error", input int unsigned print_limit = 10);
+      label = error_label;
+      limit = print_limit;
       count = 0;
     endfunction
 
@@ -60,8 +60,8 @@ package ngb_unit_pkg;
     int passed;
     int failed;
 
-    function new(input string unit_name);
-      this.unit_name = unit_name;
+    function new(input string name);
+      unit_name = name;
       passed = 0;
       failed = 0;
     endfunction
