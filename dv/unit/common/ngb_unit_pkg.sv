@@ -1,15 +1,26 @@
 // Unit testbench helpers
 package ngb_unit_pkg;
 
-  // Repeatable random source, seeded by the simulator seed option when given
+  // Repeatable random source, seeded by the simulator seed option when given. Give each
+  // process that draws its own stream, since processes woken by the same edge run in no set
+  // order and would otherwise take each other's numbers.
   class ngb_unit_random;
+    localparam int unsigned STREAM_STEP = 32'h9E37_79B9;
+
     int unsigned state;
 
-    function new(input int unsigned default_seed);
+    function new(input int unsigned default_seed, input int unsigned stream = 0);
       if (!$value$plusargs("verilator+seed+%d", state) || state == 0) begin
         state = default_seed;
       end
-      $display("Seed %0d", state);
+      if (stream == 0) begin
+        $display("Seed %0d", state);
+      end else begin
+        state ^= stream * STREAM_STEP;
+        if (state == 0) begin
+          state = STREAM_STEP;
+        end
+      end
     endfunction
 
     // Draw from low to high with a xorshift step

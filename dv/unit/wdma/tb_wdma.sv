@@ -44,8 +44,10 @@ module tb_wdma;
   logic                                bvalid;
   logic                                bready;
 
-  // Shared random source, repeatable for one seed
-  ngb_unit_random                      random_source;
+  // Random sources of the filter model, the block map and the write slave, repeatable for one seed
+  ngb_unit_random                      filter_random;
+  ngb_unit_random                      grant_random;
+  ngb_unit_random                      slave_random;
 
   ngb_unit_clock u_clock (
       .o_clk  (clk),
@@ -154,7 +156,7 @@ module tb_wdma;
         logic issue_slot;
         issue_slot = (strip_phase < 2 * width) && (strip_phase % 2 == 0);
         if (pacing_random_percent != 0) begin
-          issue_slot &= (random_source.range(99, 0) < pacing_random_percent);
+          issue_slot &= (filter_random.range(99, 0) < pacing_random_percent);
         end
         if (issue_slot || (strip_phase < 2 * width && strip_phase % 2 == 1)) begin
           if (strip_phase % 2 == 1) begin
@@ -201,7 +203,7 @@ module tb_wdma;
   assign bmap_grant = bmap_valid && grant_enable;
 
   always @(posedge clk) begin
-    grant_enable <= (random_source.range(99, 0) < grant_percent);
+    grant_enable <= (grant_random.range(99, 0) < grant_percent);
     bmap_read_valid <= 1'b0;
     if (rst_n && bmap_valid && bmap_grant) begin
       if (bmap_request.write) checker_errors.add_at(cycle, "map request is a write");
@@ -417,13 +419,13 @@ module tb_wdma;
           burst_t done;
           done = address_queue.pop_front();
           done.ready_cycle = cycle +
-              64'(random_source.range(max_response_latency, min_response_latency));
+              64'(slave_random.range(max_response_latency, min_response_latency));
           response_queue.push_back(done);
         end
       end
       // Long stalls of address and data channels
-      if (stall_cycles_left == 0 && random_source.range(999, 0) < stall_percent_per_mille) begin
-        stall_cycles_left = random_source.range(800, 100);
+      if (stall_cycles_left == 0 && slave_random.range(999, 0) < stall_percent_per_mille) begin
+        stall_cycles_left = slave_random.range(800, 100);
         stall_count++;
       end
       if (stall_cycles_left != 0) begin
@@ -431,8 +433,8 @@ module tb_wdma;
         awready <= 1'b0;
         wready  <= 1'b0;
       end else begin
-        awready <= (random_source.range(99, 0) < awready_percent);
-        wready  <= (random_source.range(99, 0) < wready_percent);
+        awready <= (slave_random.range(99, 0) < awready_percent);
+        wready  <= (slave_random.range(99, 0) < wready_percent);
       end
       // Respond in order, the taken response is already removed
       if (!(bvalid && !bready)) begin
@@ -665,7 +667,9 @@ module tb_wdma;
   int unsigned failing_strip[$];
 
   initial begin
-    random_source = new(SEED);
+    filter_random = new(SEED);
+    grant_random = new(SEED, 1);
+    slave_random = new(SEED, 2);
     cycle = 0;
     job_number = 0;
     start = 1'b0;
