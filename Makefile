@@ -169,6 +169,7 @@ PNR_UNITS += ngb_wdma ngb_csr ngb_ctl ngb_segm ngb_kbank ngb_bmap ngb_fill_axi
 PNR_UNITS += ngb_fill_stream ngb_gabor
 # Drop the synthesis buffers at floorplan where they inflate the core
 PNR_VARIABLES_ngb_orient := REMOVE_ABC_BUFFERS=1
+PNR_VARIABLES_ngb_freq_peaks := REMOVE_ABC_BUFFERS=1
 PNR_VARIABLES_ngb_freq_fill := REMOVE_ABC_BUFFERS=1
 # Lay out the Gabor filter with 8 of the tree's 113 coefficient pairs
 PNR_VARIABLES_ngb_gabor := NGB_TOP_PARAMS='TREE_PAIRS 8'
