@@ -174,6 +174,9 @@ PNR_VARIABLES_ngb_gabor := NGB_TOP_PARAMS='TREE_PAIRS 8'
 PNR_VARIABLES_ngb_ctl := NGB_CORE_SIDE=150
 # Place macros by script, where the flow's macro placer takes too long
 PNR_VARIABLES_ngb_fbuf := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_macros.tcl
+# Give the frame buffer two macro rows around one channel, with its pins at the channel ends
+PNR_VARIABLES_ngb_fbuf += NGB_CORE_WIDTH=6570 NGB_CORE_HEIGHT=1150
+PNR_VARIABLES_ngb_fbuf += PRE_IO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_pins.tcl IO_PLACER_H='Metal3 Metal5'
 PNR_VARIABLES_ngb_kbank := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 PNR_VARIABLES_ngb_bmap := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 pnr:

@@ -62,12 +62,16 @@ export CORNERS = slow fast
 export LIB_FILES = $(SLOW_LIB_FILES)
 export HOLD_SLACK_MARGIN = 0.2
 
-# Size the core from utilization, or from NGB_CORE_SIDE in um
+# Size the core from utilization, from NGB_CORE_SIDE in um, or from
+# NGB_CORE_WIDTH and NGB_CORE_HEIGHT in um
+NGB_CORE_WIDTH ?= $(NGB_CORE_SIDE)
+NGB_CORE_HEIGHT ?= $(NGB_CORE_SIDE)
 export CORE_MARGIN = 20
-ifneq ($(NGB_CORE_SIDE),)
-  NGB_DIE_SIDE := $(shell echo $$(( $(NGB_CORE_SIDE) + 40 )))
-  export DIE_AREA = 0 0 $(NGB_DIE_SIDE) $(NGB_DIE_SIDE)
-  export CORE_AREA = 20 20 $(shell echo $$(( $(NGB_CORE_SIDE) + 20 ))) $(shell echo $$(( $(NGB_CORE_SIDE) + 20 )))
+ifneq ($(NGB_CORE_WIDTH),)
+  NGB_DIE_WIDTH := $(shell echo $$(( $(NGB_CORE_WIDTH) + 40 )))
+  NGB_DIE_HEIGHT := $(shell echo $$(( $(NGB_CORE_HEIGHT) + 40 )))
+  export DIE_AREA = 0 0 $(NGB_DIE_WIDTH) $(NGB_DIE_HEIGHT)
+  export CORE_AREA = 20 20 $(shell echo $$(( $(NGB_CORE_WIDTH) + 20 ))) $(shell echo $$(( $(NGB_CORE_HEIGHT) + 20 )))
 else
   export CORE_UTILIZATION ?= $(or $(NGB_CORE_UTILIZATION),40)
 endif

@@ -1,13 +1,18 @@
 # Frame buffer macro placement
 #
-# Places the 16 bank macros of ngb_fbuf in four columns and two pairs of
-# rows. Each pair faces its pins, which lie on the bottom edge of a macro,
-# into one channel of about 300 um for the standard cells. Coordinates sit
-# on the site and row grid of the default floorplan of this unit.
+# Places the 16 bank macros of ngb_fbuf in two rows of eight. The bottom row
+# is mirrored so that both rows face their pins, which lie on one long edge
+# of a macro, into one channel of about 450 um for the standard cells. The
+# read crossbar joins every bank to every lane, and the macros block the
+# vertical layers, so a single channel keeps all of it free of macro
+# crossings. Coordinates sit on the site and row grid of the core that
+# syn/config.mk sets for this unit.
 
-set column_x {60.0 879.84 1700.16 2520.0}
-set row_y {60.48 695.52 1130.22 1769.04}
-set row_orientation {MX R0 MX R0}
+set column_pitch 819.84
+set column_first 30.24
+set row_y {30.24 820.26}
+set row_orientation {MX R0}
+set columns 8
 
 set banks {}
 foreach inst [[ord::get_db_block] getInsts] {
@@ -22,10 +27,11 @@ if { [llength $banks] != 16 } {
 # Place banks row by row
 set index 0
 foreach name [lsort -dictionary $banks] {
-  set row [expr { $index / 4 }]
-  set column [expr { $index % 4 }]
+  set row [expr { $index / $columns }]
+  set column [expr { $index % $columns }]
+  set x [expr { $column_first + $column * $column_pitch }]
   place_macro -macro_name $name \
-    -location [list [lindex $column_x $column] [lindex $row_y $row]] \
+    -location [list $x [lindex $row_y $row]] \
     -orientation [lindex $row_orientation $row]
   [[ord::get_db_block] findInst $name] setPlacementStatus FIRM
   incr index
