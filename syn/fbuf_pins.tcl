@@ -3,9 +3,8 @@
 # Keeps the pins of ngb_fbuf on the left and right edges beside the channel
 # that syn/fbuf_macros.tcl leaves between the two macro rows. Pins anywhere
 # else would have to cross a macro row, which blocks the vertical layers.
-# Inputs and tile lanes 0 to 7 go left, the other outputs right. The clock
-# pin stays free, because the pin placer rejects a constrained clock pin that
-# it places off its edge.
+# Inputs and tile lanes 0 to 7 go left, the other outputs right. The supply
+# terminals are left out, since they are not signal pins.
 
 set channel_region 380-806
 set lane_bits 64
@@ -15,7 +14,7 @@ set left_pins {}
 set right_pins {}
 foreach term [[ord::get_db_block] getBTerms] {
   set name [$term getName]
-  if { $name == "i_clk" } {
+  if { [[$term getNet] isSpecial] } {
     continue
   } elseif { [regexp {^o_tile_data\[(\d+)\]$} $name -> bit] } {
     if { $bit / $lane_bits < $lanes_left } {
