@@ -369,7 +369,7 @@ package ngb_tb_collide_tests_pkg;
                    step,
                    delta,
                    status,
-                   expected ? "set" : "clear"
+                   expected ? string'("set") : string'("clear")
                    ));
         if ((status & ~mask) != 0)
           log.fail($sformatf("%s: IRQ_STATUS 0x%0h has other bits set", step, status));
@@ -1485,9 +1485,12 @@ package ngb_tb_collide_tests_pkg;
         if (irq_rise == 0 || status_edge() != start_edge + 2)
           log.fail($sformatf("%s: ERROR not set 2 edges after START", step));
         if (rdata != (offset <= 2 ? 0 : 32'(CAUSE_SIZE)))
-          log.fail(
-              $sformatf(
-              "%s: read 0x%0h, expected %s", step, rdata, offset <= 2 ? "the empty log" : "SIZE"));
+          log.fail($sformatf(
+                   "%s: read 0x%0h, expected %s",
+                   step,
+                   rdata,
+                   offset <= 2 ? string'("the empty log") : string'("SIZE")
+                   ));
       end
       clear_status();
       env.write_job(job);
@@ -1579,6 +1582,7 @@ package ngb_tb_collide_tests_pkg;
         int delta;
         bit q_accepted = 1'b0;
         bit q_denied = 1'b0;
+        string answer;
         if (command == CMD_KLOAD) begin
           env.reader.set_kernels(job.kernel_base);
         end else begin
@@ -1601,15 +1605,18 @@ package ngb_tb_collide_tests_pkg;
             if (q_accepted || q_denied) answer_edge = log.cycle - 1;
           end
         join
-        delta = int'(answer_edge) - int'(transfer_edge);
+        delta  = int'(answer_edge) - int'(transfer_edge);
+        answer = "unanswered";
+        if (q_accepted) answer = "accepted";
+        if (q_denied) answer = "denied";
         log.note($sformatf(
                  "request lowered %0d cycles after the fork: decided %0d edges from the %s transfer, %s %s, request %s",
                  offset,
                  delta,
                  name,
                  name,
-                 refused ? "refused" : "accepted",
-                 q_accepted ? "accepted" : q_denied ? "denied" : "unanswered"
+                 refused ? string'("refused") : string'("accepted"),
+                 answer
                  ));
         if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
         if (q_accepted && q_denied)
@@ -1711,7 +1718,7 @@ package ngb_tb_collide_tests_pkg;
         log.note($sformatf(
                  "request lowered %0d cycles from the load end: %s",
                  offset,
-                 accepted ? "accepted" : "denied"
+                 accepted ? string'("accepted") : string'("denied")
                  ));
         if (accepted)
           log.fail(
@@ -1789,7 +1796,8 @@ package ngb_tb_collide_tests_pkg;
       if (!denied) log.fail($sformatf("%s: request not denied", what));
       q_release(what);
       env.write(REG_IRQ_STATUS, 32'hF);
-      log.note($sformatf("%s: request %s", what, accepted ? "accepted" : "denied"));
+      log.note($sformatf("%s: request %s", what, accepted ? string'("accepted") : string'("denied")
+               ));
     endtask
 
     task automatic test_qchannel_denied();

@@ -842,7 +842,7 @@ package ngb_tb_tests_pkg;
         log.note($sformatf(
                  "request lowered %0d cycles after the fork: START %s, request %s",
                  offset,
-                 start_refused ? "refused" : "accepted",
+                 start_refused ? string'("refused") : string'("accepted"),
                  answer
                  ));
         if (!start_refused && q_accepted)
