@@ -73,13 +73,13 @@ package ngb_tb_collide_tests_pkg;
     //-------------------------------------------------------------------------
     // Helpers
     //-------------------------------------------------------------------------
-    // Record o_irq rises and B handshakes. A sample taken 3 ns after falling edge k sees the
-    // outputs of rising edge k - 1 and the inputs that rising edge k will take.
+    // Record o_irq rises and B handshakes. A sample taken at READ_TIME after falling edge k sees
+    // the outputs of rising edge k - 1 and the inputs that rising edge k will take.
     task automatic watch();
       bit irq_before = 1'b0;
       forever begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (vif.irq === 1'b1 && !irq_before && irq_rise == 0) irq_rise = log.cycle - 1;
         irq_before = vif.irq === 1'b1;
         if (vif.rst_n === 1'b1 && vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
@@ -218,10 +218,10 @@ package ngb_tb_collide_tests_pkg;
         begin
           // Change the stall after the bus models drove this cycle, before they drive the next
           @(negedge vif.clk);
-          #3;
+          #READ_TIME;
           while (log.cycle + 1 < release_edge) begin
             @(negedge vif.clk);
-            #3;
+            #READ_TIME;
           end
           hold_channel(channel, release_edge - 1);
         end
@@ -792,10 +792,10 @@ package ngb_tb_collide_tests_pkg;
           fork
             begin
               @(negedge vif.clk);
-              #3;
+              #READ_TIME;
               while (log.cycle + 1 < release_edge) begin
                 @(negedge vif.clk);
-                #3;
+                #READ_TIME;
               end
               env.stream.gap_until = release_edge - 1;
             end
@@ -870,7 +870,7 @@ package ngb_tb_collide_tests_pkg;
                                      ref int unsigned first_late_edge);
       while (!ended) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (vif.rst_n === 1'b1 && log.cycle > abort_edge) begin
           if (log.cycle == abort_edge + 1) drain_valid = vif.tvalid === 1'b1;
           if (vif.tready !== 1'b0) late_ready++;
@@ -1547,7 +1547,7 @@ package ngb_tb_collide_tests_pkg;
       vif.qreqn = 1'b0;
       for (int i = 0; i < 40 && !accepted && !denied; i++) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         accepted = !vif.qacceptn;
         denied   = vif.qdeny;
       end
@@ -1559,7 +1559,7 @@ package ngb_tb_collide_tests_pkg;
       vif.qreqn = 1'b1;
       for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
       end
       if (!vif.qacceptn || vif.qdeny)
         log.fail($sformatf("%s: Q-channel did not return to run", what));
@@ -1599,7 +1599,7 @@ package ngb_tb_collide_tests_pkg;
           end
           for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
             @(negedge vif.clk);
-            #3;
+            #READ_TIME;
             q_accepted = !vif.qacceptn;
             q_denied   = vif.qdeny;
             if (q_accepted || q_denied) answer_edge = log.cycle - 1;
@@ -1692,7 +1692,7 @@ package ngb_tb_collide_tests_pkg;
       // QACTIVE may fall up to 3 cycles before the interrupt, as the load ends
       while (vif.irq !== 1'b1 && log.cycle - start < 40000) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (vif.irq === 1'b1) break;
         if (!vif.qactive && log.cycle - start > 4) begin
           qactive_low++;
@@ -1748,7 +1748,7 @@ package ngb_tb_collide_tests_pkg;
       int unsigned bad = 0;
       while (vif.irq !== 1'b1 && log.cycle - start < bound) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (!vif.qdeny || !vif.qacceptn) bad++;
       end
       if (vif.irq !== 1'b1) log.fail($sformatf("%s: no interrupt within %0d cycles", what, bound));
@@ -1881,7 +1881,7 @@ package ngb_tb_collide_tests_pkg;
         env.apb.write(WINDOW_BASE + 4 * index, kernel_word(index), error);
         for (int c = 0; c < 30; c++) begin
           @(negedge vif.clk);
-          #3;
+          #READ_TIME;
           if (vif.qactive) qactive_cycles++;
         end
       join

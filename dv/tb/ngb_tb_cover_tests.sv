@@ -38,7 +38,7 @@ package ngb_tb_cover_tests_pkg;
     task automatic watch_writes();
       forever begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (!vif.rst_n) begin
           aw_handshakes = 0;
           b_handshakes  = 0;
@@ -178,7 +178,7 @@ package ngb_tb_cover_tests_pkg;
       vif.qreqn = 1'b0;
       for (int i = 0; i < 40 && !accepted && !denied; i++) begin
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
         accepted = !vif.qacceptn;
         denied   = vif.qdeny;
       end
@@ -187,7 +187,7 @@ package ngb_tb_cover_tests_pkg;
       vif.qreqn = 1'b1;
       for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
       end
       if (!vif.qacceptn || vif.qdeny)
         log.fail($sformatf("%s: Q-channel did not return to run", what));

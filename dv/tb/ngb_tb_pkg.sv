@@ -52,6 +52,17 @@ package ngb_tb_pkg;
   localparam int KERNEL_BYTES = 6400;
   localparam int MAX_PIXELS = MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT;
 
+  // Points of a clock cycle, in ns after the falling edge. The clock loop alone runs at
+  // DRIVE_TIME, where it drives the bus models, and at COUNT_TIME, where it counts the edge and
+  // samples the handshakes. Tests change pins and bus model settings at the falling edge, read
+  // outputs and the edge count at READ_TIME, and the APB master samples PREADY at PREADY_TIME.
+  // No test process runs at the two points of the clock loop, so the order in which the
+  // simulator resumes the processes of one time step cannot change a run.
+  localparam int DRIVE_TIME = 1;
+  localparam int COUNT_TIME = 2;
+  localparam int READ_TIME = 3;
+  localparam int PREADY_TIME = 4;
+
   // Job registers
   typedef struct {
     int unsigned width;
@@ -271,11 +282,11 @@ package ngb_tb_pkg;
                              input bit [3:0] strobe, input int unsigned target, input bit chain,
                              output bit [31:0] rdata, output bit error,
                              output int unsigned transfer_edge);
-      int unsigned waits = 0;
+      int unsigned waits;
       @(negedge vif.clk);
-      // Wait for the cycle before the transfer, reading the edge count 3 ns after the fall
+      // Wait for the cycle before the transfer, once the clock loop has counted its edge
       if (target != 0) begin
-        #3;
+        #READ_TIME;
         if (log.cycle + 1 > target)
           log.fail(
               $sformatf(
@@ -283,11 +294,23 @@ package ngb_tb_pkg;
               ));
         while (log.cycle + 1 < target) begin
           @(negedge vif.clk);
-          #3;
+          #READ_TIME;
         end
       end
+      access_now(write, address, wdata, strobe, chain, rdata, error, transfer_edge, waits);
+      if (target != 0 && waits != 0)
+        log.fail($sformatf(
+                 "APB access to 0x%04h took %0d wait states, expected none", address, waits));
+    endtask
 
-      // Set up in the cycle before the transfer
+    // Run one access with its setup phase in the current cycle. Call it after a falling edge and
+    // before the rising edge that follows. The transfer edge is the rising edge that takes
+    // PREADY high.
+    task automatic access_now(input bit write, input bit [13:0] address, input bit [31:0] wdata,
+                              input bit [3:0] strobe, input bit chain, output bit [31:0] rdata,
+                              output bit error, output int unsigned transfer_edge,
+                              output int unsigned waits);
+      // Set up
       vif.psel = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite = write;
@@ -295,18 +318,12 @@ package ngb_tb_pkg;
       vif.pwdata = write ? wdata : $urandom;
       vif.pstrb = write ? strobe : 4'h0;
       vif.pprot = 3'b010;
+      waits = 0;
       @(negedge vif.clk);
-      if (target != 0) #3;
-      vif.penable   = 1'b1;
+      vif.penable = 1'b1;
 
-      // Take the edge count now, because the clock loop counts a falling edge 2 ns after it
-      transfer_edge = target != 0 ? log.cycle : log.cycle + 1;
-
-      // Sample 4 ns after the falling edge for a placed access and 2 ns for any other. Other
-      // tests keep the timing of the plain access, because a later sample reorders the test
-      // process against the clock loop at the next falling edge.
-      if (target != 0) #1;
-      else #2;
+      // Sample after the clock loop has counted the edge, so the count names the transfer edge
+      #PREADY_TIME;
       while (vif.pready !== 1'b1) begin
         waits++;
         if (waits > wait_limit) begin
@@ -315,16 +332,12 @@ package ngb_tb_pkg;
           break;
         end
         @(negedge vif.clk);
-        transfer_edge++;
-        if (target != 0) #4;
-        else #2;
+        #PREADY_TIME;
       end
+      transfer_edge = log.cycle;
       rdata = vif.prdata;
       error = vif.pslverr;
       accesses++;
-      if (target != 0 && waits != 0)
-        log.fail($sformatf(
-                 "APB access to 0x%04h took %0d wait states, expected none", address, waits));
       if (!chain) begin
         @(negedge vif.clk);
         idle();
@@ -1434,16 +1447,17 @@ package ngb_tb_pkg;
       else vif.qreqn = 1'b1;
     endfunction
 
-    // Drive at the falling edge, sample what the next rising edge will see
+    // Drive after the falling edge, sample what the next rising edge will see
     task automatic run_clock();
       forever begin
         @(negedge vif.clk);
+        #DRIVE_TIME;
         if (!hold_pins) begin
           reader.drive(!vif.rst_n);
           writer.drive(!vif.rst_n);
           stream.drive(!vif.rst_n);
         end
-        #2;
+        #(COUNT_TIME - DRIVE_TIME);
         log.cycle++;
         if (reset_before && reset_edges > 0 && !vif.rst_n) check_reset_outputs();
         if (!vif.rst_n) begin
@@ -1539,7 +1553,7 @@ package ngb_tb_pkg;
           return;
         end
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
       end
     endtask
 

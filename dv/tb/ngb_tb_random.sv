@@ -591,13 +591,13 @@ package ngb_tb_random_pkg;
           continue;
         end
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
       end
       end_cycle = log.cycle;
       // Finish a request still open, which IRQ_STATUS now denies
       for (int i = 0; i < 60 && q_state inside {1, 2}; i++) begin
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
         q_deny_step(q_state, what);
       end
       if (q_state inside {1, 2}) begin
@@ -708,7 +708,7 @@ package ngb_tb_random_pkg;
       vif.qreqn = 1'b0;
       while (vif.qacceptn && !vif.qdeny && log.cycle - start < 40) begin
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
       end
       if (vif.qacceptn) log.fail("Q-channel request between jobs not accepted");
       env.apb.write(REG_CTRL, CMD_START, error);
@@ -718,7 +718,7 @@ package ngb_tb_random_pkg;
       start = log.cycle;
       while (!(vif.qacceptn && !vif.qdeny) && log.cycle - start < 40) begin
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
       end
       if (!vif.qacceptn) log.fail("Q-channel did not return to run");
       env.expect_read(REG_IRQ_STATUS, 0, "IRQ_STATUS after the refused START");
@@ -1419,7 +1419,7 @@ package ngb_tb_random_pkg;
           continue;
         end
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
       end
       end_cycle = log.cycle;
       env.writer.aw_stall_until = 0;

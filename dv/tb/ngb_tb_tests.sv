@@ -720,7 +720,7 @@ package ngb_tb_tests_pkg;
       denied = 1'b0;
       while (log.cycle - start < 40) begin
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
         if (!vif.qacceptn) accepted = 1'b1;
         if (vif.qdeny) denied = 1'b1;
         if (accepted || denied) break;
@@ -735,7 +735,7 @@ package ngb_tb_tests_pkg;
       vif.qreqn = 1'b1;
       while (log.cycle - start < 40) begin
         @(negedge vif.clk);
-        #2;
+        #READ_TIME;
         if (vif.qacceptn && !vif.qdeny) return;
       end
       log.fail($sformatf("%s: Q-channel did not return to run", what));
@@ -832,7 +832,7 @@ package ngb_tb_tests_pkg;
         join
         for (int i = 0; i < 40 && !q_accepted && !q_denied; i++) begin
           @(negedge vif.clk);
-          #2;
+          #READ_TIME;
           q_accepted = !vif.qacceptn;
           q_denied   = vif.qdeny;
         end
@@ -1034,9 +1034,10 @@ package ngb_tb_tests_pkg;
       if (use_reset) begin
         bit [31:0] data;
         bit error;
+        int unsigned transfer_edge;
         int unsigned waits;
         reset_scrambled(log.between(4, 12));
-        apb_now(1'b0, REG_ID, 0, data, error, waits);
+        env.apb.access_now(1'b0, REG_ID, 0, 4'h0, 1'b0, data, error, transfer_edge, waits);
         if (error || data != ID_VALUE || waits != 0)
           log.fail($sformatf(
                    "%s: first access after reset: ID 0x%08h, PSLVERR %0d, %0d wait states",
@@ -1229,8 +1230,9 @@ package ngb_tb_tests_pkg;
     // Reset with random inputs and the first cycle after it
     //-------------------------------------------------------------------------
     // Hold reset with every input random, checking the handshake outputs in each cycle after
-    // the first reset edge. Return just after the falling edge that releases reset, with the
-    // bus models idle, so the caller can start an access in the first cycle.
+    // the first reset edge, before and after new inputs. Return at the falling edge that
+    // releases reset, with the bus models idle, so the caller can start an access in the first
+    // cycle.
     task automatic reset_scrambled(int unsigned cycles);
       int unsigned checks = 0;
       int unsigned errors_before = log.errors;
@@ -1243,13 +1245,12 @@ package ngb_tb_tests_pkg;
       env.scramble_inputs(1'b1);
       for (int unsigned c = 1; c <= cycles; c++) begin
         @(negedge vif.clk);
-        #1;
         env.check_reset_outputs();
         checks++;
         // Keep QREQn high in the last 3 cycles of reset
         if (c < cycles) begin
           env.scramble_inputs(c + 3 < cycles);
-          #1;
+          #READ_TIME;
           env.check_reset_outputs();
           checks++;
         end
@@ -1270,31 +1271,6 @@ package ngb_tb_tests_pkg;
                ));
     endtask
 
-    // APB access whose setup phase is in the current cycle, called just after a falling edge
-    task automatic apb_now(bit write, bit [13:0] address, bit [31:0] wdata, output bit [31:0] rdata,
-                           output bit error, output int unsigned waits);
-      vif.psel = 1'b1;
-      vif.penable = 1'b0;
-      vif.pwrite = write;
-      vif.paddr = address;
-      vif.pwdata = wdata;
-      vif.pstrb = write ? 4'hF : 4'h0;
-      vif.pprot = 3'b000;
-      waits = 0;
-      @(negedge vif.clk);
-      vif.penable = 1'b1;
-      #2;
-      while (vif.pready !== 1'b1 && waits < 100) begin
-        waits++;
-        @(negedge vif.clk);
-        #2;
-      end
-      rdata = vif.prdata;
-      error = vif.pslverr;
-      @(negedge vif.clk);
-      env.apb.idle();
-    endtask
-
     // Power-up and resets with random inputs, an access on every slave port just after each
     task automatic test_reset_ports();
       ngb_case frame_case = env.load_case("mixed_64x64");
@@ -1311,6 +1287,7 @@ package ngb_tb_tests_pkg;
         bit [31:0] rdata;
         bit [31:0] status;
         bit error;
+        int unsigned transfer_edge;
         int unsigned waits;
         bit accepted = 1'b0;
         bit denied = 1'b0;
@@ -1359,10 +1336,10 @@ package ngb_tb_tests_pkg;
         env.stream.taken = 0;
         vif.qreqn = 1'b0;
         fork
-          apb_now(write, address, value, rdata, error, waits);
+          env.apb.access_now(write, address, value, 4'hF, 1'b0, rdata, error, transfer_edge, waits);
           for (int c = 0; c < 40; c++) begin
             @(negedge vif.clk);
-            #2;
+            #READ_TIME;
             if (vif.tready) tready_cycles++;
             if (!vif.qacceptn) accepted = 1'b1;
             if (vif.qdeny) denied = 1'b1;
@@ -1575,7 +1552,7 @@ package ngb_tb_tests_pkg;
           // Sample the transfer edge and the answer in one place
           for (int c = 0; c < 60 && !(accepted || denied) || c < 8; c++) begin
             @(negedge vif.clk);
-            #2;
+            #READ_TIME;
             if (vif.psel && vif.penable && vif.pready) transfer_sample = c;
             if (!vif.qacceptn && accept_sample < 0) accept_sample = c;
             accepted = accepted || !vif.qacceptn;
