@@ -122,14 +122,6 @@ package ngb_tb_collide_tests_pkg;
       return irq_rise - 1;
     endfunction
 
-    // Run one APB access whose transfer is at rising edge target, with no wait states. With
-    // chain set the bus is not idled, so the next access may set up at once.
-    task automatic apb_on(bit write, bit [13:0] address, bit [31:0] data, int unsigned target,
-                          bit chain, output bit error, output bit [31:0] rdata,
-                          output int unsigned transfer_edge, input bit [3:0] strobe = 4'hF);
-      env.apb.access_at(write, address, data, strobe, target, chain, rdata, error, transfer_edge);
-    endtask
-
     // Port channels that a test holds and then releases at one edge
     typedef enum int {
       CHANNEL_WRITE_RESPONSE,
@@ -226,7 +218,7 @@ package ngb_tb_collide_tests_pkg;
           hold_channel(channel, release_edge - 1);
         end
         begin
-          apb_on(write, address, data, target, 1'b0, error, rdata, transfer_edge);
+          env.apb.access_at(write, address, data, 4'hF, target, 1'b0, rdata, error, transfer_edge);
           if (aborts) stop_channel(channel, transfer_edge + 4);
         end
       join
@@ -281,8 +273,8 @@ package ngb_tb_collide_tests_pkg;
                                 output int unsigned transfer_edge);
       bit error;
       bit [31:0] rdata;
-      apb_on(1'b1, REG_CTRL, action == ACTION_KLOAD ? CMD_KLOAD : CMD_START, target, chain, error,
-             rdata, transfer_edge);
+      env.apb.access_at(1'b1, REG_CTRL, action == ACTION_KLOAD ? CMD_KLOAD : CMD_START, 4'hF,
+                        target, chain, rdata, error, transfer_edge);
       if (error) log.fail($sformatf("%s: command refused", action_name(action)));
     endtask
 
@@ -333,8 +325,8 @@ package ngb_tb_collide_tests_pkg;
         clear_events();
         target = log.cycle + 6;
         issue_action(action, target, int'(length) + offset == 2, start_edge);
-        apb_on(1'b1, REG_IRQ_STATUS, mask, start_edge + length + offset, 1'b0, error, rdata,
-               clear_edge);
+        env.apb.access_at(1'b1, REG_IRQ_STATUS, mask, 4'hF, start_edge + length + offset, 1'b0,
+                          rdata, error, clear_edge);
         if (error) log.fail($sformatf("%s: IRQ_STATUS write got PSLVERR", step));
         // Wait for the bit, which must become visible in every case
         for (int i = 0; i < bound && irq_rise == 0; i++) env.wait_cycles(1);
@@ -434,8 +426,10 @@ package ngb_tb_collide_tests_pkg;
         env.write(REG_WIDTH, 48);
         env.write(REG_IRQ_ENABLE, IRQ_ERROR);
         clear_events();
-        apb_on(1'b1, REG_CTRL, CMD_START, log.cycle + 4, offset == 2, error, rdata, start_edge);
-        apb_on(1'b1, REG_ERR_CAUSE, 0, start_edge + offset, 1'b0, error, rdata, clear_edge);
+        env.apb.access_at(1'b1, REG_CTRL, CMD_START, 4'hF, log.cycle + 4, offset == 2, rdata, error,
+                          start_edge);
+        env.apb.access_at(1'b1, REG_ERR_CAUSE, 0, 4'hF, start_edge + offset, 1'b0, rdata, error,
+                          clear_edge);
         env.wait_cycles(10);
         env.read(REG_ERR_CAUSE, cause);
         env.read(REG_ERR_ADDR, address);
@@ -724,11 +718,23 @@ package ngb_tb_collide_tests_pkg;
       env.bring_up(job);
       env.backpressure(0);
       foreach (offsets[i]) begin
-        abort_error_case(channel, frame_case, job, offsets[i], aborted);
+        abort_case(channel, frame_case, job, offsets[i], aborted);
         outcome[offsets[i]] = aborted;
       end
       check_abort_sweep(offsets, outcome);
       env.job_on_case(frame_case, job, "job after the races");
+    endtask
+
+    // Run one ABORT case against the first failing response, read beat or stream beat
+    task automatic abort_case(channel_e channel, ngb_case frame_case, ngb_job_t job, int offset,
+                              output bit aborted);
+`ifdef NGB_STREAM
+      if (channel == CHANNEL_STREAM) begin
+        abort_frame_case(job, offset, aborted);
+        return;
+      end
+`endif
+      abort_error_case(channel, frame_case, job, offset, aborted);
     endtask
 
     task automatic test_abort_error();
@@ -767,15 +773,16 @@ package ngb_tb_collide_tests_pkg;
       aborted = 1'b0;
       clear_status();
       env.stream.clear();
-      env.stream.gap_until = 32'hFFFF_FFFF;
+      // Hold the beats from the start, or the first one waits valid before the job
+      hold_channel(CHANNEL_STREAM, 32'hFFFF_FFFF);
       env.stream.push_beat(16'h0101, 1'b1, 1'b0);
       env.stream.push_beat(16'h0202, 1'b1, 1'b0);
       env.write_job(job);
       env.write(REG_IRQ_ENABLE, 32'hF);
       writes_before = env.aw_valid_cycles + env.w_valid_cycles;
       clear_events();
-      env.write(REG_CTRL, CMD_START);
-      release_edge = log.cycle + 60;
+      start_held(CHANNEL_STREAM, CMD_START, job, 60, what, release_edge);
+      if (release_edge == 0) return;
       malformed_edge = release_edge + 1;
       abort_edge = malformed_edge + offset;
       ended = 1'b0;
@@ -789,20 +796,8 @@ package ngb_tb_collide_tests_pkg;
                           first_late_edge);
         begin
           // Release the first beat for edge release_edge, the second follows at the next edge
-          fork
-            begin
-              @(negedge vif.clk);
-              #READ_TIME;
-              while (log.cycle + 1 < release_edge) begin
-                @(negedge vif.clk);
-                #READ_TIME;
-              end
-              env.stream.gap_until = release_edge - 1;
-            end
-            begin
-              apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
-            end
-          join
+          release_with_access(CHANNEL_STREAM, release_edge, 1'b1, REG_CTRL, CMD_ABORT, abort_edge,
+                              1'b0, error, rdata, abort_edge);
           env.wait_irq(env.job_bound(job), what);
           env.wait_idle(env.job_bound(job), what);
           ended = 1'b1;
@@ -883,19 +878,7 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_abort_frame_error();
-      ngb_case frame_case = env.load_case("stripes_030_64x64");
-      ngb_job_t job = env.default_job(64, 64);
-      int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
-      bit aborted;
-      bit outcome[int];
-      env.bring_up(job);
-      env.backpressure(0);
-      foreach (offsets[i]) begin
-        abort_frame_case(job, offsets[i], aborted);
-        outcome[offsets[i]] = aborted;
-      end
-      check_abort_sweep(offsets, outcome);
-      env.job_on_case(frame_case, job, "job after the races");
+      abort_sweep(CHANNEL_STREAM);
     endtask
 `else
     task automatic test_abort_frame_error();
@@ -1068,11 +1051,13 @@ package ngb_tb_collide_tests_pkg;
       env.write(REG_IRQ_ENABLE, 32'hF);
       log.note("write KERNEL_BASE and KVALID on the first edges after KLOAD");
       clear_events();
-      apb_on(1'b1, REG_CTRL, CMD_KLOAD, log.cycle + 4, 1'b1, error, rdata, kload_edge);
+      env.apb.access_at(1'b1, REG_CTRL, CMD_KLOAD, 4'hF, log.cycle + 4, 1'b1, rdata, error,
+                        kload_edge);
       if (error) log.fail("KLOAD got PSLVERR");
-      apb_on(1'b1, REG_KERNEL_BASE, other_base, kload_edge + 2, 1'b1, error, rdata, base_edge);
+      env.apb.access_at(1'b1, REG_KERNEL_BASE, other_base, 4'hF, kload_edge + 2, 1'b1, rdata, error,
+                        base_edge);
       if (error) log.fail("KERNEL_BASE write during the kernel load got PSLVERR");
-      apb_on(1'b1, REG_KVALID, 1, base_edge + 2, 1'b0, error, rdata, kvalid_edge);
+      env.apb.access_at(1'b1, REG_KVALID, 1, 4'hF, base_edge + 2, 1'b0, rdata, error, kvalid_edge);
       if (!error) log.fail("KVALID write of 1 during the kernel load was not refused");
       env.expect_read(REG_KVALID, 0, "KVALID after a refused write during the kernel load");
       env.write_refused(REG_KVALID, 0, "KVALID write of 0 during the kernel load");
@@ -1472,8 +1457,10 @@ package ngb_tb_collide_tests_pkg;
         env.write(REG_WIDTH, 48);
         env.write(REG_IRQ_ENABLE, IRQ_ERROR);
         clear_events();
-        apb_on(1'b1, REG_CTRL, CMD_START, log.cycle + 4, offset == 2, error, rdata, start_edge);
-        apb_on(1'b0, REG_ERR_CAUSE, 0, start_edge + offset, 1'b0, error, rdata, read_edge);
+        env.apb.access_at(1'b1, REG_CTRL, CMD_START, 4'hF, log.cycle + 4, offset == 2, rdata, error,
+                          start_edge);
+        env.apb.access_at(1'b0, REG_ERR_CAUSE, 0, 4'hF, start_edge + offset, 1'b0, rdata, error,
+                          read_edge);
         env.wait_cycles(10);
         log.note($sformatf(
                  "%s: ERROR set at edge %0d, read 0x%0h at %0d",
@@ -1592,7 +1579,8 @@ package ngb_tb_collide_tests_pkg;
         // Command transfer 6 edges after the fork, request lowered offset cycles after it
         target = log.cycle + 6;
         fork
-          apb_on(1'b1, REG_CTRL, command, target, 1'b0, refused, rdata, transfer_edge);
+          env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, target, 1'b0, rdata, refused,
+                            transfer_edge);
           begin
             repeat (offset) @(negedge vif.clk);
             vif.qreqn = 1'b0;
