@@ -105,19 +105,19 @@ Weaknesses
        DECERR, a missing RLAST, an R beat with no burst outstanding, a
        protocol error in a kernel load and the edge that sets ``OVERFLOW``
        are not swept.
-   * - Bus models armed at a falling edge
-     - The clock loop drives the bus models at each falling edge, and a test
-       that arms a bus model right after an APB access returns (``env.arm_job``
-       fills the stream source, for example) does so in the same time step.
-       Which of the two runs first depends on the order in which the
-       simulator resumes them, so a change to the testbench's scheduling alone
-       can change the random backpressure of a run. With every idle input held
-       constant, sampling a plain APB access 4 ns instead of 2 ns after the
-       falling edge moved ``top/stream_collide_qchannel_denied`` from 42,783
-       to 42,753 cycles, and driving the bus models 1 ns after the falling
-       edge removed the difference. Both runs pass. The APB master keeps the
-       2 ns sample, so the committed tests run as before. Which call of the
-       test races was not traced.
+   * - Test processes at one point of a cycle
+     - The top-level testbench drives the bus models 1 ns after each falling
+       edge and counts the edge 2 ns after it. No test process runs at these
+       two points, so the order in which the simulator resumes the processes
+       of one time step does not change what the bus models do. Nothing
+       checks that a new test keeps off these two points. Processes of one
+       test that run at the same point still run in an order that the
+       simulator chooses. The collision tests record port events 3 ns after
+       the falling edge, where ``wait_irq`` also returns, so a test reads
+       these records only after a later APB access, as the present tests do.
+       The port coverage module samples at the rising edge, the edge of the
+       design's flops, and relies on the design updating its flops with
+       nonblocking assignments.
    * - Combinational paths from APB
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is
