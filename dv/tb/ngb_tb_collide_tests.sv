@@ -73,13 +73,13 @@ package ngb_tb_collide_tests_pkg;
     //-------------------------------------------------------------------------
     // Helpers
     //-------------------------------------------------------------------------
-    // Record o_irq rises and B handshakes. A sample taken 3 ns after falling edge k sees the
-    // outputs of rising edge k - 1 and the inputs that rising edge k will take.
+    // Record o_irq rises and B handshakes. A sample taken at READ_TIME after falling edge k sees
+    // the outputs of rising edge k - 1 and the inputs that rising edge k will take.
     task automatic watch();
       bit irq_before = 1'b0;
       forever begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (vif.irq === 1'b1 && !irq_before && irq_rise == 0) irq_rise = log.cycle - 1;
         irq_before = vif.irq === 1'b1;
         if (vif.rst_n === 1'b1 && vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
@@ -121,14 +121,6 @@ package ngb_tb_collide_tests_pkg;
     function int unsigned status_edge();
       return irq_rise - 1;
     endfunction
-
-    // Run one APB access whose transfer is at rising edge target, with no wait states. With
-    // chain set the bus is not idled, so the next access may set up at once.
-    task automatic apb_on(bit write, bit [13:0] address, bit [31:0] data, int unsigned target,
-                          bit chain, output bit error, output bit [31:0] rdata,
-                          output int unsigned transfer_edge, input bit [3:0] strobe = 4'hF);
-      env.apb.access_at(write, address, data, strobe, target, chain, rdata, error, transfer_edge);
-    endtask
 
     // Port channels that a test holds and then releases at one edge
     typedef enum int {
@@ -218,15 +210,15 @@ package ngb_tb_collide_tests_pkg;
         begin
           // Change the stall after the bus models drove this cycle, before they drive the next
           @(negedge vif.clk);
-          #3;
+          #READ_TIME;
           while (log.cycle + 1 < release_edge) begin
             @(negedge vif.clk);
-            #3;
+            #READ_TIME;
           end
           hold_channel(channel, release_edge - 1);
         end
         begin
-          apb_on(write, address, data, target, 1'b0, error, rdata, transfer_edge);
+          env.apb.access_at(write, address, data, 4'hF, target, 1'b0, rdata, error, transfer_edge);
           if (aborts) stop_channel(channel, transfer_edge + 4);
         end
       join
@@ -281,8 +273,8 @@ package ngb_tb_collide_tests_pkg;
                                 output int unsigned transfer_edge);
       bit error;
       bit [31:0] rdata;
-      apb_on(1'b1, REG_CTRL, action == ACTION_KLOAD ? CMD_KLOAD : CMD_START, target, chain, error,
-             rdata, transfer_edge);
+      env.apb.access_at(1'b1, REG_CTRL, action == ACTION_KLOAD ? CMD_KLOAD : CMD_START, 4'hF,
+                        target, chain, rdata, error, transfer_edge);
       if (error) log.fail($sformatf("%s: command refused", action_name(action)));
     endtask
 
@@ -333,8 +325,8 @@ package ngb_tb_collide_tests_pkg;
         clear_events();
         target = log.cycle + 6;
         issue_action(action, target, int'(length) + offset == 2, start_edge);
-        apb_on(1'b1, REG_IRQ_STATUS, mask, start_edge + length + offset, 1'b0, error, rdata,
-               clear_edge);
+        env.apb.access_at(1'b1, REG_IRQ_STATUS, mask, 4'hF, start_edge + length + offset, 1'b0,
+                          rdata, error, clear_edge);
         if (error) log.fail($sformatf("%s: IRQ_STATUS write got PSLVERR", step));
         // Wait for the bit, which must become visible in every case
         for (int i = 0; i < bound && irq_rise == 0; i++) env.wait_cycles(1);
@@ -369,7 +361,7 @@ package ngb_tb_collide_tests_pkg;
                    step,
                    delta,
                    status,
-                   expected ? "set" : "clear"
+                   expected ? string'("set") : string'("clear")
                    ));
         if ((status & ~mask) != 0)
           log.fail($sformatf("%s: IRQ_STATUS 0x%0h has other bits set", step, status));
@@ -434,8 +426,10 @@ package ngb_tb_collide_tests_pkg;
         env.write(REG_WIDTH, 48);
         env.write(REG_IRQ_ENABLE, IRQ_ERROR);
         clear_events();
-        apb_on(1'b1, REG_CTRL, CMD_START, log.cycle + 4, offset == 2, error, rdata, start_edge);
-        apb_on(1'b1, REG_ERR_CAUSE, 0, start_edge + offset, 1'b0, error, rdata, clear_edge);
+        env.apb.access_at(1'b1, REG_CTRL, CMD_START, 4'hF, log.cycle + 4, offset == 2, rdata, error,
+                          start_edge);
+        env.apb.access_at(1'b1, REG_ERR_CAUSE, 0, 4'hF, start_edge + offset, 1'b0, rdata, error,
+                          clear_edge);
         env.wait_cycles(10);
         env.read(REG_ERR_CAUSE, cause);
         env.read(REG_ERR_ADDR, address);
@@ -724,11 +718,23 @@ package ngb_tb_collide_tests_pkg;
       env.bring_up(job);
       env.backpressure(0);
       foreach (offsets[i]) begin
-        abort_error_case(channel, frame_case, job, offsets[i], aborted);
+        abort_case(channel, frame_case, job, offsets[i], aborted);
         outcome[offsets[i]] = aborted;
       end
       check_abort_sweep(offsets, outcome);
       env.job_on_case(frame_case, job, "job after the races");
+    endtask
+
+    // Run one ABORT case against the first failing response, read beat or stream beat
+    task automatic abort_case(channel_e channel, ngb_case frame_case, ngb_job_t job, int offset,
+                              output bit aborted);
+`ifdef NGB_STREAM
+      if (channel == CHANNEL_STREAM) begin
+        abort_frame_case(job, offset, aborted);
+        return;
+      end
+`endif
+      abort_error_case(channel, frame_case, job, offset, aborted);
     endtask
 
     task automatic test_abort_error();
@@ -767,15 +773,16 @@ package ngb_tb_collide_tests_pkg;
       aborted = 1'b0;
       clear_status();
       env.stream.clear();
-      env.stream.gap_until = 32'hFFFF_FFFF;
+      // Hold the beats from the start, or the first one waits valid before the job
+      hold_channel(CHANNEL_STREAM, 32'hFFFF_FFFF);
       env.stream.push_beat(16'h0101, 1'b1, 1'b0);
       env.stream.push_beat(16'h0202, 1'b1, 1'b0);
       env.write_job(job);
       env.write(REG_IRQ_ENABLE, 32'hF);
       writes_before = env.aw_valid_cycles + env.w_valid_cycles;
       clear_events();
-      env.write(REG_CTRL, CMD_START);
-      release_edge = log.cycle + 60;
+      start_held(CHANNEL_STREAM, CMD_START, job, 60, what, release_edge);
+      if (release_edge == 0) return;
       malformed_edge = release_edge + 1;
       abort_edge = malformed_edge + offset;
       ended = 1'b0;
@@ -789,20 +796,8 @@ package ngb_tb_collide_tests_pkg;
                           first_late_edge);
         begin
           // Release the first beat for edge release_edge, the second follows at the next edge
-          fork
-            begin
-              @(negedge vif.clk);
-              #3;
-              while (log.cycle + 1 < release_edge) begin
-                @(negedge vif.clk);
-                #3;
-              end
-              env.stream.gap_until = release_edge - 1;
-            end
-            begin
-              apb_on(1'b1, REG_CTRL, CMD_ABORT, abort_edge, 1'b0, error, rdata, abort_edge);
-            end
-          join
+          release_with_access(CHANNEL_STREAM, release_edge, 1'b1, REG_CTRL, CMD_ABORT, abort_edge,
+                              1'b0, error, rdata, abort_edge);
           env.wait_irq(env.job_bound(job), what);
           env.wait_idle(env.job_bound(job), what);
           ended = 1'b1;
@@ -870,7 +865,7 @@ package ngb_tb_collide_tests_pkg;
                                      ref int unsigned first_late_edge);
       while (!ended) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (vif.rst_n === 1'b1 && log.cycle > abort_edge) begin
           if (log.cycle == abort_edge + 1) drain_valid = vif.tvalid === 1'b1;
           if (vif.tready !== 1'b0) late_ready++;
@@ -883,19 +878,7 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
     task automatic test_abort_frame_error();
-      ngb_case frame_case = env.load_case("stripes_030_64x64");
-      ngb_job_t job = env.default_job(64, 64);
-      int offsets[$] = '{-40, -6, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 40};
-      bit aborted;
-      bit outcome[int];
-      env.bring_up(job);
-      env.backpressure(0);
-      foreach (offsets[i]) begin
-        abort_frame_case(job, offsets[i], aborted);
-        outcome[offsets[i]] = aborted;
-      end
-      check_abort_sweep(offsets, outcome);
-      env.job_on_case(frame_case, job, "job after the races");
+      abort_sweep(CHANNEL_STREAM);
     endtask
 `else
     task automatic test_abort_frame_error();
@@ -1068,11 +1051,13 @@ package ngb_tb_collide_tests_pkg;
       env.write(REG_IRQ_ENABLE, 32'hF);
       log.note("write KERNEL_BASE and KVALID on the first edges after KLOAD");
       clear_events();
-      apb_on(1'b1, REG_CTRL, CMD_KLOAD, log.cycle + 4, 1'b1, error, rdata, kload_edge);
+      env.apb.access_at(1'b1, REG_CTRL, CMD_KLOAD, 4'hF, log.cycle + 4, 1'b1, rdata, error,
+                        kload_edge);
       if (error) log.fail("KLOAD got PSLVERR");
-      apb_on(1'b1, REG_KERNEL_BASE, other_base, kload_edge + 2, 1'b1, error, rdata, base_edge);
+      env.apb.access_at(1'b1, REG_KERNEL_BASE, other_base, 4'hF, kload_edge + 2, 1'b1, rdata, error,
+                        base_edge);
       if (error) log.fail("KERNEL_BASE write during the kernel load got PSLVERR");
-      apb_on(1'b1, REG_KVALID, 1, base_edge + 2, 1'b0, error, rdata, kvalid_edge);
+      env.apb.access_at(1'b1, REG_KVALID, 1, 4'hF, base_edge + 2, 1'b0, rdata, error, kvalid_edge);
       if (!error) log.fail("KVALID write of 1 during the kernel load was not refused");
       env.expect_read(REG_KVALID, 0, "KVALID after a refused write during the kernel load");
       env.write_refused(REG_KVALID, 0, "KVALID write of 0 during the kernel load");
@@ -1472,8 +1457,10 @@ package ngb_tb_collide_tests_pkg;
         env.write(REG_WIDTH, 48);
         env.write(REG_IRQ_ENABLE, IRQ_ERROR);
         clear_events();
-        apb_on(1'b1, REG_CTRL, CMD_START, log.cycle + 4, offset == 2, error, rdata, start_edge);
-        apb_on(1'b0, REG_ERR_CAUSE, 0, start_edge + offset, 1'b0, error, rdata, read_edge);
+        env.apb.access_at(1'b1, REG_CTRL, CMD_START, 4'hF, log.cycle + 4, offset == 2, rdata, error,
+                          start_edge);
+        env.apb.access_at(1'b0, REG_ERR_CAUSE, 0, 4'hF, start_edge + offset, 1'b0, rdata, error,
+                          read_edge);
         env.wait_cycles(10);
         log.note($sformatf(
                  "%s: ERROR set at edge %0d, read 0x%0h at %0d",
@@ -1485,9 +1472,12 @@ package ngb_tb_collide_tests_pkg;
         if (irq_rise == 0 || status_edge() != start_edge + 2)
           log.fail($sformatf("%s: ERROR not set 2 edges after START", step));
         if (rdata != (offset <= 2 ? 0 : 32'(CAUSE_SIZE)))
-          log.fail(
-              $sformatf(
-              "%s: read 0x%0h, expected %s", step, rdata, offset <= 2 ? "the empty log" : "SIZE"));
+          log.fail($sformatf(
+                   "%s: read 0x%0h, expected %s",
+                   step,
+                   rdata,
+                   offset <= 2 ? string'("the empty log") : string'("SIZE")
+                   ));
       end
       clear_status();
       env.write_job(job);
@@ -1544,7 +1534,7 @@ package ngb_tb_collide_tests_pkg;
       vif.qreqn = 1'b0;
       for (int i = 0; i < 40 && !accepted && !denied; i++) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         accepted = !vif.qacceptn;
         denied   = vif.qdeny;
       end
@@ -1556,7 +1546,7 @@ package ngb_tb_collide_tests_pkg;
       vif.qreqn = 1'b1;
       for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
       end
       if (!vif.qacceptn || vif.qdeny)
         log.fail($sformatf("%s: Q-channel did not return to run", what));
@@ -1579,6 +1569,7 @@ package ngb_tb_collide_tests_pkg;
         int delta;
         bit q_accepted = 1'b0;
         bit q_denied = 1'b0;
+        string answer;
         if (command == CMD_KLOAD) begin
           env.reader.set_kernels(job.kernel_base);
         end else begin
@@ -1588,28 +1579,32 @@ package ngb_tb_collide_tests_pkg;
         // Command transfer 6 edges after the fork, request lowered offset cycles after it
         target = log.cycle + 6;
         fork
-          apb_on(1'b1, REG_CTRL, command, target, 1'b0, refused, rdata, transfer_edge);
+          env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, target, 1'b0, rdata, refused,
+                            transfer_edge);
           begin
             repeat (offset) @(negedge vif.clk);
             vif.qreqn = 1'b0;
           end
           for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
             @(negedge vif.clk);
-            #3;
+            #READ_TIME;
             q_accepted = !vif.qacceptn;
             q_denied   = vif.qdeny;
             if (q_accepted || q_denied) answer_edge = log.cycle - 1;
           end
         join
-        delta = int'(answer_edge) - int'(transfer_edge);
+        delta  = int'(answer_edge) - int'(transfer_edge);
+        answer = "unanswered";
+        if (q_accepted) answer = "accepted";
+        if (q_denied) answer = "denied";
         log.note($sformatf(
                  "request lowered %0d cycles after the fork: decided %0d edges from the %s transfer, %s %s, request %s",
                  offset,
                  delta,
                  name,
                  name,
-                 refused ? "refused" : "accepted",
-                 q_accepted ? "accepted" : q_denied ? "denied" : "unanswered"
+                 refused ? string'("refused") : string'("accepted"),
+                 answer
                  ));
         if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
         if (q_accepted && q_denied)
@@ -1685,7 +1680,7 @@ package ngb_tb_collide_tests_pkg;
       // QACTIVE may fall up to 3 cycles before the interrupt, as the load ends
       while (vif.irq !== 1'b1 && log.cycle - start < 40000) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (vif.irq === 1'b1) break;
         if (!vif.qactive && log.cycle - start > 4) begin
           qactive_low++;
@@ -1711,7 +1706,7 @@ package ngb_tb_collide_tests_pkg;
         log.note($sformatf(
                  "request lowered %0d cycles from the load end: %s",
                  offset,
-                 accepted ? "accepted" : "denied"
+                 accepted ? string'("accepted") : string'("denied")
                  ));
         if (accepted)
           log.fail(
@@ -1741,7 +1736,7 @@ package ngb_tb_collide_tests_pkg;
       int unsigned bad = 0;
       while (vif.irq !== 1'b1 && log.cycle - start < bound) begin
         @(negedge vif.clk);
-        #3;
+        #READ_TIME;
         if (!vif.qdeny || !vif.qacceptn) bad++;
       end
       if (vif.irq !== 1'b1) log.fail($sformatf("%s: no interrupt within %0d cycles", what, bound));
@@ -1789,7 +1784,8 @@ package ngb_tb_collide_tests_pkg;
       if (!denied) log.fail($sformatf("%s: request not denied", what));
       q_release(what);
       env.write(REG_IRQ_STATUS, 32'hF);
-      log.note($sformatf("%s: request %s", what, accepted ? "accepted" : "denied"));
+      log.note($sformatf("%s: request %s", what, accepted ? string'("accepted") : string'("denied")
+               ));
     endtask
 
     task automatic test_qchannel_denied();
@@ -1873,7 +1869,7 @@ package ngb_tb_collide_tests_pkg;
         env.apb.write(WINDOW_BASE + 4 * index, kernel_word(index), error);
         for (int c = 0; c < 30; c++) begin
           @(negedge vif.clk);
-          #3;
+          #READ_TIME;
           if (vif.qactive) qactive_cycles++;
         end
       join
