@@ -9,7 +9,9 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-No failing test or missed target is listed at present.
+No test fails. One target is missed: not every unit has a finished layout
+at 64 MHz, see Layouts not finished and Frame buffer fails global route
+below.
 
 Weaknesses
 ----------
@@ -156,47 +158,66 @@ Timing and layout
        netlist. The orientation copies were checked against the old read by
        comparing the unit test's trace cycle by cycle, not by a proof.
    * - Layouts not finished
-     - Of the 13 runs of ``make pnr``, five have finished on the committed
-       RTL: ``ngb_ctl``, ``ngb_csr``, ``ngb_bmap``, ``ngb_fill_axi`` and
-       ``ngb_fill_stream``. The other runs were stopped before they
-       finished, on a machine shared with synthesis, CI and gate-level runs. Detailed route is the slow step.
-       ``ngb_grad`` took 58 min for its first iteration and left 23,444
-       violations for the next. ``syn/README.rst`` gives the stage each run
-       reached and the setup slack that the flow estimated after global
-       route, which is positive for every unit that got that far. No
-       finished layout has a negative slack, an unrouted net or a router DRC
-       violation, but the large units and the Gabor filter have no such
-       figures yet.
+     - Six of the 15 flow tops of ``make pnr`` have a finished
+       layout with every net routed, no router DRC violation and positive
+       setup and hold slack at both corners: ``ngb_ctl``, ``ngb_csr``, ``ngb_bmap``, ``ngb_fill_axi``, ``ngb_fill_stream`` and ``ngb_freq_walk``. The other
+       nine, ``ngb_grad``, ``ngb_orient``, ``ngb_gabor`` at reduced size, ``ngb_fbuf``, ``ngb_segm``, ``ngb_kbank``, ``ngb_wdma``, ``ngb_freq_peaks`` and ``ngb_freq_fill``, have each had two runs, and neither
+       finished in the time the machine had for it. ``syn/README.rst`` gives
+       the stage each run reached and the setup slack that the flow
+       estimated after global route, which is positive for every unit that
+       got that far (+0.31 ns for ``ngb_freq_fill`` is the smallest). These
+       units have no sign-off slack, hold or DRC figure. Each run spends 15
+       to 40 minutes of one core on pin access, twice, and detailed route of
+       a unit near 30,000 cells takes 30 to 60 minutes per iteration here,
+       so such a unit needs an otherwise idle machine for about four hours.
+       ``ngb_freq`` is laid out as its three parts, and its own sequencer
+       of 512 cells is in no layout.
    * - Gabor filter laid out only at reduced size
      - The Gabor filter is past 40,000 cells, so its layout sets
-       ``TREE_PAIRS`` to 8 and the tree has 9 of its 113 multiply terms.
-       That run started from the RTL before the row select copies and was
-       stopped in the pin access of detailed route after 1 h 37 min, with
-       +1.606 ns setup slack estimated after global route. No Gabor layout
-       has finished. ``make synth`` gives the full-size cells, flops and
-       slack.
+       ``TREE_PAIRS`` to 8 and the tree has 9 of its 113 multiply terms. The
+       run on the committed RTL reached 60% of the first detailed-route
+       iteration after 2 h 13 min, with +1.71 ns setup slack estimated after
+       global route, and was stopped to leave the cores to smaller units. No
+       Gabor layout has finished. ``make synth`` gives the full-size cells,
+       flops and slack.
+   * - CI time under load
+     - The last ``.ci/run`` took 3,798 s, past the half-hour aim, while seven
+       to ten layouts ran on the same 8 cores. Its proofs run with a time
+       limit of 990 s, and three of them take about 300 s on a loaded
+       machine.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
        tied high. The flow gives each one a tie cell, about one extra cell
        per flop in the layout counts.
-   * - Synthesis buffers of two units
-     - The flow's mapping script buffered ``ngb_orient`` to 51,995 cells
-       (21,681 of them ``sg13g2_buf_1``) and ``ngb_freq`` to 74,204 cells
-       (32,572 of them ``sg13g2_buf_1``), past the 40,000-cell limit for one
-       layout run. Their layouts drop the mapping buffers at floorplan
-       (``REMOVE_ABC_BUFFERS=1``, which the flow marks as deprecated), which
-       leaves 28,261 and 38,927 cells with tie cells, and let placement and
-       timing repair buffer again. The ``ngb_orient`` figures are of the RTL
-       before its per-tap select copies, which synthesizes alone to 29,036
-       cells. The other units keep the mapping buffers.
+   * - Synthesis buffers of three layouts
+     - The flow's mapping script adds many ``sg13g2_buf_1`` cells, which size
+       the core from utilization far larger than the placed cells need. The
+       layouts of ``ngb_orient``, ``ngb_freq_peaks`` and ``ngb_freq_fill``
+       drop these buffers at floorplan (``REMOVE_ABC_BUFFERS=1``, which the
+       flow marks as deprecated), 9,624, 2,520 and 9,299 of them, and let
+       placement and timing repair buffer again. The other units keep the
+       mapping buffers.
+   * - Frame buffer fails global route
+     - The tile port of ``ngb_fbuf`` is a full crossbar: each of the 16 lanes
+       takes its 64 bits from any of the 16 banks, 1,024 outputs that each
+       select among 16 macro outputs. Placement packs these multiplexers into
+       one region and global route cannot fit their wires there. Two
+       floorplans were run. Four rows of four macros on a 3.42 mm square die
+       left 30,487 overflow after 25 of the 30 overflow iterations. Two rows
+       of eight around one 454 um channel, with the pins at the channel ends
+       (``syn/fbuf_macros.tcl``, ``syn/fbuf_pins.tcl``), left 33,608 overflow
+       after 5 iterations, nearly all in 1,000 um of the channel's middle,
+       and was stopped at iteration 7. The frame buffer has no layout. A
+       lower placement density would spread the multiplexers, and since the
+       lanes of a tile take consecutive rows, a rotation of the 16 bank
+       words with a clamp at the frame edges would need fewer wires than the
+       crossbar. Neither was tried.
    * - Macros placed by script
      - The flow's macro placer had not placed the 16 frame-buffer macros after
-       15 minutes, nor the 2 kernel-bank macros after 10 minutes, on this
+       15 minutes, nor the 2 kernel-bank macros after 10 minutes, on a
        loaded machine. ``syn/fbuf_macros.tcl`` and ``syn/macro_rows.tcl``
        place them in fixed rows instead, with their pins facing open core.
-       The frame-buffer die stays at the 40 percent utilization size of
-       3.42 mm square, of which the macros use a band at the bottom.
    * - SRAM pins off the routing grid
      - The macro placer reports that only 8 of the 348 pins of a
        1024 x 64 macro fall on the routing track grid. The router reaches

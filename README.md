@@ -7,6 +7,10 @@ segments the print from the background, and filters every foreground pixel
 with one of 128 Gabor kernels (15 x 15) chosen by its block. It writes the
 enhanced image and a 32-bit record per block over AXI4.
 
+This is release 1.0. Not every unit has a finished layout at 64 MHz yet.
+`doc/known_issues.rst` lists these misses with the other known weaknesses,
+and no known issue corrupts data or hangs the block.
+
 ```
             APB4 ──► ngb_csr ◄──► ngb_ctl (sequencer, abort, clock enables, Q-channel)
                         │              │ phase, start, abort
@@ -74,20 +78,21 @@ lint then elab. It ends with a line `N passed, N failed` over the targets and
 fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
-A whole `.ci/run` on a fresh clone with an empty HOME and an empty compiler
-cache took 1,439 s on this 8-core machine, within the half-hour aim, while a
-gate-level Verilator build and up to five unit layouts ran beside it at a
-load average between 10 and 28. An earlier run of fewer tests took 721 s
-beside lighter work. A machine with 2 cores was not measured.
+A whole `.ci/run` on a fresh clone of the committed design, with an empty HOME
+and an empty compiler cache, took 3,798 s on this 8-core machine while seven
+to ten unit layouts ran beside it at a load average between 13 and 26. That is
+past the half-hour aim. Two earlier runs of fewer tests took 1,439 s beside
+up to five layouts and 721 s beside lighter work. Neither a run on an idle
+machine nor one with 2 cores was measured.
 
 | Target | Time in that run | Result |
 |---|---|---|
 | `make lint` | 60 s | pass |
-| `make elab` | 152 s | pass |
-| `make test` | 1,424 s | pass, 100 top-level runs among them |
+| `make elab` | 149 s | pass |
+| `make test` | 3,785 s | pass, 102 top-level runs among them |
 | `make coverage` | 8 s | pass |
-| `make formal` | 713 s | pass |
-| `make mutants` | 1,203 s | pass |
+| `make formal` | 923 s | pass |
+| `make mutants` | 3,638 s | pass |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
@@ -118,17 +123,21 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,595 lines) and 100.0% (1,034 branches) | `make coverage` |
 | Cover points of the test plan | every point | 244 covered, 13 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 29 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 5 of the 13 runs of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi` and `ngb_fill_stream`. The others were stopped before they finished, the Gabor filter among them | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 6 of the 15 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream` and `ngb_freq_walk`. The other nine have had two runs each without a finished layout and are listed in `doc/known_issues.rst`, the Gabor filter and the frame buffer among them | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner | none, layout carries the slack target | +4.150 ns (`ngb_top_mem`), +3.170 ns (`ngb_top_stream`) | `make synth` |
 | Cells and flops, SRAM macros excluded | none | 393,505 and 29,885 (`ngb_top_mem`), 393,132 and 29,455 (`ngb_top_stream`) | `make synth` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above | `make gates GATES_FLAGS=--from-synth` |
 
 Pass 3 stays 631 cycles over the customer's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
-normalized before the first strip. Five of the 13 unit layouts of `make pnr` have
-finished, and the others were stopped in global or detailed route. `syn/README.rst`
-gives the stage each reached. Two prints miss the analytic
-orientation figure on their own. These and the other known weaknesses are
+normalized before the first strip. Six of the 15 unit layouts of
+`make pnr` have finished. The others stopped in global or detailed route on
+both of their runs, and `syn/README.rst` gives the stage each reached. The
+frame buffer fails global route because its tile crossbar concentrates its
+wires. The `make synth` and `make gates` figures are of the RTL before the
+stream capture's ready change, the only RTL change since, and were not
+measured again. Two prints miss the analytic orientation figure on their own.
+These and the other known weaknesses are
 listed in `doc/known_issues.rst`.
 
 ## Layout of the repository
