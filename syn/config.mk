@@ -85,5 +85,8 @@ export MACRO_PLACE_HALO = 20 20
 export TNS_END_PERCENT = 100
 export USE_FILL = 1
 
+# Repair antennas after global route with a ratio margin
+export POST_GLOBAL_ROUTE_TCL = $(NGB_SYN_DIR)/antenna.tcl
+
 # Write slack per corner and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(NGB_SYN_DIR)/corner_report.tcl
