@@ -30,6 +30,7 @@ package ngb_pkg;
   localparam int TILE_ROW_WIDTH = 10;
   localparam int GATHER_SAMPLES = 4;
   localparam int GATHER_TAG_WIDTH = 16;
+  localparam int TILE_LATENCY = 2;
 
   // Kernels
   localparam int KERNEL_COUNT = 40;
@@ -44,6 +45,8 @@ package ngb_pkg;
   localparam int KERNEL_TAPS = 15;
   localparam int TRANSFORM_WIDTH = 3;
   localparam int WINDOW_WORD_WIDTH = 11;
+  localparam int POOL_FILES = 6;
+  localparam int POOL_INDEX_WIDTH = 3;
 
   // Block map
   localparam int BMAP_DEPTH = MAX_BLOCKS;
@@ -184,6 +187,12 @@ package ngb_pkg;
     logic signed [TILE_ROW_WIDTH-1:0] first_row;
     logic [COL_WORD_WIDTH-1:0]        col_word;
   } tile_request_t;
+
+  // Kernel and transform of one coefficient file
+  typedef struct packed {
+    logic [KERNEL_INDEX_WIDTH-1:0] kernel;
+    logic [TRANSFORM_WIDTH-1:0]    transform;
+  } kernel_tag_t;
 
   // Frame-buffer gather sample
   typedef struct packed {
