@@ -588,6 +588,67 @@ uint32_t ngb_output_pixel(int64_t acc, uint32_t output_shift, uint32_t output_of
   return (uint32_t)ngb_clamp(r + (int64_t)output_offset, 0, 255);
 }
 
+void ngb_blend_weights(int y, int x, int32_t weights[NGB_BLEND_TERMS]) {
+  /* Distances from the pixel to the block centres, in 32nds of a block */
+  int32_t dy = 2 * (y % NGB_BLOCK_SIZE) - 15;
+  int32_t dx = 2 * (x % NGB_BLOCK_SIZE) - 15;
+
+  dy = dy < 0 ? -dy : dy;
+  dx = dx < 0 ? -dx : dx;
+  weights[NGB_BLEND_OWN] = (32 - dy) * (32 - dx);
+  weights[NGB_BLEND_HORIZONTAL] = (32 - dy) * dx;
+  weights[NGB_BLEND_VERTICAL] = dy * (32 - dx);
+  weights[NGB_BLEND_DIAGONAL] = dy * dx;
+}
+
+void ngb_blend_blocks(const uint8_t *foreground, int bw, int bh, int y, int x,
+                      int blocks[NGB_BLEND_TERMS]) {
+  int br = y / NGB_BLOCK_SIZE;
+  int bc = x / NGB_BLOCK_SIZE;
+  int vertical_row = y % NGB_BLOCK_SIZE < 8 ? br - 1 : br + 1;
+  int horizontal_col = x % NGB_BLOCK_SIZE < 8 ? bc - 1 : bc + 1;
+  int rows[NGB_BLEND_TERMS];
+  int cols[NGB_BLEND_TERMS];
+  int own = br * bw + bc;
+  int j;
+
+  rows[NGB_BLEND_OWN] = br;
+  cols[NGB_BLEND_OWN] = bc;
+  rows[NGB_BLEND_HORIZONTAL] = br;
+  cols[NGB_BLEND_HORIZONTAL] = horizontal_col;
+  rows[NGB_BLEND_VERTICAL] = vertical_row;
+  cols[NGB_BLEND_VERTICAL] = bc;
+  rows[NGB_BLEND_DIAGONAL] = vertical_row;
+  cols[NGB_BLEND_DIAGONAL] = horizontal_col;
+
+  /* Give a neighbour outside the frame or in the background the own block's kernel */
+  for (j = 0; j < NGB_BLEND_TERMS; j++) {
+    int inside = rows[j] >= 0 && rows[j] < bh && cols[j] >= 0 && cols[j] < bw;
+    blocks[j] = own;
+    if (inside && foreground[rows[j] * bw + cols[j]]) {
+      blocks[j] = rows[j] * bw + cols[j];
+    }
+  }
+}
+
+int64_t ngb_blend_sum(const int64_t acc[NGB_BLEND_TERMS],
+                      const int32_t weights[NGB_BLEND_TERMS]) {
+  int64_t sum = 0;
+  int j;
+
+  for (j = 0; j < NGB_BLEND_TERMS; j++) {
+    sum += (int64_t)weights[j] * acc[j];
+  }
+  return sum;
+}
+
+uint32_t ngb_blend_output_pixel(int64_t sum, uint32_t output_shift, uint32_t output_offset) {
+  /* The shift is at least 10, so the sum is always rounded */
+  int shift = (int)output_shift + NGB_BLEND_WEIGHT_SHIFT;
+  int64_t r = ngb_shift_right(sum + ((int64_t)1 << (shift - 1)), shift);
+  return (uint32_t)ngb_clamp(r + (int64_t)output_offset, 0, 255);
+}
+
 uint32_t ngb_record(int orientation_bin, int frequency_bin, int foreground, uint32_t coherence,
                     uint32_t mean, uint32_t gain) {
   return ((uint32_t)(orientation_bin & 15) << NGB_RECORD_ORIENTATION_SHIFT) |
@@ -620,6 +681,7 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
   uint32_t output_shift = config->output_shift & 0x1F;
   uint32_t output_offset = config->output_offset & 0xFF;
   uint32_t fill_value = config->fill_value & 0xFF;
+  uint32_t blend = config->blend & 0x1;
   job_state_t *state;
   ngb_trace_t *values;
   int w;
@@ -710,9 +772,22 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
       int block = (y / 16) * bw + x / 16;
       if (!values->final_mask[block]) {
         image[y * w + x] = (uint8_t)fill_value;
-      } else {
+      } else if (!blend) {
         int64_t acc = ngb_correlate(state->normalized, w, h, y, x, state->kernel[block]);
         image[y * w + x] = (uint8_t)ngb_output_pixel(acc, output_shift, output_offset);
+      } else {
+        int blocks[NGB_BLEND_TERMS];
+        int32_t weights[NGB_BLEND_TERMS];
+        int64_t acc[NGB_BLEND_TERMS];
+        int j;
+        /* Sum all four terms, equal kernels included */
+        ngb_blend_blocks(values->final_mask, bw, bh, y, x, blocks);
+        ngb_blend_weights(y, x, weights);
+        for (j = 0; j < NGB_BLEND_TERMS; j++) {
+          acc[j] = ngb_correlate(state->normalized, w, h, y, x, state->kernel[blocks[j]]);
+        }
+        image[y * w + x] = (uint8_t)ngb_blend_output_pixel(ngb_blend_sum(acc, weights),
+                                                           output_shift, output_offset);
       }
     }
   }

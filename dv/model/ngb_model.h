@@ -32,6 +32,14 @@ extern "C" {
 #define NGB_FREQUENCY_FAILED (-1)
 #define NGB_FREQUENCY_NOT_VISITED (-2)
 
+/* Blend mode: terms of a blended pixel and their weights in 1024ths */
+#define NGB_BLEND_TERMS 4
+#define NGB_BLEND_OWN 0
+#define NGB_BLEND_HORIZONTAL 1
+#define NGB_BLEND_VERTICAL 2
+#define NGB_BLEND_DIAGONAL 3
+#define NGB_BLEND_WEIGHT_SHIFT 10
+
 /* Record fields */
 #define NGB_RECORD_ORIENTATION_SHIFT 0
 #define NGB_RECORD_FREQUENCY_SHIFT 4
@@ -63,6 +71,8 @@ typedef struct {
   uint32_t output_shift;
   uint32_t output_offset;
   uint32_t fill_value;
+  /* MODE.BLEND */
+  uint32_t blend;
 } ngb_config_t;
 
 /* Intermediate values of every block, in raster block order */
@@ -146,6 +156,16 @@ int32_t ngb_normalize(uint32_t pixel, uint32_t mean, uint32_t gain);
 int64_t ngb_correlate(const int8_t *normalized, int width, int height, int y, int x,
                       const int16_t coefficients[NGB_KERNEL_WINDOW]);
 uint32_t ngb_output_pixel(int64_t acc, uint32_t output_shift, uint32_t output_offset);
+
+/* Blend mode. Terms are in the order own, horizontal, vertical, diagonal. ngb_blend_blocks gives
+ * the block index whose kernel each term takes, the own block's for a neighbour outside the
+ * frame or in the background. */
+void ngb_blend_weights(int y, int x, int32_t weights[NGB_BLEND_TERMS]);
+void ngb_blend_blocks(const uint8_t *foreground, int bw, int bh, int y, int x,
+                      int blocks[NGB_BLEND_TERMS]);
+int64_t ngb_blend_sum(const int64_t acc[NGB_BLEND_TERMS],
+                      const int32_t weights[NGB_BLEND_TERMS]);
+uint32_t ngb_blend_output_pixel(int64_t sum, uint32_t output_shift, uint32_t output_offset);
 uint32_t ngb_record(int orientation_bin, int frequency_bin, int foreground, uint32_t coherence,
                     uint32_t mean, uint32_t gain);
 

@@ -19,6 +19,7 @@ static void usage(FILE *out) {
           "                 [--map-out MAP.hex] [--image-out IMAGE.hex] [--trace-out TRACE.txt]\n"
           "                 [--var-threshold N] [--coh-threshold N] [--target-dev N]\n"
           "                 [--default-freq N] [--out-shift N] [--out-offset N] [--fill-value N]\n"
+          "                 [--blend 0|1]\n"
           "Register values default to their reset value, 0. Frames, kernels and images are\n"
           "$readmemh text of 64-bit little-endian words, the map one 32-bit record a line.\n");
 }
@@ -155,7 +156,7 @@ int main(int argc, char **argv) {
   const char *map_path = NULL;
   const char *image_path = NULL;
   const char *trace_path = NULL;
-  number_option_t numbers[9];
+  number_option_t numbers[10];
   uint8_t *frame;
   uint8_t *image;
   uint8_t kernels[NGB_KERNEL_BYTES];
@@ -176,6 +177,7 @@ int main(int argc, char **argv) {
   numbers[6] = (number_option_t){"--out-shift", &config.output_shift, 31};
   numbers[7] = (number_option_t){"--out-offset", &config.output_offset, 255};
   numbers[8] = (number_option_t){"--fill-value", &config.fill_value, 255};
+  numbers[9] = (number_option_t){"--blend", &config.blend, 1};
 
   /* Parse options */
   for (a = 1; a < argc; a++) {
@@ -193,7 +195,7 @@ int main(int argc, char **argv) {
       usage(stderr);
       return 2;
     }
-    for (n = 0; n < 9; n++) {
+    for (n = 0; n < 10; n++) {
       if (!strcmp(option, numbers[n].name)) {
         char *end;
         unsigned long parsed;
@@ -255,7 +257,8 @@ int main(int argc, char **argv) {
   }
 
   /* Run the job */
-  printf("ngb_model: running %lux%lu\n", (unsigned long)config.width, (unsigned long)config.height);
+  printf("ngb_model: running %lux%lu%s\n", (unsigned long)config.width,
+         (unsigned long)config.height, config.blend ? " in blend mode" : "");
   start = clock();
   status = ngb_run_job(&config, frame, kernels, records, image, trace);
   if (status != NGB_OK) {

@@ -757,6 +757,264 @@ static void test_extremes(void) {
   CHECK_EQUAL("gain of the largest variance", ngb_gain(16256, 255), 64);
 }
 
+static void test_blend_arithmetic(void) {
+  static const uint8_t mask[9] = {1, 0, 1, 1, 1, 0, 1, 1, 1};
+  int32_t weights[NGB_BLEND_TERMS];
+  int64_t acc[NGB_BLEND_TERMS] = {1000, -200, 3000, 7};
+  int blocks[NGB_BLEND_TERMS];
+  int y;
+  int x;
+  int good;
+  int symmetric;
+
+  section("blend weights");
+  for (y = 0, good = 1, symmetric = 1; y < 16; y++) {
+    for (x = 0; x < 16; x++) {
+      int32_t mirror[NGB_BLEND_TERMS];
+      int dy = 2 * y - 15 < 0 ? 15 - 2 * y : 2 * y - 15;
+      int dx = 2 * x - 15 < 0 ? 15 - 2 * x : 2 * x - 15;
+      ngb_blend_weights(16 * 3 + y, 16 * 5 + x, weights);
+      if (weights[0] + weights[1] + weights[2] + weights[3] != 1024 ||
+          weights[NGB_BLEND_OWN] != (32 - dy) * (32 - dx) ||
+          weights[NGB_BLEND_HORIZONTAL] != (32 - dy) * dx ||
+          weights[NGB_BLEND_VERTICAL] != dy * (32 - dx) || weights[NGB_BLEND_DIAGONAL] != dy * dx ||
+          weights[NGB_BLEND_DIAGONAL] < 1 || weights[NGB_BLEND_OWN] < 289) {
+        good = 0;
+      }
+      ngb_blend_weights(15 - y, 15 - x, mirror);
+      if (memcmp(mirror, weights, sizeof(mirror)) != 0) {
+        symmetric = 0;
+      }
+    }
+  }
+  CHECK_EQUAL("weights of all 256 (u, v) follow the table and sum to 1024", good, 1);
+  CHECK_EQUAL("weights are mirror symmetric about the block centre", symmetric, 1);
+  ngb_blend_weights(0, 0, weights);
+  CHECK_EQUAL("corner own weight", weights[NGB_BLEND_OWN], 289);
+  CHECK_EQUAL("corner horizontal weight", weights[NGB_BLEND_HORIZONTAL], 255);
+  CHECK_EQUAL("corner vertical weight", weights[NGB_BLEND_VERTICAL], 255);
+  CHECK_EQUAL("corner diagonal weight", weights[NGB_BLEND_DIAGONAL], 225);
+  ngb_blend_weights(7, 8, weights);
+  CHECK_EQUAL("centre own weight", weights[NGB_BLEND_OWN], 961);
+  CHECK_EQUAL("centre diagonal weight", weights[NGB_BLEND_DIAGONAL], 1);
+  ngb_blend_weights(20, 28, weights);
+  CHECK_EQUAL("(20, 28) own weight", weights[NGB_BLEND_OWN], 575);
+  CHECK_EQUAL("(20, 28) horizontal weight", weights[NGB_BLEND_HORIZONTAL], 225);
+  CHECK_EQUAL("(20, 28) vertical weight", weights[NGB_BLEND_VERTICAL], 161);
+  CHECK_EQUAL("(20, 28) diagonal weight", weights[NGB_BLEND_DIAGONAL], 63);
+
+  /* Mask of 3 x 3 blocks, row by row: 1 0 1 / 1 1 0 / 1 1 1 */
+  section("blend neighbours");
+  ngb_blend_blocks(mask, 3, 3, 16 + 2, 16 + 3, blocks);
+  CHECK_EQUAL("upper left: own", blocks[NGB_BLEND_OWN], 4);
+  CHECK_EQUAL("upper left: horizontal is block 3", blocks[NGB_BLEND_HORIZONTAL], 3);
+  CHECK_EQUAL("upper left: background vertical takes own", blocks[NGB_BLEND_VERTICAL], 4);
+  CHECK_EQUAL("upper left: diagonal is block 0", blocks[NGB_BLEND_DIAGONAL], 0);
+  ngb_blend_blocks(mask, 3, 3, 16 + 8, 16 + 15, blocks);
+  CHECK_EQUAL("lower right: background horizontal takes own", blocks[NGB_BLEND_HORIZONTAL], 4);
+  CHECK_EQUAL("lower right: vertical is block 7", blocks[NGB_BLEND_VERTICAL], 7);
+  CHECK_EQUAL("lower right: diagonal is block 8", blocks[NGB_BLEND_DIAGONAL], 8);
+  ngb_blend_blocks(mask, 3, 3, 16 + 7, 16 + 8, blocks);
+  CHECK_EQUAL("upper right: diagonal is block 2", blocks[NGB_BLEND_DIAGONAL], 2);
+  ngb_blend_blocks(mask, 3, 3, 3, 4, blocks);
+  CHECK_EQUAL("frame corner: horizontal outside takes own", blocks[NGB_BLEND_HORIZONTAL], 0);
+  CHECK_EQUAL("frame corner: vertical outside takes own", blocks[NGB_BLEND_VERTICAL], 0);
+  CHECK_EQUAL("frame corner: diagonal outside takes own", blocks[NGB_BLEND_DIAGONAL], 0);
+  ngb_blend_blocks(mask, 3, 3, 47, 47, blocks);
+  CHECK_EQUAL("far corner: all outside take own",
+              blocks[1] == 8 && blocks[2] == 8 && blocks[3] == 8, 1);
+  ngb_blend_blocks(mask, 3, 3, 36, 3, blocks);
+  CHECK_EQUAL("left edge: horizontal outside takes own", blocks[NGB_BLEND_HORIZONTAL], 6);
+  CHECK_EQUAL("left edge: vertical is block 3", blocks[NGB_BLEND_VERTICAL], 3);
+  CHECK_EQUAL("left edge: diagonal outside takes own", blocks[NGB_BLEND_DIAGONAL], 6);
+
+  section("blend sum and output");
+  ngb_blend_weights(0, 0, weights);
+  CHECK_EQUAL("four-term sum", ngb_blend_sum(acc, weights),
+              289 * 1000 - 255 * 200 + 255 * 3000 + 225 * 7);
+  CHECK_EQUAL("shift 0 rounds 511 down", ngb_blend_output_pixel(511, 0, 100), 100);
+  CHECK_EQUAL("shift 0 rounds 512 up", ngb_blend_output_pixel(512, 0, 100), 101);
+  CHECK_EQUAL("shift 0 rounds -512 up", ngb_blend_output_pixel(-512, 0, 100), 100);
+  CHECK_EQUAL("shift 0 rounds -513 down", ngb_blend_output_pixel(-513, 0, 100), 99);
+  CHECK_EQUAL("shift 13 is a shift of 23", ngb_blend_output_pixel(3LL << 22, 13, 128), 130);
+  CHECK_EQUAL("shift 13 saturates high", ngb_blend_output_pixel(1LL << 35, 13, 128), 255);
+  CHECK_EQUAL("shift 13 saturates low", ngb_blend_output_pixel(-(1LL << 35), 13, 128), 0);
+  CHECK_EQUAL("shift 31 largest sum", ngb_blend_output_pixel((1LL << 35) - 1024, 31, 7), 7);
+  CHECK_EQUAL("shift 31 smallest sum", ngb_blend_output_pixel(-(1LL << 35), 31, 7), 7);
+  for (x = -40000, good = 1; x <= 40000; x += 7) {
+    uint32_t shift;
+    for (shift = 0; shift < 32; shift += 3) {
+      if (ngb_blend_output_pixel(1024LL * x, shift, 90) != ngb_output_pixel(x, shift, 90)) {
+        good = 0;
+      }
+    }
+  }
+  CHECK_EQUAL("1024 acc gives the plain output at every shift", good, 1);
+}
+
+/* Horizontal stripes of period 8 in block column 0 and 12 in column 1, flat columns 2 and 3 */
+static void blend_frame(uint8_t *frame) {
+  static const int8_t period8[8] = {60, 42, 0, -42, -60, -42, 0, 42};
+  static const int8_t period12[12] = {60, 52, 30, 0, -30, -52, -60, -52, -30, 0, 30, 52};
+  int y;
+  int x;
+
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      int value = 128;
+      if (x < 16) {
+        value += period8[y % 8];
+      } else if (x < 32) {
+        value += period12[y % 12];
+      }
+      frame[y * 64 + x] = (uint8_t)value;
+    }
+  }
+}
+
+static void test_blend_job(void) {
+  static uint8_t frame[64 * 64];
+  static uint8_t plain[64 * 64];
+  static uint8_t blended[64 * 64];
+  static uint8_t bytes[NGB_KERNEL_BYTES];
+  static ngb_trace_t trace;
+  uint32_t records[16];
+  ngb_config_t config;
+  uint32_t random = 777;
+  int q;
+  int i;
+  int good;
+  int shift;
+
+  /* Centre tap only, so acc = c(q) n(y, x) whatever the transform */
+  section("blend job, hand-computed pixels");
+  blend_frame(frame);
+  memset(bytes, 0, sizeof(bytes));
+  for (q = 0; q < NGB_KERNEL_COUNT; q++) {
+    pack_coefficient(bytes, q, 112, q == 2 ? 100 : q == 5 ? -60 : q == 6 ? 40 : 1);
+  }
+  memset(&config, 0, sizeof(config));
+  config.width = 64;
+  config.height = 64;
+  config.variance_threshold = 100;
+  config.target_deviation = 40;
+  config.output_shift = 3;
+  config.output_offset = 128;
+  config.fill_value = 9;
+  config.blend = 1;
+  CHECK_EQUAL("blend job runs", ngb_run_job(&config, frame, bytes, records, blended, &trace),
+              NGB_OK);
+
+  /* Check the field the pixels below rely on */
+  CHECK_EQUAL("block (0, 0) bin 0, frequency 2, foreground", records[0] & 0xFF, 0xA0);
+  CHECK_EQUAL("block (0, 1) bin 0, frequency 6, foreground", records[1] & 0xFF, 0xE0);
+  CHECK_EQUAL("block (0, 2) background", records[2] & 0x80, 0);
+  CHECK_EQUAL("block (1, 0) bin 0, frequency 2, foreground", records[4] & 0xFF, 0xA0);
+  CHECK_EQUAL("block (1, 1) bin 0, frequency 5, foreground", records[5] & 0xFF, 0xD0);
+  CHECK_EQUAL("block (1, 1) mean", (records[5] >> 16) & 0xFF, 116);
+  CHECK_EQUAL("block (1, 1) gain", records[5] >> 24, 30);
+  CHECK_EQUAL("block (1, 2) background", records[6] & 0x80, 0);
+  CHECK_EQUAL("pixel (20, 20) is 98", frame[20 * 64 + 20], 98);
+  CHECK_EQUAL("n(20, 20) = (-18 * 30 + 16) >> 5", ngb_normalize(98, 116, 30), -17);
+
+  /* (20, 20): u = v = 4, dy = dx = 7. Own 625 with kernel 5, vertical 175 with kernel 6,
+   * horizontal 175 and diagonal 49 with kernel 2. S = -17 (625 (-60) + 175 40 + 224 100). */
+  CHECK_EQUAL("(20, 20): S = 137700, (S + 4096) >> 13 = 17, plus 128", blended[20 * 64 + 20],
+              145);
+
+  /* (20, 28): u = 4, v = 12, dy = 7, dx = 9. Horizontal (1, 2) and diagonal (0, 2) are
+   * background and take kernel 5: S = -17 ((575 + 225 + 63) (-60) + 161 40) = 770780. */
+  CHECK_EQUAL("(20, 28): S = 770780, (S + 4096) >> 13 = 94, plus 128", blended[20 * 64 + 28],
+              222);
+
+  /* (3, 28): vertical and diagonal are outside the frame, horizontal (0, 2) is background, so
+   * S = 1024 acc with kernel 6 and n = ((128 - 137) 31 + 16) >> 5 = -9 */
+  CHECK_EQUAL("block (0, 1) mean", (records[1] >> 16) & 0xFF, 137);
+  CHECK_EQUAL("block (0, 1) gain", records[1] >> 24, 31);
+  CHECK_EQUAL("(3, 28): S = 1024 (40 (-9)), (S + 4096) >> 13 = -45, plus 128",
+              blended[3 * 64 + 28], 83);
+  CHECK_EQUAL("pixel (2, 33) of a background block is the fill value", blended[2 * 64 + 33], 9);
+
+  /* Equal kernels everywhere: every kernel the same and invariant under the transforms */
+  section("blend job with equal kernels");
+  memset(bytes, 0, sizeof(bytes));
+  for (q = 0; q < NGB_KERNEL_COUNT; q++) {
+    for (i = 0; i < NGB_COEFFICIENTS; i++) {
+      int dr = i / 15 - 7;
+      int dc = i % 15 - 7;
+      int a = dr < 0 ? -dr : dr;
+      int b = dc < 0 ? -dc : dc;
+      int low = a < b ? a : b;
+      int high = a < b ? b : a;
+      pack_coefficient(bytes, q, i, (int)((low * 37 + high * 101 + low * high * 13) % 1023) - 511);
+    }
+  }
+  for (shift = 0, good = 1; shift < 32; shift += 1) {
+    config.output_shift = (uint32_t)shift;
+    config.blend = 0;
+    ngb_run_job(&config, frame, bytes, records, plain, NULL);
+    config.blend = 1;
+    ngb_run_job(&config, frame, bytes, records, blended, NULL);
+    if (memcmp(plain, blended, sizeof(plain)) != 0) {
+      good = 0;
+      printf("  shift %d: blend differs from plain\n", shift);
+    }
+  }
+  CHECK_EQUAL("blend equals plain at every shift when the kernels are equal", good, 1);
+  config.output_shift = 13;
+
+  /* Distinct random kernels: pixels whose other blocks are outside, background or share the
+   * own kernel still equal plain mode, and the others mostly differ */
+  section("blend job with distinct kernels");
+  for (i = 0; i < NGB_KERNEL_BYTES; i++) {
+    random = random * 1103515245u + 12345u;
+    bytes[i] = (uint8_t)(random >> 8);
+  }
+  config.output_shift = 10;
+  config.blend = 0;
+  ngb_run_job(&config, frame, bytes, records, plain, &trace);
+  config.blend = 1;
+  ngb_run_job(&config, frame, bytes, records, blended, &trace);
+  {
+    int same_expected = 0;
+    int same_seen = 0;
+    int differ = 0;
+    int y;
+    int x;
+    for (y = 0; y < 64; y++) {
+      for (x = 0; x < 64; x++) {
+        int blocks[NGB_BLEND_TERMS];
+        int own = (y / 16) * 4 + x / 16;
+        int j;
+        int one_kernel = 1;
+        ngb_blend_blocks(trace.final_mask, 4, 4, y, x, blocks);
+        for (j = 1; j < NGB_BLEND_TERMS; j++) {
+          if ((records[blocks[j]] & 0x7F) != (records[own] & 0x7F)) {
+            one_kernel = 0;
+          }
+        }
+        if (!trace.final_mask[own]) {
+          if (blended[y * 64 + x] != 9) {
+            good = 0;
+          }
+        } else if (one_kernel) {
+          same_expected++;
+          same_seen += plain[y * 64 + x] == blended[y * 64 + x];
+        } else {
+          differ += plain[y * 64 + x] != blended[y * 64 + x];
+        }
+      }
+    }
+    printf("  %d pixels with one kernel, %d pixels with more differ from plain\n",
+           same_expected, differ);
+    CHECK_EQUAL("pixels with one kernel equal plain mode", same_seen, same_expected);
+    CHECK_EQUAL("pixels with one kernel include the frame edge and the background side",
+                same_expected >= 2 * 16 * 8, 1);
+    CHECK_EQUAL("background pixels are the fill value", good, 1);
+    CHECK_EQUAL("some pixels with two or more kernels differ from plain", differ > 100, 1);
+  }
+}
+
 static void test_random_jobs(void) {
   static uint8_t frame[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
   static uint8_t image[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
@@ -800,6 +1058,7 @@ static void test_random_jobs(void) {
     config.output_shift = next_random() % 32;
     config.output_offset = next_random() % 256;
     config.fill_value = next_random() % 256;
+    config.blend = (uint32_t)(job & 1);
     if (ngb_run_job(&config, frame, bytes, records, image, &trace) != NGB_OK) {
       check(0, "random job runs", job, 0);
       continue;
@@ -841,6 +1100,8 @@ int main(void) {
   test_pass3_arithmetic();
   test_job();
   test_extremes();
+  test_blend_arithmetic();
+  test_blend_job();
   test_random_jobs();
   printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
