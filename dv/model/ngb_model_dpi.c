@@ -46,7 +46,7 @@ static ngb_config_t make_config(unsigned int width, unsigned int height,
                                 unsigned int variance_threshold, unsigned int coherence_threshold,
                                 unsigned int target_deviation, unsigned int default_frequency,
                                 unsigned int output_shift, unsigned int output_offset,
-                                unsigned int fill_value) {
+                                unsigned int fill_value, unsigned int blend) {
   ngb_config_t config;
   config.width = width;
   config.height = height;
@@ -57,6 +57,7 @@ static ngb_config_t make_config(unsigned int width, unsigned int height,
   config.output_shift = output_shift;
   config.output_offset = output_offset;
   config.fill_value = fill_value;
+  config.blend = blend;
   return config;
 }
 
@@ -66,7 +67,7 @@ NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
                             unsigned int output_shift, unsigned int output_offset,
                             unsigned int fill_value, const svOpenArrayHandle frame,
                             const svOpenArrayHandle kernels, const svOpenArrayHandle records,
-                            const svOpenArrayHandle image) {
+                            const svOpenArrayHandle image, unsigned int blend) {
   ngb_config_t config;
   uint8_t *frame_bytes;
   uint8_t *image_bytes;
@@ -78,7 +79,7 @@ NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
   int i;
 
   config = make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
-                       default_frequency, output_shift, output_offset, fill_value);
+                       default_frequency, output_shift, output_offset, fill_value, blend);
 
   /* Check the array sizes against the register field bits */
   pixels = (int)((width & 0x1FF) * (height & 0x1FF));
@@ -383,6 +384,21 @@ NGB_DPI unsigned int ngb_dpi_output_pixel(long long acc, unsigned int output_shi
   return ngb_output_pixel(acc, output_shift & 0x1F, output_offset & 0xFF);
 }
 
+NGB_DPI void ngb_dpi_blend_weights(int y, int x, int *own, int *horizontal, int *vertical,
+                                   int *diagonal) {
+  int32_t weights[NGB_BLEND_TERMS];
+  ngb_blend_weights(y, x, weights);
+  *own = weights[NGB_BLEND_OWN];
+  *horizontal = weights[NGB_BLEND_HORIZONTAL];
+  *vertical = weights[NGB_BLEND_VERTICAL];
+  *diagonal = weights[NGB_BLEND_DIAGONAL];
+}
+
+NGB_DPI unsigned int ngb_dpi_blend_output_pixel(long long sum, unsigned int output_shift,
+                                                unsigned int output_offset) {
+  return ngb_blend_output_pixel(sum, output_shift & 0x1F, output_offset & 0xFF);
+}
+
 NGB_DPI unsigned int ngb_dpi_record(int orientation_bin, int frequency_bin, int foreground,
                                     unsigned int coherence, unsigned int mean, unsigned int gain) {
   return ngb_record(orientation_bin, frequency_bin, foreground, coherence, mean, gain);
@@ -414,10 +430,10 @@ NGB_DPI int ngb_dpi_run_set_job(unsigned int width, unsigned int height,
                                 unsigned int variance_threshold, unsigned int coherence_threshold,
                                 unsigned int target_deviation, unsigned int default_frequency,
                                 unsigned int output_shift, unsigned int output_offset,
-                                unsigned int fill_value) {
+                                unsigned int fill_value, unsigned int blend) {
   ngb_config_t config =
       make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
-                  default_frequency, output_shift, output_offset, fill_value);
+                  default_frequency, output_shift, output_offset, fill_value, blend);
   if (!last_trace) {
     last_trace = (ngb_trace_t *)calloc(1, sizeof(ngb_trace_t));
     if (!last_trace) {

@@ -5,7 +5,8 @@ package ngb_model_dpi_pkg;
   // Open-array actuals must be fixed-size unpacked arrays, because Verilator 5.052 refuses
   // dynamic arrays and queues. Declare arrays of the largest frame. The job uses the first
   // W*H bytes of frame and image and the first (W/16)*(H/16) records. Output arrays are
-  // copied back whole, so their other elements are not kept.
+  // copied back whole, so their other elements are not kept. blend is MODE.BLEND and comes
+  // last with a default of 0, so a call without it runs a plain job.
   import "DPI-C" function int ngb_dpi_run_job(
     input int unsigned width,
     input int unsigned height,
@@ -19,7 +20,8 @@ package ngb_model_dpi_pkg;
     input byte unsigned frame[],
     input byte unsigned kernels[],
     output int unsigned records[],
-    output byte unsigned image[]
+    output byte unsigned image[],
+    input int unsigned blend = 0
   );
 
   // Element-wise job for data kept in dynamic arrays. Set the frame and the kernels byte by
@@ -43,7 +45,8 @@ package ngb_model_dpi_pkg;
     input int unsigned default_frequency,
     input int unsigned output_shift,
     input int unsigned output_offset,
-    input int unsigned fill_value
+    input int unsigned fill_value,
+    input int unsigned blend = 0
   );
 
   import "DPI-C" function byte unsigned ngb_dpi_get_image_byte(input int unsigned index);
@@ -208,6 +211,22 @@ package ngb_model_dpi_pkg;
 
   import "DPI-C" function int unsigned ngb_dpi_output_pixel(
     input longint acc,
+    input int unsigned output_shift,
+    input int unsigned output_offset
+  );
+
+  // Blend mode weights of pixel (y, x) in 1024ths, and the output byte of a blended sum
+  import "DPI-C" function void ngb_dpi_blend_weights(
+    input int y,
+    input int x,
+    output int own,
+    output int horizontal,
+    output int vertical,
+    output int diagonal
+  );
+
+  import "DPI-C" function int unsigned ngb_dpi_blend_output_pixel(
+    input longint sum,
     input int unsigned output_shift,
     input int unsigned output_offset
   );

@@ -75,6 +75,10 @@ module tb_model_dpi;
     int left_value;
     int right_value;
     int good;
+    int own_weight;
+    int horizontal_weight;
+    int vertical_weight;
+    int diagonal_weight;
 
     $display("test: CORDIC");
     ngb_dpi_cordic(1000, 0, magnitude, angle);
@@ -291,6 +295,53 @@ module tb_model_dpi;
     foreach (records[i]) if (ngb_dpi_get_record(i) != records[i]) good = 0;
     foreach (image[i]) if (ngb_dpi_get_image_byte(i) != image[i]) good = 0;
     check("element-wise job matches", good, 1);
+
+    $display("test: blend mode");
+    ngb_dpi_blend_weights(20, 28, own_weight, horizontal_weight, vertical_weight,
+                          diagonal_weight);
+    check("(20, 28) own weight", own_weight, 575);
+    check("(20, 28) horizontal weight", horizontal_weight, 225);
+    check("(20, 28) vertical weight", vertical_weight, 161);
+    check("(20, 28) diagonal weight", diagonal_weight, 63);
+    check("blend output rounds 512 up at shift 0", ngb_dpi_blend_output_pixel(512, 0, 100), 101);
+    check("blend output of 1024 acc is plain", ngb_dpi_blend_output_pixel(-3 * 1024, 1, 128),
+          ngb_dpi_output_pixel(-3, 1, 128));
+    // Stripes of period 8 in block column 0 and 12 in column 1, flat columns 2 and 3
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        automatic int period8[8] = '{60, 42, 0, -42, -60, -42, 0, 42};
+        automatic int period12[12] = '{60, 52, 30, 0, -30, -52, -60, -52, -30, 0, 30, 52};
+        automatic int value = 128;
+        if (x < 16) value += period8[y%8];
+        else if (x < 32) value += period12[y%12];
+        frame[y*64+x] = 8'(value);
+      end
+    end
+    // Centre tap only: 100 in kernel 2, -60 in kernel 5, 40 in kernel 6
+    foreach (kernels_pair[i]) kernels_pair[i] = 0;
+    for (int q = 0; q < 40; q++) begin
+      pack_coefficient(kernels_pair, q, 112, (q == 2) ? 100 : (q == 5) ? -60 : (q == 6) ? 40 : 1);
+    end
+    status = ngb_dpi_run_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             image);
+    check("plain job without the blend argument", status, 0);
+    check("plain pixel (20, 20) saturates", image[20*64+20], 255);
+    status = ngb_dpi_run_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             image, 1);
+    check("blend job status", status, 0);
+    check("blend pixel (20, 20) mixes kernels 5, 6 and 2", image[20*64+20], 145);
+    check("blend pixel (20, 28) has background neighbours", image[20*64+28], 222);
+    check("blend pixel of a background block is the fill value", image[2*64+33], 9);
+    foreach (frame[i]) ngb_dpi_set_frame_byte(i, frame[i]);
+    foreach (kernels_pair[i]) ngb_dpi_set_kernel_byte(i, kernels_pair[i]);
+    status = ngb_dpi_run_set_job(64, 64, 100, 0, 40, 0, 3, 128, 9, 1);
+    check("element-wise blend job status", status, 0);
+    good = 1;
+    foreach (image[i]) if (ngb_dpi_get_image_byte(i) != image[i]) good = 0;
+    check("element-wise blend job matches", good, 1);
+    status = ngb_dpi_run_set_job(64, 64, 100, 0, 40, 0, 3, 128, 9);
+    check("element-wise job without the blend argument is plain",
+          ngb_dpi_get_image_byte(20 * 64 + 20), 255);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model DPI test failed");
