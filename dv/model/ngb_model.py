@@ -20,7 +20,8 @@ FREQUENCY_FAILED = -1
 FREQUENCY_NOT_VISITED = -2
 CONFIG_FIELDS = ("width", "height", "variance_threshold", "coherence_threshold",
                  "target_deviation", "default_frequency", "output_shift", "output_offset",
-                 "fill_value")
+                 "fill_value", "blend")
+BLEND_TERMS = ("own", "horizontal", "vertical", "diagonal")
 
 
 class Sums(ctypes.Structure):
@@ -115,6 +116,10 @@ def _load():
     declare("ngb_normalize", ctypes.c_int32, c_u32, c_u32, c_u32)
     declare("ngb_correlate", c_i64, i8p, c_int, c_int, c_int, c_int, i16p)
     declare("ngb_output_pixel", c_u32, c_i64, c_u32, c_u32)
+    declare("ngb_blend_weights", None, c_int, c_int, i32p)
+    declare("ngb_blend_blocks", None, u8p, c_int, c_int, c_int, c_int, ctypes.POINTER(c_int))
+    declare("ngb_blend_sum", c_i64, i64p, i32p)
+    declare("ngb_blend_output_pixel", c_u32, c_i64, c_u32, c_u32)
     declare("ngb_record", c_u32, c_int, c_int, c_int, c_u32, c_u32, c_u32)
     declare("ngb_run_job", c_int, ctypes.POINTER(Config), u8p, u8p, u32p, u8p,
             ctypes.POINTER(Trace))
@@ -312,6 +317,33 @@ def output_pixel(acc, output_shift, output_offset):
     return _lib.ngb_output_pixel(int(acc), int(output_shift), int(output_offset))
 
 
+def blend_weights(y, x):
+    """Return the weights of pixel (y, x) in 1024ths, in the order of BLEND_TERMS."""
+    out = np.zeros(4, dtype=np.int32)
+    _lib.ngb_blend_weights(int(y), int(x), _pointer(out, ctypes.c_int32))
+    return out
+
+
+def blend_blocks(foreground, y, x):
+    """Return the (row, column) of the block whose kernel each term of pixel (y, x) takes."""
+    mask = _input(np.asarray(foreground) != 0, np.uint8)
+    out = (ctypes.c_int * 4)()
+    _lib.ngb_blend_blocks(_pointer(mask, ctypes.c_uint8), mask.shape[1], mask.shape[0], int(y),
+                          int(x), out)
+    return [divmod(index, mask.shape[1]) for index in out]
+
+
+def blend_sum(acc, weights):
+    terms = _input(acc, np.int64)
+    weight_values = _input(weights, np.int32)
+    return _lib.ngb_blend_sum(_pointer(terms, ctypes.c_int64),
+                              _pointer(weight_values, ctypes.c_int32))
+
+
+def blend_output_pixel(total, output_shift, output_offset):
+    return _lib.ngb_blend_output_pixel(int(total), int(output_shift), int(output_offset))
+
+
 def record(orientation, frequency, foreground, coherence_value, mean_value, gain_value):
     return _lib.ngb_record(orientation, frequency, int(bool(foreground)), coherence_value,
                            mean_value, gain_value)
@@ -340,7 +372,7 @@ def run_job(frame, kernel_bytes, trace=False, **registers):
     """Run one job over a frame of shape (H, W).
 
     registers are the shadowed job registers by their config field name, each defaulting to
-    its reset value 0. Returns records of shape (BH, BW), the image of shape (H, W) and, with
+    its reset value 0. blend=1 selects blend mode. Returns records of shape (BH, BW), the image of shape (H, W) and, with
     trace, a dict of per-block intermediate values.
     """
     data = _input(frame, np.uint8)

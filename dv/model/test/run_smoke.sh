@@ -32,29 +32,31 @@ for frame in "${frames[@]}"; do
   width=${BASH_REMATCH[1]}
   height=${BASH_REMATCH[2]}
 
-  # Run and time the job
-  start=$EPOCHREALTIME
-  if ! "$build_dir/ngb_model" --width "$width" --height "$height" "${registers[@]}" \
-      --frame "$frame" --kernels "$cases/kernels.hex" \
-      --map-out "$out_dir/$name.map.hex" --image-out "$out_dir/$name.image.hex" \
-      >"$out_dir/$name.log" 2>&1; then
-    echo "model smoke: $name: FAIL, see $out_dir/$name.log"
-    failed=$((failed + 1))
-    continue
-  fi
-  seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.3f", end - start }')
+  # Run and time the job in plain and blend mode
+  for blend in 0 1; do
+    out=$out_dir/$name.blend$blend
+    start=$EPOCHREALTIME
+    if ! "$build_dir/ngb_model" --width "$width" --height "$height" "${registers[@]}" \
+        --blend "$blend" --frame "$frame" --kernels "$cases/kernels.hex" \
+        --map-out "$out.map.hex" --image-out "$out.image.hex" >"$out.log" 2>&1; then
+      echo "model smoke: $name blend $blend: FAIL, see $out.log"
+      failed=$((failed + 1))
+      continue
+    fi
+    seconds=$(awk -v start="$start" -v end="$EPOCHREALTIME" 'BEGIN { printf "%.3f", end - start }')
 
-  # Check the line counts
-  map_lines=$(wc -l <"$out_dir/$name.map.hex")
-  image_lines=$(wc -l <"$out_dir/$name.image.hex")
-  if [ "$map_lines" -ne $(((width / 16) * (height / 16))) ] ||
-     [ "$image_lines" -ne $((width * height / 8)) ]; then
-    echo "model smoke: $name: FAIL, $map_lines map lines and $image_lines image lines"
-    failed=$((failed + 1))
-    continue
-  fi
-  printf 'model smoke: %s: pass, %s s\n' "$name" "$seconds"
-  passed=$((passed + 1))
+    # Check the line counts
+    map_lines=$(wc -l <"$out.map.hex")
+    image_lines=$(wc -l <"$out.image.hex")
+    if [ "$map_lines" -ne $(((width / 16) * (height / 16))) ] ||
+       [ "$image_lines" -ne $((width * height / 8)) ]; then
+      echo "model smoke: $name blend $blend: FAIL, $map_lines map lines and $image_lines image lines"
+      failed=$((failed + 1))
+      continue
+    fi
+    printf 'model smoke: %s blend %s: pass, %s s\n' "$name" "$blend" "$seconds"
+    passed=$((passed + 1))
+  done
 done
 
 # Compare the files with the Python binding
@@ -71,15 +73,17 @@ for path in sorted(glob.glob(os.path.join(cases, "*.frame.hex"))):
     name = os.path.basename(path)[:-len(".frame.hex")]
     width, height = map(int, re.search(r"_(\d+)x(\d+)$", name).groups())
     frame = ngb_model.read_frame(path, width, height)
-    records, image, _ = ngb_model.run_job(
-        frame, kernels, variance_threshold=100, coherence_threshold=40, target_deviation=40,
-        default_frequency=3, output_shift=13, output_offset=128, fill_value=255)
-    with open(os.path.join(out_dir, name + ".map.hex")) as handle:
-        cli_records = np.array([int(line, 16) for line in handle], dtype=np.uint32)
-    cli_image = ngb_model.read_frame(os.path.join(out_dir, name + ".image.hex"), width, height)
-    if not np.array_equal(cli_records, records.ravel()) or not np.array_equal(cli_image, image):
-        print("model smoke: %s: FAIL, files differ from the binding" % name)
-        bad += 1
+    for blend in (0, 1):
+        records, image, _ = ngb_model.run_job(
+            frame, kernels, variance_threshold=100, coherence_threshold=40, target_deviation=40,
+            default_frequency=3, output_shift=13, output_offset=128, fill_value=255, blend=blend)
+        out = os.path.join(out_dir, "%s.blend%d" % (name, blend))
+        with open(out + ".map.hex") as handle:
+            cli_records = np.array([int(line, 16) for line in handle], dtype=np.uint32)
+        cli_image = ngb_model.read_frame(out + ".image.hex", width, height)
+        if not np.array_equal(cli_records, records.ravel()) or not np.array_equal(cli_image, image):
+            print("model smoke: %s blend %d: FAIL, files differ from the binding" % (name, blend))
+            bad += 1
 sys.exit(1 if bad else 0)
 PYTHON
 then

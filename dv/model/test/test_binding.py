@@ -213,6 +213,71 @@ def py_field(frame, gxx, gyy, gxy, s1, s2, registers):
     return out
 
 
+# Worked example of the blend mode section of the specification
+EXAMPLE = dict(case="loop_256x400", y=53, x=108, blocks=[(3, 6), (3, 7), (2, 6), (2, 7)],
+               weights=[621, 243, 115, 45], kernels={(15, 4): (736, -278620), (15, 2): (288, -130085)},
+               total=-242528800, blended=99, plain=94)
+
+
+def check_blend_example(frame, records, kernel_bytes, image, blend_image):
+    """Recompute the worked example from the binding's pieces."""
+    fields = ngb_model.decode_records(records)
+    y, x = EXAMPLE["y"], EXAMPLE["x"]
+    weights = ngb_model.blend_weights(y, x)
+    blocks = ngb_model.blend_blocks(fields["foreground"], y, x)
+    check(weights.tolist() == EXAMPLE["weights"], "example weights %s" % weights.tolist())
+    check(blocks == EXAMPLE["blocks"], "example blocks %s" % blocks)
+    mean = np.repeat(np.repeat(fields["mean"].astype(np.int64), 16, 0), 16, 1)
+    gain = np.repeat(np.repeat(fields["gain"].astype(np.int64), 16, 0), 16, 1)
+    normalized = np.clip(((frame.astype(np.int64) - mean) * gain + 16) >> 5, -128, 127)
+    merged = {}
+    acc = []
+    for (br, bc), weight in zip(blocks, weights):
+        key = (int(fields["orientation"][br, bc]), int(fields["frequency"][br, bc]))
+        value = ngb_model.correlate(normalized, y, x, ngb_model.block_kernel(kernel_bytes, *key))
+        merged[key] = (merged.get(key, (0, value))[0] + int(weight), value)
+        acc.append(value)
+    check(merged == EXAMPLE["kernels"], "example kernels, weights and acc %s" % merged)
+    total = ngb_model.blend_sum(acc, weights)
+    check(total == EXAMPLE["total"], "example S %d" % total)
+    check(ngb_model.blend_output_pixel(total, REGISTERS["output_shift"],
+                                       REGISTERS["output_offset"]) == EXAMPLE["blended"],
+          "example output byte")
+    check(blend_image[y, x] == EXAMPLE["blended"] and image[y, x] == EXAMPLE["plain"],
+          "example pixel in the blend and plain images, %d and %d" % (blend_image[y, x],
+                                                                     image[y, x]))
+
+
+def check_blend_job(name, frame, records, kernel_bytes, image):
+    """Run blend mode and check what must equal plain mode."""
+    blend_records, blend_image, _ = ngb_model.run_job(frame, kernel_bytes, blend=1, **REGISTERS)
+    check(np.array_equal(blend_records, records), "%s blend records equal plain" % name)
+    fields = ngb_model.decode_records(records)
+    foreground = fields["foreground"] == 1
+    key = np.where(foreground, fields["orientation"] * 8 + fields["frequency"], -1)
+    bh, bw = key.shape
+    background = ~np.kron(foreground, np.ones((16, 16), dtype=bool))
+    check((blend_image[background] == REGISTERS["fill_value"]).all(),
+          "%s blend background is the fill value" % name)
+
+    # A block whose foreground neighbours all share its kernel filters as in plain mode
+    uniform = 0
+    for br in range(bh):
+        for bc in range(bw):
+            neighbours = key[max(0, br - 1):br + 2, max(0, bc - 1):bc + 2]
+            if not foreground[br, bc] or not (neighbours[neighbours >= 0] == key[br, bc]).all():
+                continue
+            uniform += 1
+            block = (slice(16 * br, 16 * br + 16), slice(16 * bc, 16 * bc + 16))
+            check(np.array_equal(blend_image[block], image[block]),
+                  "%s blend block (%d, %d) with one kernel equals plain" % (name, br, bc))
+    changed = int((blend_image != image)[~background].sum())
+    print("  blend mode: %d blocks with one kernel around them, %d of %d foreground pixels "
+          "differ from plain mode" % (uniform, changed, int((~background).sum())))
+    if name == EXAMPLE["case"]:
+        check_blend_example(frame, records, kernel_bytes, image, blend_image)
+
+
 def angle_distance(bin_value, degrees):
     difference = (bin_value * 11.25 - degrees) % 180.0
     return min(difference, 180.0 - difference) / 11.25
@@ -267,6 +332,9 @@ def main():
         # Compare pass 3 with NumPy and the generator's kernels
         check(np.array_equal(numpy_image(frame, records, committed, REGISTERS), image),
               "%s image" % name)
+
+        # Check blend mode against plain mode
+        check_blend_job(name, frame, records, committed, image)
 
         # Report orientation against the analytic field
         fields = ngb_model.decode_records(records)
