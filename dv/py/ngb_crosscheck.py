@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Compare the C model with the fixed-point Python reference on every case."""
+"""Compare the C model with the fixed-point Python reference on every case, and its blend mode
+with the float blend of SciPy on the synthetic prints."""
 
 import argparse
 import glob
@@ -16,9 +17,22 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import ngb_model  # noqa: E402
 import ngb_reference  # noqa: E402
+import ngb_targets  # noqa: E402
 
 # Two job settings: the reference's defaults and the testbench's data job
 JOBS = [ngb_reference.Job(), ngb_reference.Job(100, 40, 40, 3, 12, 128, 255)]
+
+# Blend job: the block field of the second job with the output shift of the accuracy targets
+BLEND_JOB = ngb_reference.Job(100, 40, 40, 3, 13, 128, 255)
+PRINT_GENERATOR = "dv/py/ngb_prints.py"
+
+
+def run_model(frame, kernel_bytes, job, blend=0):
+    return ngb_model.run_job(
+        frame, kernel_bytes, variance_threshold=job.var_threshold,
+        coherence_threshold=job.coh_threshold, target_deviation=job.target_dev,
+        default_frequency=job.default_freq, output_shift=job.out_shift,
+        output_offset=job.out_offset, fill_value=job.fill_value, blend=blend)
 
 
 def main():
@@ -29,6 +43,8 @@ def main():
     table = ngb_reference.kernel_table_from_hex(kernel_path)
     kernel_bytes = ngb_model.read_kernels(kernel_path)
     passed = failed = 0
+    errors = []
+    prints = 0
     for meta_path in sorted(glob.glob(os.path.join(args.cases, "*.json"))):
         name = os.path.basename(meta_path)[:-len(".json")]
         with open(meta_path) as handle:
@@ -38,17 +54,50 @@ def main():
         for job in JOBS:
             field = ngb_reference.fixed_field(frame.astype(np.int64), job)
             image = ngb_reference.fixed_image(frame.astype(np.int64), field, job, table)
-            records, model_image, _ = ngb_model.run_job(
-                frame, kernel_bytes, variance_threshold=job.var_threshold,
-                coherence_threshold=job.coh_threshold, target_deviation=job.target_dev,
-                default_frequency=job.default_freq, output_shift=job.out_shift,
-                output_offset=job.out_offset, fill_value=job.fill_value)
+            records, model_image, _ = run_model(frame, kernel_bytes, job)
             reference_records = np.asarray(ngb_reference.pack_records(field))
             same = (np.array_equal(reference_records.reshape(records.shape), records)
                     and np.array_equal(image, model_image))
             print(f"crosscheck: {name} {job.describe()}: {'PASS' if same else 'FAIL'}")
             passed += same
             failed += not same
+
+        # Compare blend mode bit for bit, on the field of the last job
+        image = ngb_reference.fixed_blend_image(frame.astype(np.int64), field, BLEND_JOB, table)
+        blend_records, model_image, _ = run_model(frame, kernel_bytes, BLEND_JOB, blend=1)
+        same = (np.array_equal(reference_records.reshape(records.shape), blend_records)
+                and np.array_equal(image, model_image))
+        foreground = np.kron(field["foreground"], np.ones((16, 16), dtype=bool))
+        _, plain_image, _ = run_model(frame, kernel_bytes, BLEND_JOB)
+        changed = int((plain_image != model_image)[foreground].sum())
+        print(f"crosscheck: {name} blend {BLEND_JOB.describe()}: {'PASS' if same else 'FAIL'}, "
+              f"{changed} of {int(foreground.sum())} foreground pixels differ from plain mode")
+        passed += same
+        failed += not same
+
+        # Measure blend mode against the float blend on the synthetic prints
+        if meta.get("generator") == PRINT_GENERATOR:
+            rtl = ngb_reference.unpack_records(blend_records)
+            error = ngb_targets.filter_error(frame, rtl, model_image, BLEND_JOB, blend=True)
+            prints += 1
+            if error.size:
+                errors.append(error)
+                print(f"crosscheck: {name} blend error against SciPy: max {error.max():.0f} LSB, "
+                      f"mean {error.mean():.3f} LSB over {error.size} pixels")
+
+    # Judge the blend accuracy with the bounds of plain mode
+    if errors:
+        error = np.concatenate(errors)
+        good = (error.max() <= ngb_targets.FILTER_MAX_TARGET
+                and error.mean() <= ngb_targets.FILTER_MEAN_TARGET)
+        print(f"crosscheck: blend error over {prints} synthetic prints, {error.size} foreground "
+              f"pixels: max {error.max():.0f} LSB (target <= 4), mean {error.mean():.3f} LSB "
+              f"(target <= 0.5): {'PASS' if good else 'FAIL'}")
+    else:
+        good = False
+        print("crosscheck: blend error: FAIL, no synthetic print with foreground pixels")
+    passed += good
+    failed += not good
     print(f"crosscheck: {passed} passed, {failed} failed")
     return 1 if failed or not passed else 0
 

@@ -319,6 +319,81 @@ def fixed_image(pixels, field, job, table):
     return out.astype(np.uint8)
 
 
+# Blend mode
+
+BLEND_ONE = 1024
+BLEND_SHIFT = 10
+
+
+def blend_weights(h, w):
+    """Return the weights of every pixel in 1024ths, shape (4, H, W): own, horizontal,
+    vertical, diagonal."""
+    y, x = np.mgrid[0:h, 0:w]
+    dy = np.abs(2 * (y % BLOCK) - 15)
+    dx = np.abs(2 * (x % BLOCK) - 15)
+    return np.stack([(32 - dy) * (32 - dx), (32 - dy) * dx, dy * (32 - dx), dy * dx]).astype(np.int64)
+
+
+def blend_blocks(foreground):
+    """Return the block row and column whose kernel each term of every pixel takes, each of
+    shape (4, H, W). A neighbour outside the frame or in the background takes the own block."""
+    foreground = np.asarray(foreground, dtype=bool)
+    bh, bw = foreground.shape
+    y, x = np.mgrid[0:bh * BLOCK, 0:bw * BLOCK]
+    row, col = y // BLOCK, x // BLOCK
+    vertical = np.where(y % BLOCK < 8, row - 1, row + 1)
+    horizontal = np.where(x % BLOCK < 8, col - 1, col + 1)
+    rows = np.stack([row, row, vertical, vertical])
+    cols = np.stack([col, horizontal, col, horizontal])
+    inside = (rows >= 0) & (rows < bh) & (cols >= 0) & (cols < bw)
+    usable = inside & foreground[np.clip(rows, 0, bh - 1), np.clip(cols, 0, bw - 1)]
+    return np.where(usable, rows, row[None]), np.where(usable, cols, col[None])
+
+
+def blend_keys(field):
+    """Number every distinct (orientation, frequency) pair of the foreground blocks.
+
+    Return the sorted pairs and a (BH, BW) array of indices, -1 for background blocks."""
+    fg = np.asarray(field["foreground"], dtype=bool)
+    keys = sorted({(int(k), int(f)) for k, f in zip(field["orient"][fg], field["freq"][fg])})
+    index = np.full(fg.shape, -1, dtype=np.int64)
+    for number, (k, f) in enumerate(keys):
+        index[fg & (field["orient"] == k) & (field["freq"] == f)] = number
+    return keys, index
+
+
+def blend_sum(field, correlations, keys_index):
+    """Sum the weighted correlations of the four terms of every pixel.
+
+    correlations is a list of (H, W) arrays, one per key. Background pixels give 0."""
+    fg = np.asarray(field["foreground"], dtype=bool)
+    h, w = fg.shape[0] * BLOCK, fg.shape[1] * BLOCK
+    if not correlations:
+        return np.zeros((h, w), dtype=np.int64)
+    stack = np.stack(correlations)
+    weights = blend_weights(h, w)
+    rows, cols = blend_blocks(fg)
+    y, x = np.mgrid[0:h, 0:w]
+    total = np.zeros((h, w), dtype=stack.dtype)
+    for term in range(4):
+        key = np.maximum(keys_index[rows[term], cols[term]], 0)
+        total = total + weights[term] * stack[key, y, x]
+    return total
+
+
+def fixed_blend_image(pixels, field, job, table):
+    """Return the enhanced image of the specification's fixed-point pass 3 in blend mode."""
+    h, w = pixels.shape
+    norm = fixed_normalize(pixels, field["mean"], field["gain"])
+    keys, index = blend_keys(field)
+    correlations = [correlate_nearest(norm, fixed_kernel(table, *key)) for key in keys]
+    total = blend_sum(field, correlations, index)
+    shift = job.out_shift + BLEND_SHIFT
+    result = np.clip(((total + (1 << (shift - 1))) >> shift) + job.out_offset, 0, 255)
+    mask = np.kron(field["foreground"], np.ones((BLOCK, BLOCK), dtype=bool))
+    return np.where(mask, result, job.fill_value).astype(np.uint8)
+
+
 # Double precision
 
 def float_field(pixels, job):

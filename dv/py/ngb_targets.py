@@ -34,14 +34,19 @@ def float_kernel(k, f):
     return ngb_kernels.gabor_float(ngb_kernels.bin_angle_deg(int(k)), ngb_kernels.bin_period(int(f)))
 
 
+def float_normalized(pixels, rtl):
+    ones = np.ones((ngb_reference.BLOCK, ngb_reference.BLOCK))
+    mean = np.kron(rtl["mean"].astype(float), ones)
+    gain = np.kron(rtl["gain"].astype(float), ones)
+    return np.clip((pixels.astype(float) - mean) * gain / 32.0, -128.0, 127.0)
+
+
 def float_filter(pixels, rtl, job):
     """Return SciPy's float result with the RTL's block maps."""
     from scipy import ndimage
 
     ones = np.ones((ngb_reference.BLOCK, ngb_reference.BLOCK))
-    mean = np.kron(rtl["mean"].astype(float), ones)
-    gain = np.kron(rtl["gain"].astype(float), ones)
-    norm = np.clip((pixels.astype(float) - mean) * gain / 32.0, -128.0, 127.0)
+    norm = float_normalized(pixels, rtl)
     out = np.full(pixels.shape, float(job.fill_value))
     fg = rtl["foreground"]
     for k, f in sorted({(int(k), int(f)) for k, f in zip(rtl["orient"][fg], rtl["freq"][fg])}):
@@ -51,6 +56,46 @@ def float_filter(pixels, rtl, job):
         mask = np.kron(blocks, ones).astype(bool)
         out[mask] = value[mask]
     return out
+
+
+def float_blend_filter(pixels, rtl, job):
+    """Return SciPy's float result in blend mode with the RTL's block maps."""
+    from scipy import ndimage
+
+    norm = float_normalized(pixels, rtl)
+    keys, index = ngb_reference.blend_keys(
+        {"foreground": rtl["foreground"], "orient": rtl["orient"], "freq": rtl["freq"]})
+    correlations = [ndimage.correlate(norm, float_kernel(k, f), mode="nearest") for k, f in keys]
+    total = ngb_reference.blend_sum(rtl, correlations, index) / float(ngb_reference.BLEND_ONE)
+    value = np.clip(np.floor(total / 2.0 ** job.out_shift + job.out_offset + 0.5), 0, 255)
+    mask = np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
+    return np.where(mask, value, float(job.fill_value))
+
+
+def filter_error(pixels, rtl, image, job, blend=False):
+    """Return the absolute error of every foreground pixel against the float filter."""
+    expected = (float_blend_filter if blend else float_filter)(pixels, rtl, job)
+    fg_pixels = np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
+    return np.abs(image.astype(float) - expected)[fg_pixels]
+
+
+def check_blend_accuracy(pixels, rtl, image, job, report):
+    """Judge a blend-mode image against the float blend with the plain-mode bounds."""
+    error = filter_error(pixels, rtl, image, job, blend=True)
+    if not error.size:
+        report.figure("(3) blend filter error over fg pixels", "no pixels", "<= 4, 0.5",
+                      report.allow_empty, "nothing to measure")
+        return error
+    report.figure("(3c) blend filter max abs error over fg pixels", "%.0f LSB" % error.max(),
+                  "<= %.0f" % FILTER_MAX_TARGET, error.max() <= FILTER_MAX_TARGET,
+                  "%d pixels" % error.size)
+    report.figure("(3d) blend filter mean abs error over fg pixels", "%.3f LSB" % error.mean(),
+                  "<= %.1f" % FILTER_MEAN_TARGET, error.mean() <= FILTER_MEAN_TARGET)
+    bg_pixels = ~np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
+    wrong = int((image[bg_pixels] != job.fill_value).sum())
+    report.figure("(4b) blend bg pixels equal to FILL_VALUE", "%d wrong" % wrong, "0 wrong",
+                  wrong == 0, "%d pixels" % int(bg_pixels.sum()))
+    return error
 
 
 class Report:

@@ -16,6 +16,7 @@ sys.path.insert(0, HERE)
 import ngb_kernels  # noqa: E402
 import ngb_prints  # noqa: E402
 import ngb_reference  # noqa: E402
+import ngb_targets  # noqa: E402
 
 CASES = os.path.join(HERE, "..", "tests", "cases")
 QUICK_CASES = [name for name in ngb_prints.CASES if "256x400" not in name]
@@ -155,6 +156,54 @@ def check_targets_script(run):
         run.check("targets fail on a short map", run_targets(image) == 2)
 
 
+def check_blend(run):
+    weights = ngb_reference.blend_weights(32, 48)
+    run.check("blend weights sum to 1024 at every pixel", (weights.sum(axis=0) == 1024).all())
+    run.check("blend weights of a block corner are 289, 255, 255, 225",
+              weights[:, 16, 32].tolist() == [289, 255, 255, 225], str(weights[:, 16, 32]))
+    run.check("blend weights next to the block centre are 961, 31, 31, 1",
+              weights[:, 7, 8].tolist() == [961, 31, 31, 1], str(weights[:, 7, 8]))
+
+    # Mask rows 1 0 1, 1 1 0, 1 1 1
+    mask = np.array([[1, 0, 1], [1, 1, 0], [1, 1, 1]], dtype=bool)
+    rows, cols = ngb_reference.blend_blocks(mask)
+    blocks = [(int(rows[j, 18, 19]), int(cols[j, 18, 19])) for j in range(4)]
+    run.check("blend neighbours of (18, 19), background vertical takes own",
+              blocks == [(1, 1), (1, 0), (1, 1), (0, 0)], str(blocks))
+    blocks = [(int(rows[j, 3, 4]), int(cols[j, 3, 4])) for j in range(4)]
+    run.check("blend neighbours outside the frame take own", blocks == [(0, 0)] * 4, str(blocks))
+
+    # Equal, transform-invariant kernels give the plain image
+    job = ngb_reference.Job()
+    pixels, _, field = field_of("mixed_80x80", job)
+    foreground = np.kron(field["foreground"], np.ones((16, 16), dtype=bool))
+    dr, dc = np.abs(np.mgrid[-7:8, -7:8])
+    symmetric = (np.minimum(dr, dc) * 37 + np.maximum(dr, dc) * 101) % 1023 - 511
+    table = [ngb_kernels.coefficients(symmetric)] * 40
+    keys = len(set(zip(field["orient"][field["foreground"]], field["freq"][field["foreground"]])))
+    run.check("blend with equal kernels equals plain on mixed_80x80 (%d bin pairs)" % keys,
+              keys > 1 and np.array_equal(ngb_reference.fixed_blend_image(pixels, field, job, table),
+                                          ngb_reference.fixed_image(pixels, field, job, table)))
+
+    # Accuracy check on the fixed-point blend, then on a 6 LSB error and a wrong fill byte
+    table = ngb_reference.kernel_table_from_hex(os.path.join(CASES, "kernels.hex"))
+    image = ngb_reference.fixed_blend_image(pixels, field, job, table)
+    differ = int((image != ngb_reference.fixed_image(pixels, field, job, table)).sum())
+    run.check("blend differs from plain where the kernels differ", differ > 0, "%d pixels" % differ)
+    report = ngb_targets.Report(allow_empty=False)
+    error = ngb_targets.check_blend_accuracy(pixels, field, image, job, report)
+    run.check("blend accuracy passes on the fixed-point blend",
+              report.failures == 0 and error.size > 0 and (~foreground).any(),
+              "max %.0f, mean %.3f" % (error.max(), error.mean()))
+    for what, position, change in (("a 6 LSB pixel error", np.argwhere(foreground)[0], 6),
+                                    ("a wrong background pixel", np.argwhere(~foreground)[0], 1)):
+        bad = image.copy()
+        bad[tuple(position)] = (int(bad[tuple(position)]) + change) % 256
+        report = ngb_targets.Report(allow_empty=False)
+        ngb_targets.check_blend_accuracy(pixels, field, bad, job, report)
+        run.check("blend accuracy fails on %s" % what, report.failures == 1)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Self checks of the Python references and cases.")
     parser.add_argument("--full", action="store_true",
@@ -173,6 +222,8 @@ def main(argv=None):
     check_directed(run)
     print("checking the targets script", flush=True)
     check_targets_script(run)
+    print("checking blend mode", flush=True)
+    check_blend(run)
     print("%d passed, %d failed" % (run.passed, run.failed))
     return 1 if run.failed else 0
 
