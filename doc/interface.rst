@@ -1080,6 +1080,107 @@ For an output pixel ``(y, x)`` in a background block the output is
 ``acc`` fits 26 bits. The neighbourhood of an output may reach into background
 blocks, whose pixels are normalized like any other.
 
+Blend mode
+^^^^^^^^^^
+
+In blend mode each foreground output mixes the kernels of the four blocks
+around it, so the filter no longer changes abruptly at a block edge where the
+bins change. You select it per job with ``MODE.BLEND`` (register 0x054, bit 0,
+shadowed). With the bit clear every output byte is the plain-mode byte above.
+The block records, the normalization, the window and the border replication are
+the same in both modes, and only the output bytes of foreground blocks change.
+
+Take output pixel ``(y, x)`` in block ``(br, bc)`` and let ``u = y mod 16`` and
+``v = x mod 16``. The pixel's distances from the centre of its block, in 32nds
+of a block, are ``dy = |2u - 15|`` and ``dx = |2v - 15|``, odd numbers from 1
+to 15. The four terms of the pixel are these blocks, with weights in 1,024ths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Block
+     - Weight
+   * - own
+     - ``(br, bc)``
+     - ``(32 - dy) (32 - dx)``
+   * - horizontal
+     - ``(br, bc - 1)`` if ``v < 8``, else ``(br, bc + 1)``
+     - ``(32 - dy) dx``
+   * - vertical
+     - ``(br - 1, bc)`` if ``u < 8``, else ``(br + 1, bc)``
+     - ``dy (32 - dx)``
+   * - diagonal
+     - the row of the vertical block and the column of the horizontal block
+     - ``dy dx``
+
+The weights of every pixel sum to 1,024. A pixel at a block corner
+(``u, v`` in 0 and 15) has 289, 255, 255 and 225, and one of the four pixels at
+the centre (``u, v`` in 7 and 8) has 961, 31, 31 and 1.
+
+Each term takes the kernel ``K_j`` of its block, chosen from the block's bins
+as in Kernel of a block. A neighbour outside the frame or a background block
+takes the kernel of the own block. With ``acc_j`` the ``acc`` of plain mode
+computed with ``K_j``::
+
+    S   = sum over the four terms j of W_j * acc_j
+    r   = (S + 2^(OUT_SHIFT + 9)) >> (OUT_SHIFT + 10)
+    out = clamp(r + OUT_OFFSET, 0, 255)
+
+``S`` fits 37 bits signed. The shift is at least 10, so ``S`` is rounded even
+with ``OUT_SHIFT = 0``. Two kernels are equal when their canonical kernel and
+transform are equal, which is when the two blocks have the same orientation
+and frequency bins. Terms with equal kernels can be merged into one term that
+carries the sum of their weights, and ``S`` does not change, because the
+products are exact integers. A pixel may therefore use one to four distinct
+kernels. An output pixel of a background block is ``FILL_VALUE``, as in plain
+mode.
+
+When the four kernels of a pixel are equal, ``S = 1024 acc`` and the output
+equals the plain-mode byte at every ``OUT_SHIFT``. A frame whose foreground
+blocks all use one kernel gives the same image in both modes, and so does every
+block whose foreground neighbours inside the frame all use its kernel.
+
+The example below is pixel (53, 108) of the test case ``loop_256x400`` with
+``VAR_THRESHOLD`` 100, ``COH_THRESHOLD`` 40, ``TARGET_DEV`` 40,
+``DEFAULT_FREQ`` 3, ``OUT_SHIFT`` 13 and ``OUT_OFFSET`` 128, as the C model
+computes it. Here ``u = 5`` and ``v = 12``, so ``dy = 5`` and ``dx = 9``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Block
+     - Bins ``(k, f)``
+     - Kernel ``(q, t)``
+     - Weight
+   * - own
+     - (3, 6)
+     - (15, 4)
+     - (12, 3)
+     - 621
+   * - horizontal
+     - (3, 7)
+     - (15, 2)
+     - (10, 3)
+     - 243
+   * - vertical
+     - (2, 6)
+     - (15, 4)
+     - (12, 3)
+     - 115
+   * - diagonal
+     - (2, 7)
+     - (15, 2)
+     - (10, 3)
+     - 45
+
+Kernel (12, 3) carries 621 + 115 = 736 and gives ``acc`` = -278,620. Kernel
+(10, 3) carries 243 + 45 = 288 and gives ``acc`` = -130,085. So
+``S`` = 736 x (-278,620) + 288 x (-130,085) = -242,528,800, ``r`` =
+(-242,528,800 + 2^22) >> 23 = -29, and the output byte is 99. Plain mode
+gives 94 for the same pixel, from (-278,620 + 2^12) >> 13 = -34.
+
 Kernel set used by the tests
 ----------------------------
 
