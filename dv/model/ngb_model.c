@@ -589,7 +589,7 @@ uint32_t ngb_output_pixel(int64_t acc, uint32_t output_shift, uint32_t output_of
 }
 
 void ngb_blend_weights(int y, int x, int32_t weights[NGB_BLEND_TERMS]) {
-  /* Distances from the pixel to the block centres, in 32nds of a block */
+  /* Measure the distances to the block centre in 32nds of a block */
   int32_t dy = 2 * (y % NGB_BLOCK_SIZE) - 15;
   int32_t dx = 2 * (x % NGB_BLOCK_SIZE) - 15;
 
