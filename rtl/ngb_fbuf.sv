@@ -27,6 +27,9 @@ module ngb_fbuf
 
   localparam int LANE_WIDTH = $clog2(PIXELS_PER_WORD);
   localparam int SIGNED_ROW_WIDTH = TILE_ROW_WIDTH + 1;
+  localparam int ROTATE_LEVELS = FBUF_BANK_WIDTH;
+  // The frame height is a multiple of the bank count, so row H - 1 always sits in the last bank.
+  localparam int LAST_BANK = FBUF_BANKS - 1;
 
   typedef logic [FBUF_BANK_WIDTH-1:0] bank_t;
   typedef logic [FBUF_ADDR_WIDTH-1:0] address_t;
@@ -34,6 +37,10 @@ module ngb_fbuf
   typedef logic [LANE_WIDTH-1:0] lane_t;
   typedef logic [ROW_WIDTH-1:0] row_t;
   typedef logic signed [SIGNED_ROW_WIDTH-1:0] signed_row_t;
+  typedef logic [ROTATE_LEVELS-1:0] shift_t;
+  typedef logic [FBUF_BANKS-1:0] lanes_t;
+  typedef logic [PIXEL_WIDTH-1:0] pixel_t;
+  typedef pixel_t [PIXELS_PER_WORD-1:0] word_pixels_t;
 
   // Bank ports
   logic     [FBUF_BANKS-1:0] bank_enable;
@@ -74,13 +81,18 @@ module ngb_fbuf
   row_t                         tile_high;
   row_t        [FBUF_BANKS-1:0] tile_bank_row;
   logic        [FBUF_BANKS-1:0] tile_bank_read;
-  bank_t       [FBUF_BANKS-1:0] tile_lane_bank;
+  shift_t                       tile_shift;
+  lanes_t                       tile_top;
+  lanes_t                       tile_bottom;
 
   assign last_row   = signed_row_t'({1'b0, i_height}) - signed_row_t'(1);
   assign tile_first = signed_row_t'(i_tile_request.first_row);
   assign tile_low   = clamp_row(tile_first, last_row);
   assign tile_high  = clamp_row(tile_first + signed_row_t'(FBUF_BANKS - 1), last_row);
+  assign tile_shift = shift_t'(i_tile_request.first_row);
 
+  // Each bank reads its row of the clamped span, so bank 0 reads row 0 whenever a lane lies above
+  // the frame and the last bank reads row H - 1 whenever a lane lies below it.
   always_comb begin
     for (int bank = 0; bank < FBUF_BANKS; bank++) begin
       bank_t offset;
@@ -88,8 +100,15 @@ module ngb_fbuf
       tile_bank_row[bank] = tile_low + row_t'(offset);
       tile_bank_read[bank] = tile_bank_row[bank] <= tile_high;
     end
+  end
+
+  // Mark lanes outside the frame
+  always_comb begin
     for (int lane = 0; lane < FBUF_BANKS; lane++) begin
-      tile_lane_bank[lane] = bank_t'(clamp_row(tile_first + signed_row_t'(lane), last_row));
+      signed_row_t lane_row;
+      lane_row          = tile_first + signed_row_t'(lane);
+      tile_top[lane]    = lane_row < 0;
+      tile_bottom[lane] = lane_row > last_row;
     end
   end
 
@@ -171,32 +190,83 @@ module ngb_fbuf
     end
   end
 
-  // Register tile lane mapping
-  logic                   tile_valid_r;
-  bank_t [FBUF_BANKS-1:0] tile_lane_bank_r;
+  // Carry the rotation and edge masks with the read
+  logic   tile_read_valid_r;
+  shift_t tile_read_shift_r;
+  lanes_t tile_read_top_r;
+  lanes_t tile_read_bottom_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tile_valid_r <= 1'b0;
+      tile_read_valid_r <= 1'b0;
     end else begin
-      tile_valid_r <= i_tile_valid;
+      tile_read_valid_r <= i_tile_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_tile_valid) begin
-      tile_lane_bank_r <= tile_lane_bank;
+      tile_read_shift_r  <= tile_shift;
+      tile_read_top_r    <= tile_top;
+      tile_read_bottom_r <= tile_bottom;
     end
   end
 
-  // Map banks back to lanes
+  // Register the bank words of a tile read in the cycle the macros present them, so an access of
+  // any port in that cycle cannot change them.
+  logic                    tile_word_valid_r;
+  word_t  [FBUF_BANKS-1:0] bank_word_r;
+  shift_t                  tile_word_shift_r;
+  lanes_t                  tile_word_top_r;
+  lanes_t                  tile_word_bottom_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tile_word_valid_r <= 1'b0;
+    end else begin
+      tile_word_valid_r <= tile_read_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tile_read_valid_r) begin
+      bank_word_r        <= bank_read_data;
+      tile_word_shift_r  <= tile_read_shift_r;
+      tile_word_top_r    <= tile_read_top_r;
+      tile_word_bottom_r <= tile_read_bottom_r;
+    end
+  end
+
+  // Rotate lane i to bank (first row + i) mod 16, one 2:1 level per shift bit
+  word_t [FBUF_BANKS-1:0] rotated_words;
+
+  always_comb begin
+    rotated_words = bank_word_r;
+    for (int level = 0; level < ROTATE_LEVELS; level++) begin
+      word_t [FBUF_BANKS-1:0] level_words;
+      level_words = rotated_words;
+      for (int lane = 0; lane < FBUF_BANKS; lane++) begin
+        if (tile_word_shift_r[level]) begin
+          rotated_words[lane] = level_words[bank_t'(lane+(1<<level))];
+        end
+      end
+    end
+  end
+
+  // Replicate edge rows into lanes outside the frame
   always_comb begin
     for (int lane = 0; lane < FBUF_BANKS; lane++) begin
-      o_tile_data[lane] = bank_read_data[tile_lane_bank_r[lane]];
+      if (tile_word_top_r[lane]) begin
+        o_tile_data[lane] = bank_word_r[0];
+      end else if (tile_word_bottom_r[lane]) begin
+        o_tile_data[lane] = bank_word_r[LAST_BANK];
+      end else begin
+        o_tile_data[lane] = rotated_words[lane];
+      end
     end
   end
 
-  assign o_tile_valid = tile_valid_r;
+  assign o_tile_valid = tile_word_valid_r;
 
   // Register gather reads
   logic  [  GATHER_SAMPLES-1:0] read_r;
@@ -225,15 +295,26 @@ module ngb_fbuf
     end
   end
 
+  // Select each sample's pixel next to each bank
+  pixel_t [FBUF_BANKS-1:0][GATHER_SAMPLES-1:0] bank_pixel;
+
+  always_comb begin
+    for (int bank = 0; bank < FBUF_BANKS; bank++) begin
+      word_pixels_t word_pixels;
+      word_pixels = word_pixels_t'(bank_read_data[bank]);
+      for (int sample = 0; sample < GATHER_SAMPLES; sample ++) begin
+        bank_pixel[bank][sample] = word_pixels[read_lane_r[sample]];
+      end
+    end
+  end
+
   // Collect pixels over the read cycles of a request
-  logic [GATHER_SAMPLES-1:0][PIXEL_WIDTH-1:0] held_pixels_r;
-  logic [GATHER_SAMPLES-1:0][PIXEL_WIDTH-1:0] read_pixels;
+  pixel_t [GATHER_SAMPLES-1:0] held_pixels_r;
+  pixel_t [GATHER_SAMPLES-1:0] read_pixels;
 
   always_comb begin
     for (int sample = 0; sample < GATHER_SAMPLES; sample ++) begin
-      word_t word;
-      word = bank_read_data[read_bank_r[sample]];
-      read_pixels[sample] = read_r[sample] ? word[read_lane_r[sample]*PIXEL_WIDTH+:PIXEL_WIDTH] :
+      read_pixels[sample] = read_r[sample] ? bank_pixel[read_bank_r[sample]][sample] :
           held_pixels_r[sample];
     end
   end
@@ -243,9 +324,9 @@ module ngb_fbuf
   end
 
   // Register gather response
-  logic                                         gather_valid_r;
-  logic [  GATHER_SAMPLES-1:0][PIXEL_WIDTH-1:0] gather_pixels_r;
-  logic [GATHER_TAG_WIDTH-1:0]                  gather_tag_r;
+  logic                          gather_valid_r;
+  pixel_t [  GATHER_SAMPLES-1:0] gather_pixels_r;
+  logic   [GATHER_TAG_WIDTH-1:0] gather_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -277,6 +358,69 @@ module ngb_fbuf
       gather_in_flight_r <= gather_in_flight_r + 32'(gather_accept) - 32'(o_gather_valid);
     end
   end
+
+  // Check tile response timing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_tile_valid |-> ##TILE_LATENCY o_tile_valid)
+  else $error("ngb_fbuf: tile response missing");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tile_valid |-> $past(
+      i_tile_valid, TILE_LATENCY
+  ))
+  else $error("ngb_fbuf: tile response without request");
+
+  // Check frame height fits the edge bank
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_tile_valid |-> i_height[FBUF_BANK_WIDTH-1:0] == '0)
+  else $error("ngb_fbuf: tile read with a height not a multiple of %0d", FBUF_BANKS);
+
+  // Check edge banks read edge rows
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_tile_valid && tile_top != '0 |-> tile_bank_read[0] && tile_bank_row[0] == '0)
+  else $error("ngb_fbuf: bank 0 does not read row 0 for a tile above the frame");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_tile_valid && tile_bottom != '0
+                   |-> tile_bank_read[LAST_BANK] && tile_bank_row[LAST_BANK] == row_t'(last_row))
+  else $error("ngb_fbuf: last bank does not read row H - 1 for a tile below the frame");
+
+  // Check each lane inside the frame finds its row in the rotated bank
+  logic [FBUF_BANKS-1:0] lane_row_read;
+
+  always_comb begin
+    for (int lane = 0; lane < FBUF_BANKS; lane++) begin
+      signed_row_t lane_row;
+      bank_t       lane_bank;
+      lane_row = tile_first + signed_row_t'(lane);
+      lane_bank = bank_t'(lane) + bank_t'(tile_shift);
+      lane_row_read[lane] = tile_top[lane] || tile_bottom[lane] ||
+          (tile_bank_read[lane_bank] && signed_row_t'(tile_bank_row[lane_bank]) == lane_row);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tile_valid |-> &lane_row_read)
+  else $error("ngb_fbuf: tile lane row not read by its bank");
+
+  // Check edge masks on every response
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tile_valid |-> (tile_word_top_r & tile_word_bottom_r) == '0)
+  else $error("ngb_fbuf: tile lane both above and below the frame");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tile_valid |-> (tile_word_top_r & (tile_word_top_r + lanes_t'(1))) == '0)
+  else $error("ngb_fbuf: tile top mask not a run from lane 0");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tile_valid |-> (~tile_word_bottom_r & (~tile_word_bottom_r + lanes_t'(1))) == '0)
+  else $error("ngb_fbuf: tile bottom mask not a run to the last lane");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tile_valid |-> tile_word_top_r == $past(
+      tile_top, TILE_LATENCY
+  ) && tile_word_bottom_r == $past(
+      tile_bottom, TILE_LATENCY
+  ))
+  else $error("ngb_fbuf: tile edge masks lost on the way");
 
   // Check one port per cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
