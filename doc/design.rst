@@ -133,12 +133,52 @@ Ports between units
 
 Frame buffer. A word written for row ``y`` and word ``w`` goes to bank ``y mod
 16``, address ``(y / 16) * 32 + w``. A tile request names a signed first row
-and a word, and the 16 lanes come back exactly one cycle later, lane ``i``
-holding row ``clamp(first + i, 0, H - 1)``. A gather request carries 4 clamped
-samples and a tag. Samples on distinct banks are read in one cycle, samples
-that share a bank are serialized, and two samples on one word count as one
-read. Responses return in request order, two cycles after acceptance when
-there is no conflict.
+and a word, and the 16 lanes come back ``TILE_LATENCY`` cycles later, which is
+2, lane ``i`` holding row ``clamp(first + i, 0, H - 1)``. You may send a tile
+request in every cycle, each with its own first row, anywhere from -15 to
+``H + 7``. The tile port works in three steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+     - Loaded at the end of the cycle
+   * - T
+     - Each bank reads the one row it holds between ``clamp(first)`` and
+       ``clamp(first + 15)``. The port computes the rotation ``first mod 16``
+       and two lane masks, the lanes above row 0 and the lanes below row
+       ``H - 1``.
+     - rotation and masks
+   * - T + 1
+     - The macros present the 16 bank words.
+     - the 16 bank words, rotation and masks
+   * - T + 2
+     - A rotator of four 2:1 levels, one per rotation bit, gives lane ``i``
+       the word of bank ``(first + i) mod 16``. Then each lane in the top mask
+       takes the bank 0 word and each lane in the bottom mask the bank 15
+       word. ``o_tile_valid`` is high and ``o_tile_data`` holds the tile.
+     - nothing in the frame buffer
+
+The bank words are registered in the cycle the macros present them, so an
+access of any port in cycle T + 1, a write included, does not change the
+tile. ``o_tile_data`` comes from these registers through the rotator and the
+edge choice without a register behind them, so register the tile in the
+client with little logic in front. It holds its value until the next tile
+response.
+
+The edge words are right because the banks read clamped rows. A lane above
+the frame means a negative first row, so the rows read start at row 0 and
+bank 0 reads row 0. A lane below the frame means the rows read end at row
+``H - 1``, which bank 15 holds because ``H`` is a multiple of 16. This is also
+true when every lane lies below the frame, and then only bank 15 reads.
+
+A gather request carries 4 clamped samples and a tag. Samples on distinct
+banks are read in one cycle, samples that share a bank are serialized, and two
+samples on one word count as one read. Next to each bank a byte select picks
+each sample's pixel out of the bank's word by the sample's column mod 8, so
+only 8-bit pixels travel from the banks to the samples. Responses return in
+request order, two cycles after acceptance when there is no conflict.
 
 Block map. A client holds its request until the grant, which is combinational
 from valid, phase and priority. Read data comes one cycle after the grant.

@@ -199,20 +199,20 @@ Timing and layout
        placement and timing repair buffer again. The other units keep the
        mapping buffers.
    * - Frame buffer fails global route
-     - The tile port of ``ngb_fbuf`` is a full crossbar: each of the 16 lanes
-       takes its 64 bits from any of the 16 banks, 1,024 outputs that each
-       select among 16 macro outputs. Placement packs these multiplexers into
-       one region and global route cannot fit their wires there. Two
+     - The tile port of ``ngb_fbuf`` was a full crossbar: each of the 16 lanes
+       took its 64 bits from any of the 16 banks, 1,024 outputs that each
+       selected among 16 macro outputs. Placement packed these multiplexers
+       into one region and global route could not fit their wires there. Two
        floorplans were run. Four rows of four macros on a 3.42 mm square die
        left 30,487 overflow after 25 of the 30 overflow iterations. Two rows
        of eight around one 454 um channel, with the pins at the channel ends
        (``syn/fbuf_macros.tcl``, ``syn/fbuf_pins.tcl``), left 33,608 overflow
        after 5 iterations, nearly all in 1,000 um of the channel's middle,
-       and was stopped at iteration 7. The frame buffer has no layout. A
-       lower placement density would spread the multiplexers, and since the
-       lanes of a tile take consecutive rows, a rotation of the 16 bank
-       words with a clamp at the frame edges would need fewer wires than the
-       crossbar. Neither was tried.
+       and was stopped at iteration 7. The tile port now registers the bank
+       words and turns them with a rotator of four 2:1 levels and a separate
+       edge step, as the design guide describes, and the gather port moves
+       8-bit pixels instead of 64-bit words. No layout of this version has
+       been run, so the frame buffer still has no layout.
    * - Macros placed by script
      - The flow's macro placer had not placed the 16 frame-buffer macros after
        15 minutes, nor the 2 kernel-bank macros after 10 minutes, on a
