@@ -26,7 +26,8 @@ module ngb_grad
   localparam int NEIGHBOUR_ROWS = LANES + 2;
   localparam int STEPS_PER_WORD = BLOCK_SIZE * PIXELS_PER_WORD / LANES;
   localparam int STEP_WIDTH = $clog2(STEPS_PER_WORD);
-  localparam int PROLOGUE_CYCLES = 5;
+  // Request both tiles of the first word, then wait for the lower one to land
+  localparam int PROLOGUE_CYCLES = TILE_LATENCY + 4;
   localparam int PROLOGUE_WIDTH = 3;
 
   // Datapath widths, a Sobel term is at most 4 * 255
@@ -93,7 +94,7 @@ module ngb_grad
   tile_request_t tile_request_nxt;
   logic tile_lower_r;
   logic tile_lower_nxt;
-  logic tile_lower_pending_r;
+  logic [TILE_LATENCY-1:0] tile_lower_pending_r;
 
   // Column words
   logic [WINDOW_ROWS-1:0][PIXELS_PER_WORD-1:0][PIXEL_WIDTH-1:0] current_r;
@@ -241,13 +242,13 @@ module ngb_grad
   always_ff @(posedge i_clk) begin
     tile_request_r       <= tile_request_nxt;
     tile_lower_r         <= tile_lower_nxt;
-    tile_lower_pending_r <= tile_lower_r;
+    tile_lower_pending_r <= TILE_LATENCY'({tile_lower_pending_r, tile_lower_r});
   end
 
   // Capture tile responses, upper tile rows -1 to 14, lower tile rows 15 and 16
   always_ff @(posedge i_clk) begin
     if (i_tile_valid) begin
-      if (tile_lower_pending_r) begin
+      if (tile_lower_pending_r[TILE_LATENCY-1]) begin
         for (int col = 0; col < PIXELS_PER_WORD; col++) begin
           next_r[BLOCK_SIZE][col]   <= i_tile_data[BLOCK_SIZE-2][PIXEL_WIDTH*col+:PIXEL_WIDTH];
           next_r[BLOCK_SIZE+1][col] <= i_tile_data[BLOCK_SIZE-1][PIXEL_WIDTH*col+:PIXEL_WIDTH];
@@ -448,8 +449,9 @@ module ngb_grad
                    busy_r && !busy_nxt && !i_abort |-> sent_r + 1'b1 == block_count)
   else $error("ngb_grad: finished after %0d of %0d blocks", sent_r + 1'b1, block_count);
 
-  // Expect each tile one cycle after its request
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_tile_valid |=> i_tile_valid)
+  // Expect each tile TILE_LATENCY cycles after its request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   o_tile_valid |-> ##TILE_LATENCY i_tile_valid)
   else $error("ngb_grad: tile response missing");
 `endif
 

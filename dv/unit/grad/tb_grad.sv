@@ -72,22 +72,33 @@ module tb_grad;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Tile port model, one cycle latency, rows clamped to the frame
+  // Tile port model, TILE_LATENCY cycles from request to data, rows clamped to the frame
+  logic [TILE_LATENCY-1:0] model_valid;
+  logic [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] model_data[TILE_LATENCY];
+
   always @(posedge clk) begin
-    tile_response_valid <= tile_valid;
+    model_valid[0] <= tile_valid;
     if (tile_valid) begin
       for (int lane = 0; lane < FBUF_BANKS; lane++) begin
         int row;
         row = int'(tile_request.first_row) + lane;
         row = row < 0 ? 0 : (row > frame_height - 1 ? frame_height - 1 : row);
         for (int col = 0; col < PIXELS_PER_WORD; col++) begin
-          tile_data[lane][8*col+:8] <= frame[row][PIXELS_PER_WORD*int'(tile_request.col_word)+col];
+          model_data[0][lane][8*col+:8] <=
+              frame[row][PIXELS_PER_WORD*int'(tile_request.col_word)+col];
         end
       end
     end else begin
-      tile_data <= {FBUF_BANKS{64'hDEAD_BEEF_0BAD_F00D}};
+      model_data[0] <= {FBUF_BANKS{64'hDEAD_BEEF_0BAD_F00D}};
+    end
+    for (int stage = 1; stage < TILE_LATENCY; stage++) begin
+      model_valid[stage] <= model_valid[stage-1];
+      model_data[stage]  <= model_data[stage-1];
     end
   end
+
+  assign tile_response_valid = model_valid[TILE_LATENCY-1];
+  assign tile_data = model_data[TILE_LATENCY-1];
 
   // Take sums always, at random, or once in SLOW_READY_PERIOD cycles
   always_ff @(negedge clk) begin
