@@ -133,11 +133,14 @@ Ports between units
 
 Frame buffer. A word written for row ``y`` and word ``w`` goes to bank ``y mod
 16``, address ``(y / 16) * 32 + w``. A tile request names a signed first row
-and a word, and the 16 lanes come back exactly one cycle later, lane ``i``
-holding row ``clamp(first + i, 0, H - 1)``. A gather request carries 4 clamped
-samples and a tag. Samples on distinct banks are read in one cycle, samples
-that share a bank are serialized, and two samples on one word count as one
-read. Responses return in request order, two cycles after acceptance when
+and a word, and the 16 lanes come back exactly ``TILE_LATENCY`` cycles later
+(2, set in ``ngb_pkg``), lane ``i`` holding row ``clamp(first + i, 0, H - 1)``.
+Requests can follow each other in every cycle. A write in the cycle after a
+tile read does not change the data of that read. Grad, the pre-pass and the
+strips take their timing from ``TILE_LATENCY``. A gather request carries 4
+clamped samples and a tag. Samples on distinct banks are read in one cycle,
+samples that share a bank are serialized, and two samples on one word count as
+one read. Responses return in request order, two cycles after acceptance when
 there is no conflict.
 
 Block map. A client holds its request until the grant, which is combinational
@@ -177,11 +180,12 @@ per cycle. It skips a tile that no foreground output reads. For a reached tile
 it reads all 16 rows in one tile read and keeps them in a tile buffer, because
 the strips read the banks before the rows are used. It then normalizes one row
 of 8 pixels per cycle with the 8 multipliers and writes the word back. A tile
-costs one read and 16 writes, about 18 cycles. In every cycle that reads a
-tile, for a strip or for the pre-pass, the pre-pass pipeline holds and writes
-nothing. A pre-pass read that meets a strip read waits one cycle, and the next
-cycle is free because a strip never reads in two cycles in a row. The pre-pass
-fetches foreground bit, mean and gain one block row ahead of its walk.
+costs one read, the tile latency and 16 writes, about 19 cycles. In every
+cycle that reads a tile, for a strip or for the pre-pass, the pre-pass
+pipeline holds and writes nothing. A pre-pass read that meets a strip read
+waits one cycle, and the next cycle is free because a strip never reads in two
+cycles in a row. The pre-pass fetches foreground bit, mean and gain one block
+row ahead of its walk.
 
 Order. Strip ``s`` filters output rows ``2s`` and ``2s + 1`` and reads rows
 ``2s - 7`` to ``2s + 8``, clamped to the frame. It reads its first tile only
@@ -262,7 +266,7 @@ Budgets
    * - fill-in
      - about 500
    * - pass 3
-     - about 18 cycles per normalized tile of block row 0, then 2W + 28 per
+     - about 19 cycles per normalized tile of block row 0, then 2W + 28 per
        strip
    * - drain
      - map writes and the last responses, about 500

@@ -337,8 +337,8 @@ The harness drives the filter as the engine does, or more freely.
      - only while ``o_busy`` is low, never with ``i_abort``, because the
        sequencer starts pass 3 only when every unit is idle
    * - tile port
-     - every request is answered one cycle later with free data, as the frame
-       buffer answers
+     - every request is answered ``TILE_LATENCY`` cycles later with free data,
+       as the frame buffer answers
    * - block map
      - a grant only for a waiting request, and read data one cycle after the
        grant. The data is free in every cycle, so two reads of one record may

@@ -679,7 +679,7 @@ after the job. They count cycles while ``STATUS.BUSY`` is high.
 The job cycle count minus the fill count is the figure of the cycle target.
 
 Pass 3 begins with a normalization pre-pass. It normalizes each tile of 16
-rows by 8 columns that a foreground output reads, in about 18 cycles per tile,
+rows by 8 columns that a foreground output reads, in about 19 cycles per tile,
 writes it back to the frame buffer, and skips the other tiles. Only block row 0
 is normalized before the first strip. The later block rows are normalized in
 the frame-buffer cycles that the strips leave free. With the write channel

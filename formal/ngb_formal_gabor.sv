@@ -87,7 +87,7 @@ module ngb_formal_gabor
   // Gabor filter
   logic                                   tile_valid;
   tile_request_t                          tile_request;
-  logic                                   tile_response_r;
+  logic          [      TILE_LATENCY-1:0] tile_response_r;
   logic                                   write_valid;
   logic          [         ROW_WIDTH-1:0] write_row;
   logic          [    COL_WORD_WIDTH-1:0] write_col_word;
@@ -111,7 +111,7 @@ module ngb_formal_gabor
       .o_busy               (o_busy),
       .o_tile_valid         (tile_valid),
       .o_tile_request       (tile_request),
-      .i_tile_valid         (tile_response_r),
+      .i_tile_valid         (tile_response_r[TILE_LATENCY-1]),
       .i_tile_data          (i_tile_data),
       .o_fbuf_write_valid   (write_valid),
       .o_fbuf_write_row     (write_row),
@@ -144,12 +144,12 @@ module ngb_formal_gabor
                             bmap_request.write_data, bmap_request.write_mask, next_kernel,
                             next_transform, pixel, tree_enable, norm_enable};
 
-  // Answer a tile request one cycle later, as the frame buffer does
+  // Answer a tile request TILE_LATENCY cycles later, as the frame buffer does
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tile_response_r <= 1'b0;
+      tile_response_r <= '0;
     end else begin
-      tile_response_r <= tile_valid;
+      tile_response_r <= TILE_LATENCY'({tile_response_r, tile_valid});
     end
   end
 
@@ -231,7 +231,7 @@ module ngb_formal_gabor
   assign walk_block = block_row_t'(u_gabor.u_prenorm.walk_row_r);
   assign product_valid = u_gabor.u_prenorm.product_valid_r;
   assign difference_valid = u_gabor.u_prenorm.difference_valid_r;
-  assign tile_busy = u_gabor.u_prenorm.request_r || u_gabor.u_prenorm.response_r ||
+  assign tile_busy = u_gabor.u_prenorm.request_r || (u_gabor.u_prenorm.response_r != '0) ||
       u_gabor.u_prenorm.data_active_r;
   assign walking = u_gabor.u_prenorm.walking_r;
   assign prenorm_busy = u_gabor.u_prenorm.busy_r;

@@ -62,7 +62,7 @@ module ngb_gabor
   logic strips_busy;
   logic strips_tile_valid;
   tile_request_t strips_tile_request;
-  logic strips_response_r;
+  logic [TILE_LATENCY-1:0] strips_response_r;
   logic records_bmap_valid;
   bmap_request_t records_bmap_request;
   logic records_bmap_grant;
@@ -135,9 +135,9 @@ module ngb_gabor
   // Route tile data to the strips only for their own reads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || i_abort) begin
-      strips_response_r <= 1'b0;
+      strips_response_r <= '0;
     end else begin
-      strips_response_r <= strips_tile_valid;
+      strips_response_r <= TILE_LATENCY'({strips_response_r, strips_tile_valid});
     end
   end
 
@@ -233,7 +233,7 @@ module ngb_gabor
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_abort),
-      .i_tile_valid(i_tile_valid && strips_response_r),
+      .i_tile_valid(i_tile_valid && strips_response_r[TILE_LATENCY-1]),
       .i_tile_data (i_tile_data),
       .i_slot      (slot),
       .o_column    (column)
@@ -333,6 +333,11 @@ module ngb_gabor
       {strips_tile_valid, prenorm_tile_valid, o_fbuf_write_valid}
   ))
   else $error("ngb_gabor: two frame-buffer accesses in one cycle");
+
+  // Check strip tiles arrive TILE_LATENCY cycles after the request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   strips_tile_valid |-> ##TILE_LATENCY i_tile_valid)
+  else $error("ngb_gabor: strip tile missing %0d cycles after the request", TILE_LATENCY);
 
   // Check frame-buffer writes only from the pre-pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fbuf_write_valid |-> prenorm_busy)

@@ -20,20 +20,15 @@ module ngb_gabor_column
 
   // Stage enables and gated clocks
   logic                                              select_enable;
-  logic                                              delay_enable;
   logic                                              column_enable;
   logic                                              select_clk;
-  logic                                              delay_clk;
   logic                                              column_clk;
   logic                                              select_valid_r;
-  logic                                              delay_valid_r;
 
-  // Stage registers, kept at the latency the issue point expects
+  // Stage registers
   logic signed [NORM_LANES-1:0][     NORM_WIDTH-1:0] selected;
   logic signed [NORM_LANES-1:0][     NORM_WIDTH-1:0] selected_r;
   logic                                              selected_half_r;
-  logic signed [NORM_LANES-1:0][     NORM_WIDTH-1:0] delayed_r;
-  logic                                              delayed_half_r;
   logic signed [FBUF_BANKS-1:0][     NORM_WIDTH-1:0] column_r;
 
   // Hold the tile until the next one
@@ -45,16 +40,13 @@ module ngb_gabor_column
 
   // Open each stage for the half column entering it
   assign select_enable = i_slot.valid;
-  assign delay_enable  = select_valid_r;
-  assign column_enable = delay_valid_r;
+  assign column_enable = select_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       select_valid_r <= 1'b0;
-      delay_valid_r  <= 1'b0;
     end else begin
       select_valid_r <= select_enable;
-      delay_valid_r  <= delay_enable;
     end
   end
 
@@ -63,13 +55,6 @@ module ngb_gabor_column
       .i_enable     (select_enable || !i_rst_n),
       .i_test_enable(1'b0),
       .o_clk        (select_clk)
-  );
-
-  ngb_clock_gate u_delay_gate (
-      .i_clk        (i_clk),
-      .i_enable     (delay_enable || !i_rst_n),
-      .i_test_enable(1'b0),
-      .o_clk        (delay_clk)
   );
 
   ngb_clock_gate u_column_gate (
@@ -91,18 +76,13 @@ module ngb_gabor_column
     selected_half_r <= i_slot.half;
   end
 
-  always_ff @(posedge delay_clk) begin
-    delayed_r      <= selected_r;
-    delayed_half_r <= selected_half_r;
-  end
-
   // Write one half of the column
   always_ff @(posedge column_clk) begin
     for (int lane = 0; lane < NORM_LANES; lane++) begin
-      if (delayed_half_r) begin
-        column_r[NORM_LANES+lane] <= delayed_r[lane];
+      if (selected_half_r) begin
+        column_r[NORM_LANES+lane] <= selected_r[lane];
       end else begin
-        column_r[lane] <= delayed_r[lane];
+        column_r[lane] <= selected_r[lane];
       end
     end
   end
@@ -111,10 +91,7 @@ module ngb_gabor_column
 
 `ifndef SYNTHESIS
   // Check stages never frozen with a half column inside
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_valid_r |-> delay_enable)
-  else $error("ngb_gabor_column: delay stage closed on a valid half column");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) delay_valid_r |-> column_enable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_valid_r |-> column_enable)
   else $error("ngb_gabor_column: column stage closed on a valid half column");
 
   // Check tile only taken when requested

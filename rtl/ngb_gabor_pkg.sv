@@ -40,10 +40,11 @@ package ngb_gabor_pkg;
   localparam int LOOKUP_HIGH = 1;
   localparam int LOOKUP_OUTPUT = 2;
 
-  // Cycles from issue to each stage
-  localparam int ISSUE_TO_COLUMN = 3;
-  localparam int ISSUE_TO_SHIFT = 7;
-  localparam int ISSUE_TO_TREE = 8;
+  // Cycles from issue to each stage. The tile request leaves one cycle after
+  // issue, and its tile is in the tile register one cycle after it arrives.
+  localparam int ISSUE_TO_COLUMN = TILE_LATENCY + 2;
+  localparam int ISSUE_TO_SHIFT = ISSUE_TO_COLUMN + 3;
+  localparam int ISSUE_TO_TREE = ISSUE_TO_SHIFT + 1;
 
   // Mean and gain of one block
   typedef struct packed {

@@ -90,7 +90,7 @@ module ngb_gabor_prenorm
 
   // Tile read, response and buffer
   logic request_r;
-  logic response_r;
+  logic [TILE_LATENCY-1:0] response_r;
   logic read_accept;
   tile_request_t tile_request_r;
   block_scale_t tile_scale_r;
@@ -230,7 +230,7 @@ module ngb_gabor_prenorm
       (fetched_rows_r >= ROW_COUNT_WIDTH'(walk_row_r) + ROW_COUNT_WIDTH'(2));
 
   // Read a tile once the buffer has handed on its last row
-  assign port_free = !request_r && !response_r &&
+  assign port_free = !request_r && (response_r == '0) &&
       (!data_active_r || ((data_row_r == '1) && advance));
   assign walk_step = walking_r && rows_ready && (!reached || port_free);
   assign read_go = walk_step && reached;
@@ -257,7 +257,7 @@ module ngb_gabor_prenorm
           walk_word_r <= walk_word_r + 1'b1;
         end
       end
-      if (busy_r && !walking_r && !request_r && !response_r && !data_active_r &&
+      if (busy_r && !walking_r && !request_r && (response_r == '0) && !data_active_r &&
           !difference_valid_r && !product_valid_r) begin
         busy_r <= 1'b0;
       end
@@ -276,7 +276,7 @@ module ngb_gabor_prenorm
       rows_done_nxt = ROW_COUNT_WIDTH'(product_row_r[ROW_WIDTH-1:BLOCK_SHIFT]);
     end else if (difference_valid_r) begin
       rows_done_nxt = ROW_COUNT_WIDTH'(difference_row_r[ROW_WIDTH-1:BLOCK_SHIFT]);
-    end else if (request_r || response_r || data_active_r) begin
+    end else if (request_r || (response_r != '0) || data_active_r) begin
       rows_done_nxt = ROW_COUNT_WIDTH'(tile_row_r);
     end else if (walking_r) begin
       rows_done_nxt = ROW_COUNT_WIDTH'(walk_row_r);
@@ -305,10 +305,10 @@ module ngb_gabor_prenorm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || i_abort) begin
       request_r  <= 1'b0;
-      response_r <= 1'b0;
+      response_r <= '0;
     end else begin
       request_r  <= read_go || (request_r && i_strips_reading);
-      response_r <= read_accept;
+      response_r <= TILE_LATENCY'({response_r, read_accept});
     end
   end
 
@@ -326,7 +326,7 @@ module ngb_gabor_prenorm
   assign o_tile_request = tile_request_r;
 
   // Keep the 16 rows, since the strips read the banks before they are used
-  assign buffer_enable  = response_r;
+  assign buffer_enable  = response_r[TILE_LATENCY-1];
 
   ngb_clock_gate u_buffer_gate (
       .i_clk        (i_clk),
@@ -344,7 +344,7 @@ module ngb_gabor_prenorm
     if (!i_rst_n || i_start || i_abort) begin
       data_active_r <= 1'b0;
       data_row_r    <= '0;
-    end else if (response_r) begin
+    end else if (response_r[TILE_LATENCY-1]) begin
       data_active_r <= 1'b1;
       data_row_r    <= '0;
     end else if (take) begin
@@ -436,8 +436,9 @@ module ngb_gabor_prenorm
   assign o_write_data     = product_data_r;
 
 `ifndef SYNTHESIS
-  // Check tile data arrives one cycle after the accepted request
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) response_r |-> i_tile_valid)
+  // Check tile data arrives TILE_LATENCY cycles after the accepted request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   o_tile_valid |-> ##TILE_LATENCY i_tile_valid)
   else $error("ngb_gabor_prenorm: tile data missing after the request");
 
   // Check no read or write in a cycle the strips read
@@ -455,11 +456,13 @@ module ngb_gabor_prenorm
   else $error("ngb_gabor_prenorm: tile read waited two cycles");
 
   // Check a tile never lands on rows still to be used
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) response_r |-> !data_active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   response_r[TILE_LATENCY-1] |-> !data_active_r)
   else $error("ngb_gabor_prenorm: tile arrives while the buffer is in use");
 
   // Check one tile in flight at a time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_go |-> !request_r && !response_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   read_go |-> !request_r && (response_r == '0))
   else $error("ngb_gabor_prenorm: second tile requested before the first arrived");
 
   // Check pipeline never frozen with data inside

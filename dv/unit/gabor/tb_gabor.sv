@@ -211,6 +211,8 @@ module tb_gabor;
   logic [FBUF_DATA_WIDTH-1:0] fbuf_write_data;
   logic model_tile_valid;
   logic [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] model_tile_data;
+  logic [TILE_LATENCY-1:0] model_valid;
+  logic [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] model_data[TILE_LATENCY];
   logic fbuf_tile_valid;
   logic [FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] fbuf_tile_data;
   logic gather_ready;
@@ -241,9 +243,14 @@ module tb_gabor;
       .o_gather_tag    (gather_tag)
   );
 
-  // Behavioural tile model, lanes one cycle after the request, with the written words
+  // Behavioural tile model, lanes TILE_LATENCY cycles after the request, with the
+  // words written up to the request
   always @(posedge clk) begin
-    model_tile_valid <= tile_valid;
+    model_valid[0] <= tile_valid;
+    for (int stage = 1; stage < TILE_LATENCY; stage++) begin
+      model_valid[stage] <= model_valid[stage-1];
+      model_data[stage]  <= model_data[stage-1];
+    end
     if (gabor_write_valid) begin
       for (int pixel_index = 0; pixel_index < PIXELS_PER_WORD; pixel_index++) begin
         frame[gabor_write_row][8*gabor_write_col_word+pixel_index] =
@@ -257,11 +264,14 @@ module tb_gabor;
         if (row < 0) row = 0;
         if (row > int'(job_config.height) - 1) row = int'(job_config.height) - 1;
         for (int pixel_index = 0; pixel_index < PIXELS_PER_WORD; pixel_index++) begin
-          model_tile_data[lane][8*pixel_index+:8] <= frame[row][8*tile_request.col_word+pixel_index];
+          model_data[0][lane][8*pixel_index+:8] <= frame[row][8*tile_request.col_word+pixel_index];
         end
       end
     end
   end
+
+  assign model_tile_valid = model_valid[TILE_LATENCY-1];
+  assign model_tile_data  = model_data[TILE_LATENCY-1];
 
   // Scramble the bank outputs in every cycle that follows no read, as a RAM
   // whose output is not held would, so that gabor must keep what it needs
@@ -426,7 +436,7 @@ module tb_gabor;
 
   // Count each clock gate's edges and the cycles its enable is high.
   // A gate may pass an edge only in a cycle whose enable is high.
-  localparam int FIXED_GATES = 7;
+  localparam int FIXED_GATES = 6;
   localparam int GATES = FIXED_GATES + ngb_gabor_pkg::TREE_STAGES;
   int gate_edges  [GATES];
   int gate_enables[GATES];
@@ -434,20 +444,18 @@ module tb_gabor;
   always @(posedge u_gabor.u_prenorm.u_difference_gate.o_clk) if (counting) gate_edges[0]++;
   always @(posedge u_gabor.u_prenorm.u_product_gate.o_clk) if (counting) gate_edges[1]++;
   always @(posedge u_gabor.u_column.u_select_gate.o_clk) if (counting) gate_edges[2]++;
-  always @(posedge u_gabor.u_column.u_delay_gate.o_clk) if (counting) gate_edges[3]++;
-  always @(posedge u_gabor.u_column.u_column_gate.o_clk) if (counting) gate_edges[4]++;
-  always @(posedge u_gabor.u_window.u_window_gate.o_clk) if (counting) gate_edges[5]++;
-  always @(posedge u_gabor.u_prenorm.u_buffer_gate.o_clk) if (counting) gate_edges[6]++;
+  always @(posedge u_gabor.u_column.u_column_gate.o_clk) if (counting) gate_edges[3]++;
+  always @(posedge u_gabor.u_window.u_window_gate.o_clk) if (counting) gate_edges[4]++;
+  always @(posedge u_gabor.u_prenorm.u_buffer_gate.o_clk) if (counting) gate_edges[5]++;
 
   always @(posedge clk) begin
     if (counting) begin
       gate_enables[0] += int'(u_gabor.u_prenorm.u_difference_gate.i_enable);
       gate_enables[1] += int'(u_gabor.u_prenorm.u_product_gate.i_enable);
       gate_enables[2] += int'(u_gabor.u_column.u_select_gate.i_enable);
-      gate_enables[3] += int'(u_gabor.u_column.u_delay_gate.i_enable);
-      gate_enables[4] += int'(u_gabor.u_column.u_column_gate.i_enable);
-      gate_enables[5] += int'(u_gabor.u_window.u_window_gate.i_enable);
-      gate_enables[6] += int'(u_gabor.u_prenorm.u_buffer_gate.i_enable);
+      gate_enables[3] += int'(u_gabor.u_column.u_column_gate.i_enable);
+      gate_enables[4] += int'(u_gabor.u_window.u_window_gate.i_enable);
+      gate_enables[5] += int'(u_gabor.u_prenorm.u_buffer_gate.i_enable);
     end
   end
 
@@ -807,7 +815,7 @@ module tb_gabor;
              100.0 * norm_cycles / pass_cycles);
     // Check that no clock gate passed an edge while its enable was low
     $display("  %s: gated clock edges, pre-pass %0d, buffer %0d, column %0d, window %0d, tree %0d",
-             job.name, gate_edges[0], gate_edges[6], gate_edges[2], gate_edges[5],
+             job.name, gate_edges[0], gate_edges[5], gate_edges[2], gate_edges[4],
              gate_edges[FIXED_GATES]);
     for (int gate = 0; gate < GATES; gate++) begin
       if (gate_edges[gate] > gate_enables[gate]) begin
