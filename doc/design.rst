@@ -165,7 +165,8 @@ access of any port in cycle T + 1, a write included, does not change the
 tile. ``o_tile_data`` comes from these registers through the rotator and the
 edge choice without a register behind them, so register the tile in the
 client with little logic in front. It holds its value until the next tile
-response.
+response. Grad, the pre-pass and the strips take their timing from
+``TILE_LATENCY``.
 
 The edge words are right because the banks read clamped rows. A lane above
 the frame means a negative first row, so the rows read start at row 0 and
@@ -217,11 +218,12 @@ per cycle. It skips a tile that no foreground output reads. For a reached tile
 it reads all 16 rows in one tile read and keeps them in a tile buffer, because
 the strips read the banks before the rows are used. It then normalizes one row
 of 8 pixels per cycle with the 8 multipliers and writes the word back. A tile
-costs one read and 16 writes, about 18 cycles. In every cycle that reads a
-tile, for a strip or for the pre-pass, the pre-pass pipeline holds and writes
-nothing. A pre-pass read that meets a strip read waits one cycle, and the next
-cycle is free because a strip never reads in two cycles in a row. The pre-pass
-fetches foreground bit, mean and gain one block row ahead of its walk.
+costs one read, the tile latency and 16 writes, about 19 cycles. In every
+cycle that reads a tile, for a strip or for the pre-pass, the pre-pass
+pipeline holds and writes nothing. A pre-pass read that meets a strip read
+waits one cycle, and the next cycle is free because a strip never reads in two
+cycles in a row. The pre-pass fetches foreground bit, mean and gain one block
+row ahead of its walk.
 
 Order. Strip ``s`` filters output rows ``2s`` and ``2s + 1`` and reads rows
 ``2s - 7`` to ``2s + 8``, clamped to the frame. It reads its first tile only
@@ -302,7 +304,7 @@ Budgets
    * - fill-in
      - about 500
    * - pass 3
-     - about 18 cycles per normalized tile of block row 0, then 2W + 28 per
+     - about 19 cycles per normalized tile of block row 0, then 2W + 28 per
        strip
    * - drain
      - map writes and the last responses, about 500
