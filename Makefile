@@ -36,8 +36,6 @@ CHECK_TESTS := model py crosscheck
 
 # Failing checks or unit tests that stay in the suite without failing it
 KNOWN_ISSUES :=
-# The frame buffer still returns tiles one cycle after the request, not TILE_LATENCY
-KNOWN_ISSUES += fbuf
 
 # Coverage: the builds whose RTL is measured, the minimum line and branch
 # figure, the exclusions, and files reported in a group of their own while

@@ -9,13 +9,7 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-One unit test fails. The frame-buffer test ``fbuf`` expects tile data
-``TILE_LATENCY`` cycles after the request, two cycles as ``ngb_pkg`` sets it,
-and ``ngb_fbuf`` still returns it after one cycle. Its timing cases fail and
-its tile data and gather cases pass. It is listed in ``KNOWN_ISSUES`` until
-the frame buffer has the two-cycle tile port.
-
-One target is missed: not every unit has a finished layout
+No test fails. One target is missed: not every unit has a finished layout
 at 64 MHz, see Layouts not finished and Frame buffer fails global route
 below.
 
