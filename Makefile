@@ -164,9 +164,9 @@ synth-%:
 
 # Lay out each unit as its own flow top, ngb_freq by its parts and ngb_gabor at
 # reduced size, see syn/README.rst
-PNR_UNITS := ngb_fbuf ngb_freq_walk ngb_freq_peaks ngb_freq_fill ngb_orient ngb_grad
-PNR_UNITS += ngb_wdma ngb_csr ngb_ctl ngb_segm ngb_kbank ngb_bmap ngb_fill_axi
-PNR_UNITS += ngb_fill_stream ngb_gabor
+PNR_UNITS := ngb_fbuf ngb_freq_sequencer ngb_freq_walk ngb_freq_peaks ngb_freq_fill
+PNR_UNITS += ngb_orient ngb_grad ngb_wdma ngb_csr ngb_ctl ngb_segm ngb_kbank ngb_bmap
+PNR_UNITS += ngb_fill_axi ngb_fill_stream ngb_gabor
 # Drop the synthesis buffers at floorplan where they inflate the core
 PNR_VARIABLES_ngb_orient := REMOVE_ABC_BUFFERS=1
 PNR_VARIABLES_ngb_freq_peaks := REMOVE_ABC_BUFFERS=1

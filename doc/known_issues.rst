@@ -158,7 +158,7 @@ Timing and layout
        netlist. The orientation copies were checked against the old read by
        comparing the unit test's trace cycle by cycle, not by a proof.
    * - Layouts not finished
-     - Six of the 15 flow tops of ``make pnr`` have a finished
+     - Six of the 16 flow tops of ``make pnr`` have a finished
        layout with every net routed, no router DRC violation and positive
        setup and hold slack at both corners: ``ngb_ctl``, ``ngb_csr``, ``ngb_bmap``, ``ngb_fill_axi``, ``ngb_fill_stream`` and ``ngb_freq_walk``. The other
        nine, ``ngb_grad``, ``ngb_orient``, ``ngb_gabor`` at reduced size, ``ngb_fbuf``, ``ngb_segm``, ``ngb_kbank``, ``ngb_wdma``, ``ngb_freq_peaks`` and ``ngb_freq_fill``, have each had two runs, and neither
@@ -170,8 +170,9 @@ Timing and layout
        to 40 minutes of one core on pin access, twice, and detailed route of
        a unit near 30,000 cells takes 30 to 60 minutes per iteration here,
        so such a unit needs an otherwise idle machine for about four hours.
-       ``ngb_freq`` is laid out as its three parts, and its own sequencer
-       of 512 cells is in no layout.
+       ``ngb_freq`` is laid out as its four parts. The fourth,
+       ``ngb_freq_sequencer`` of 530 cells in
+       ``make synth-ngb_freq_sequencer``, has had no layout run yet.
    * - Gabor filter laid out only at reduced size
      - The Gabor filter is past 40,000 cells, so its layout sets
        ``TREE_PAIRS`` to 8 and the tree has 9 of its 113 multiply terms. The

@@ -26,311 +26,120 @@ module ngb_freq
     input  logic           [    RECORD_WIDTH-1:0]                  i_bmap_read_data
 );
 
-  localparam int BLOCK_SHIFT = $clog2(BLOCK_SIZE);
-  localparam int FREQUENCY_SHIFT = 4;
-  localparam int IN_FLIGHT_WIDTH = 3;
+  // Sequence the scan, the fill-in and the writes
+  logic                                 clear;
+  logic                                 block_valid;
+  logic          [   BLOCK_Y_WIDTH-1:0] block_row;
+  logic          [   BLOCK_X_WIDTH-1:0] block_col;
+  logic          [ORIENT_BIN_WIDTH-1:0] block_bin;
+  logic                                 block_ready;
+  logic                                 walk_idle;
+  logic                                 response_valid;
+  logic                                 peaks_idle;
+  logic                                 foreground_valid;
+  logic          [   BLOCK_Y_WIDTH-1:0] foreground_row;
+  logic          [   BLOCK_X_WIDTH-1:0] foreground_col;
+  logic                                 foreground;
+  logic                                 iterate;
+  logic                                 iterate_done;
+  logic          [   BLOCK_Y_WIDTH-1:0] read_row;
+  logic          [   BLOCK_X_WIDTH-1:0] read_col;
+  logic          [  FREQ_BIN_WIDTH-1:0] read_bin;
+  logic                                 result_valid;
+  block_result_t                        result;
 
-  typedef enum logic [1:0] {
-    STATE_IDLE,
-    STATE_SCAN,
-    STATE_ITERATE,
-    STATE_WRITE
-  } state_e;
-
-  typedef struct packed {
-    logic [BLOCK_INDEX_WIDTH-1:0] index;
-    logic [BLOCK_Y_WIDTH-1:0]     row;
-    logic [BLOCK_X_WIDTH-1:0]     col;
-  } block_position_t;
-
-  // Frame size in blocks
-  logic [BLOCK_X_WIDTH-1:0] last_block_col;
-  logic [BLOCK_Y_WIDTH-1:0] last_block_row;
-  logic                     clear;
-
-  assign last_block_col = BLOCK_X_WIDTH'(i_config.width[SIZE_WIDTH-1:BLOCK_SHIFT] - 1'b1);
-  assign last_block_row = i_config.height[SIZE_WIDTH-1:BLOCK_SHIFT] - 1'b1;
-  assign clear          = i_start || i_abort;
-
-  // Step a raster position
-  function automatic block_position_t next_position(input block_position_t position,
-                                                    input logic [BLOCK_X_WIDTH-1:0] last_col);
-    next_position.index = position.index + 1'b1;
-    if (position.col == last_col) begin
-      next_position.col = '0;
-      next_position.row = position.row + 1'b1;
-    end else begin
-      next_position.col = position.col + 1'b1;
-      next_position.row = position.row;
-    end
-  endfunction
-
-  function automatic logic is_last_position(
-      input logic [BLOCK_Y_WIDTH-1:0] row, input logic [BLOCK_X_WIDTH-1:0] col,
-      input logic [BLOCK_X_WIDTH-1:0] last_col, input logic [BLOCK_Y_WIDTH-1:0] last_row);
-    return col == last_col && row == last_row;
-  endfunction
-
-  // Control state
-  state_e state_r;
-  logic   busy_r;
-  logic   fill_in_r;
-  logic   pass_done;
-  logic   iterate_done;
-  logic   write_done;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      state_r   <= STATE_IDLE;
-      busy_r    <= 1'b0;
-      fill_in_r <= 1'b0;
-    end else if (i_start) begin
-      state_r   <= STATE_SCAN;
-      busy_r    <= 1'b1;
-      fill_in_r <= 1'b0;
-    end else begin
-      case (state_r)
-        STATE_SCAN: begin
-          if (pass_done) begin
-            state_r   <= STATE_ITERATE;
-            fill_in_r <= 1'b1;
-          end
-        end
-        STATE_ITERATE: begin
-          if (iterate_done) begin
-            state_r <= STATE_WRITE;
-          end
-        end
-        STATE_WRITE: begin
-          if (write_done) begin
-            state_r   <= STATE_IDLE;
-            busy_r    <= 1'b0;
-            fill_in_r <= 1'b0;
-          end
-        end
-        default: begin
-          state_r <= STATE_IDLE;
-        end
-      endcase
-    end
-  end
-
-  assign o_busy    = busy_r;
-  assign o_fill_in = fill_in_r;
-
-  // Scan the records for foreground blocks
-  logic                                   scan_more_r;
-  block_position_t                        scan_next_r;
-  logic                                   scan_request_r;
-  block_position_t                        scan_request_position_r;
-  logic                                   scan_in_flight_r;
-  logic            [   BLOCK_Y_WIDTH-1:0] scan_in_flight_row_r;
-  logic            [   BLOCK_X_WIDTH-1:0] scan_in_flight_col_r;
-  logic                                   found_valid_r;
-  logic            [   BLOCK_Y_WIDTH-1:0] found_row_r;
-  logic            [   BLOCK_X_WIDTH-1:0] found_col_r;
-  logic            [ORIENT_BIN_WIDTH-1:0] found_bin_r;
-  logic                                   found_ready;
-  block_record_t                          record;
-  logic                                   record_valid;
-  logic                                   scan_issue;
-  logic                                   scan_granted;
-
-  assign record = block_record_t'(i_bmap_read_data);
-  assign record_valid = scan_in_flight_r && i_bmap_read_valid;
-  assign scan_granted = scan_request_r && i_bmap_grant;
-  assign scan_issue   = state_r == STATE_SCAN && scan_more_r && !scan_request_r &&
-      !found_valid_r && (!scan_in_flight_r || (record_valid && !record.foreground));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      scan_more_r      <= 1'b0;
-      scan_request_r   <= 1'b0;
-      scan_in_flight_r <= 1'b0;
-      found_valid_r    <= 1'b0;
-    end else if (i_start) begin
-      scan_more_r      <= 1'b1;
-      scan_request_r   <= 1'b0;
-      scan_in_flight_r <= 1'b0;
-      found_valid_r    <= 1'b0;
-    end else begin
-      if (scan_issue) begin
-        scan_request_r <= 1'b1;
-        scan_more_r <= !is_last_position(
-            scan_next_r.row, scan_next_r.col, last_block_col, last_block_row
-        );
-      end else if (scan_granted) begin
-        scan_request_r <= 1'b0;
-      end
-      if (scan_granted) begin
-        scan_in_flight_r <= 1'b1;
-      end else if (record_valid) begin
-        scan_in_flight_r <= 1'b0;
-      end
-      if (record_valid && record.foreground) begin
-        found_valid_r <= 1'b1;
-      end else if (found_ready) begin
-        found_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      scan_next_r <= '0;
-    end else if (scan_issue) begin
-      scan_next_r             <= next_position(scan_next_r, last_block_col);
-      scan_request_position_r <= scan_next_r;
-    end
-    if (scan_granted) begin
-      scan_in_flight_row_r <= scan_request_position_r.row;
-      scan_in_flight_col_r <= scan_request_position_r.col;
-    end
-    if (record_valid && record.foreground) begin
-      found_row_r <= scan_in_flight_row_r;
-      found_col_r <= scan_in_flight_col_r;
-      found_bin_r <= record.orientation;
-    end
-  end
+  ngb_freq_sequencer u_sequencer (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_start                (i_start),
+      .i_abort                (i_abort),
+      .i_width                (i_config.width),
+      .i_height               (i_config.height),
+      .o_busy                 (o_busy),
+      .o_fill_in              (o_fill_in),
+      .o_clear                (clear),
+      .o_block_valid          (block_valid),
+      .o_block_row            (block_row),
+      .o_block_col            (block_col),
+      .o_block_bin            (block_bin),
+      .i_block_ready          (block_ready),
+      .i_walk_idle            (walk_idle),
+      .i_gather_request_valid (o_gather_valid),
+      .i_gather_request_ready (i_gather_ready),
+      .i_gather_response_valid(i_gather_valid),
+      .o_response_valid       (response_valid),
+      .i_peaks_idle           (peaks_idle),
+      .o_foreground_valid     (foreground_valid),
+      .o_foreground_row       (foreground_row),
+      .o_foreground_col       (foreground_col),
+      .o_foreground           (foreground),
+      .o_iterate              (iterate),
+      .i_iterate_done         (iterate_done),
+      .o_read_row             (read_row),
+      .o_read_col             (read_col),
+      .i_read_bin             (read_bin),
+      .o_bmap_valid           (o_bmap_valid),
+      .o_bmap_request         (o_bmap_request),
+      .i_bmap_grant           (i_bmap_grant),
+      .i_bmap_read_valid      (i_bmap_read_valid),
+      .i_bmap_read_data       (i_bmap_read_data)
+  );
 
   // Walk the sample grid of each foreground block
-  logic        walk_idle;
-  gather_tag_t walk_tag;
-
   ngb_freq_walk u_walk (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_clear         (clear),
       .i_width         (i_config.width),
       .i_height        (i_config.height),
-      .i_block_valid   (found_valid_r),
-      .i_block_row     (found_row_r),
-      .i_block_col     (found_col_r),
-      .i_block_bin     (found_bin_r),
-      .o_block_ready   (found_ready),
+      .i_block_valid   (block_valid),
+      .i_block_row     (block_row),
+      .i_block_col     (block_col),
+      .i_block_bin     (block_bin),
+      .o_block_ready   (block_ready),
       .o_gather_valid  (o_gather_valid),
       .o_gather_samples(o_gather_samples),
-      .o_gather_tag    (walk_tag),
+      .o_gather_tag    (o_gather_tag),
       .i_gather_ready  (i_gather_ready),
       .o_idle          (walk_idle)
   );
 
-  assign o_gather_tag = walk_tag;
-
-  // Count gather requests in flight
-  logic [IN_FLIGHT_WIDTH-1:0] gather_in_flight_r;
-  logic                       gather_accept;
-  logic                       response_valid;
-
-  assign gather_accept  = o_gather_valid && i_gather_ready;
-  assign response_valid = i_gather_valid && state_r == STATE_SCAN;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      gather_in_flight_r <= '0;
-    end else begin
-      gather_in_flight_r <= gather_in_flight_r + IN_FLIGHT_WIDTH'(gather_accept) -
-          IN_FLIGHT_WIDTH'(response_valid);
-    end
-  end
-
   // Accumulate and analyse signatures
-  logic          result_valid;
-  block_result_t result;
-  logic          peaks_idle;
-
   ngb_freq_peaks u_peaks (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_clear         (clear),
       .i_response_valid(response_valid),
       .i_pixels        (i_gather_pixels),
-      .i_tag           (gather_tag_t'(i_gather_tag)),
+      .i_tag           (i_gather_tag),
       .o_result_valid  (result_valid),
       .o_result        (result),
       .o_idle          (peaks_idle)
   );
 
-  assign pass_done = !scan_more_r && !scan_request_r && !scan_in_flight_r && !found_valid_r &&
-      walk_idle && gather_in_flight_r == '0 && peaks_idle;
-
-  // Write final bins of every block
-  logic                                    write_more_r;
-  block_position_t                         write_next_r;
-  logic                                    write_request_r;
-  logic            [BLOCK_INDEX_WIDTH-1:0] write_index_r;
-  logic            [   FREQ_BIN_WIDTH-1:0] write_bin_r;
-  logic            [   FREQ_BIN_WIDTH-1:0] final_bin;
-  logic                                    write_load;
-
-  assign write_load = write_more_r && (!write_request_r || i_bmap_grant);
-  assign write_done = !write_more_r && write_request_r && i_bmap_grant;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      write_more_r    <= 1'b0;
-      write_request_r <= 1'b0;
-    end else if (state_r == STATE_ITERATE && iterate_done) begin
-      write_more_r <= 1'b1;
-    end else if (write_load) begin
-      write_request_r <= 1'b1;
-      write_more_r <= !is_last_position(
-          write_next_r.row, write_next_r.col, last_block_col, last_block_row
-      );
-    end else if (write_request_r && i_bmap_grant) begin
-      write_request_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      write_next_r <= '0;
-    end else if (write_load) begin
-      write_next_r  <= next_position(write_next_r, last_block_col);
-      write_index_r <= write_next_r.index;
-      write_bin_r   <= final_bin;
-    end
-  end
-
+  // Fill in the frequency map
   ngb_freq_fill u_fill (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_clear           (clear),
       .i_height          (i_config.height),
       .i_default_bin     (i_config.default_frequency),
-      .i_foreground_valid(record_valid),
-      .i_foreground_row  (scan_in_flight_row_r),
-      .i_foreground_col  (scan_in_flight_col_r),
-      .i_foreground      (record.foreground),
+      .i_foreground_valid(foreground_valid),
+      .i_foreground_row  (foreground_row),
+      .i_foreground_col  (foreground_col),
+      .i_foreground      (foreground),
       .i_result_valid    (result_valid),
       .i_result          (result),
-      .i_iterate         (state_r == STATE_SCAN && pass_done),
+      .i_iterate         (iterate),
       .o_iterate_done    (iterate_done),
-      .i_read_row        (write_next_r.row),
-      .i_read_col        (write_next_r.col),
-      .o_read_bin        (final_bin)
+      .i_read_row        (read_row),
+      .i_read_col        (read_col),
+      .o_read_bin        (read_bin)
   );
 
-  // Drive the block-map request
-  always_comb begin
-    o_bmap_request = '0;
-    if (write_request_r) begin
-      o_bmap_request.write      = 1'b1;
-      o_bmap_request.address    = write_index_r;
-      o_bmap_request.write_data = RECORD_WIDTH'(write_bin_r) << FREQUENCY_SHIFT;
-      o_bmap_request.write_mask = MASK_FREQUENCY;
-    end else begin
-      o_bmap_request.address = scan_request_position_r.index;
-    end
-  end
-
-  assign o_bmap_valid = scan_request_r || write_request_r;
-
-  // Ignore the configuration and record fields this unit does not use
+  // Ignore the configuration fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{
-    i_config.width[BLOCK_SHIFT-1:0],
-    i_config.height[BLOCK_SHIFT-1:0],
     i_config.variance_threshold,
     i_config.coherence_threshold,
     i_config.target_deviation,
@@ -339,37 +148,10 @@ module ngb_freq
     i_config.fill_value,
     i_config.frame_base,
     i_config.image_base,
-    i_config.map_base,
-    record.gain,
-    record.mean,
-    record.coherence,
-    record.frequency
+    i_config.map_base
   };
 
 `ifndef SYNTHESIS
-  // Check block-map request held until granted
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   o_bmap_valid && !i_bmap_grant |=> o_bmap_valid && $stable(
-      o_bmap_request
-  ))
-  else $error("ngb_freq: block-map request changed before the grant");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(scan_request_r && write_request_r))
-  else $error("ngb_freq: scan and write requests together");
-
-  // Check read data only for an issued read
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_bmap_read_valid && busy_r |-> scan_in_flight_r)
-  else $error("ngb_freq: block-map read data without a read");
-
-  // Check gather responses in order and counted
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-                   response_valid |-> gather_in_flight_r != '0)
-  else $error("ngb_freq: gather response without request");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gather_in_flight_r != '1)
-  else $error("ngb_freq: gather requests in flight overflow");
-
   // Check gather request held until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    o_gather_valid && !i_gather_ready |=> o_gather_valid &&
@@ -382,12 +164,8 @@ module ngb_freq
 
   // Check idle outputs while not busy
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !busy_r |-> !o_gather_valid && !o_bmap_valid && !o_fill_in)
+                   !o_busy |-> !o_gather_valid && !o_bmap_valid && !o_fill_in)
   else $error("ngb_freq: request while not busy");
-
-  // Check abort reaches idle in time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !busy_r)
-  else $error("ngb_freq: busy after abort");
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ rtl/ngb_segm.sv
 rtl/ngb_freq_walk.sv
 rtl/ngb_freq_peaks.sv
 rtl/ngb_freq_fill.sv
+rtl/ngb_freq_sequencer.sv
 rtl/ngb_freq.sv
 rtl/ngb_kbank.sv
 rtl/ngb_gabor_add_level.sv

@@ -6,6 +6,7 @@ rtl/ngb_bmap.sv
 rtl/ngb_freq_walk.sv
 rtl/ngb_freq_peaks.sv
 rtl/ngb_freq_fill.sv
+rtl/ngb_freq_sequencer.sv
 rtl/ngb_freq.sv
 dv/model/ngb_model.c
 dv/unit/freq/freq_reference.c

@@ -123,20 +123,22 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,595 lines) and 100.0% (1,034 branches) | `make coverage` |
 | Cover points of the test plan | every point | 244 covered, 13 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 29 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 6 of the 15 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream` and `ngb_freq_walk`. The other nine have had two runs each without a finished layout and are listed in `doc/known_issues.rst`, the Gabor filter and the frame buffer among them | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 6 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream` and `ngb_freq_walk`. Nine others have had two runs each without a finished layout, and `ngb_freq_sequencer` has had no run. All ten are listed in `doc/known_issues.rst`, the Gabor filter and the frame buffer among them | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner | none, layout carries the slack target | +4.150 ns (`ngb_top_mem`), +3.170 ns (`ngb_top_stream`) | `make synth` |
 | Cells and flops, SRAM macros excluded | none | 393,505 and 29,885 (`ngb_top_mem`), 393,132 and 29,455 (`ngb_top_stream`) | `make synth` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above | `make gates GATES_FLAGS=--from-synth` |
 
 Pass 3 stays 631 cycles over the customer's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
-normalized before the first strip. Six of the 15 unit layouts of
-`make pnr` have finished. The others stopped in global or detailed route on
+normalized before the first strip. Six of the 16 unit layouts of
+`make pnr` have finished. Nine others stopped in global or detailed route on
 both of their runs, and `syn/README.rst` gives the stage each reached. The
+frequency unit's sequencer, `ngb_freq_sequencer`, has not been laid out. The
 frame buffer fails global route because its tile crossbar concentrates its
-wires. The `make synth` and `make gates` figures are of the RTL before the
-stream capture's ready change, the only RTL change since, and were not
-measured again. Two prints miss the analytic orientation figure on their own.
+wires. The `make synth` and `make gates` figures are of the RTL before two
+later changes, the stream capture's ready change and the move of the
+frequency unit's sequencer into a module of its own, and were not measured
+again. Two prints miss the analytic orientation figure on their own.
 These and the other known weaknesses are
 listed in `doc/known_issues.rst`.
 
