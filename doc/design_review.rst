@@ -171,3 +171,18 @@ two were fixed in the RTL, and their tests fail on the design as it was.
        checks every cycle that no port accepts or starts a transfer, and then
        uses every slave port in the first cycle after reset.
      - ``top/reset_ports``, ``top/stream_reset_ports``
+   * - The tile port of the frame buffer was a full crossbar: each of the 16
+       lanes chose among the 16 bank words of 64 bits straight from the
+       macro outputs, about 1,024 sixteen-input multiplexers. Global route of
+       ``ngb_fbuf`` overflowed by about 33,600 on two floorplans.
+     - high
+     - The bank words are registered where the macros present them, a
+       rotator of four 2:1 levels turns them by the first row modulo 16, and
+       a separate step copies the bank 0 or bank 15 word into the lanes
+       outside the frame. The tile latency grows from one to two cycles and
+       grad, the pre-pass and the strips take it from ``TILE_LATENCY``. The
+       gather port picks each sample's pixel next to its bank, so only 8-bit
+       pixels are routed.
+     - ``unit/fbuf`` (every first row from -15 to ``H + 7`` at several
+       heights, back-to-back tiles, writes after a read, every bank-conflict
+       pattern of four samples), ``top/budget_256x400``, ``make pnr-ngb_fbuf``
