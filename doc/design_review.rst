@@ -123,9 +123,10 @@ Review of the landed design
 ---------------------------
 
 A reading of the landed RTL of the engine, ``ngb_gabor``, ``ngb_kbank``,
-``ngb_fbuf`` and ``ngb_fill_axi``, of the budget and gating tests and of the
-synthesis report gave the cases below. Each has a top-level test. The first
-two were fixed in the RTL, and their tests fail on the design as it was.
+``ngb_fbuf`` and ``ngb_fill_axi``, of the budget and gating tests, of the
+synthesis report and of the layout runs gave the cases below. Each has a
+test. The first two were fixed in the RTL, and their tests fail on the
+design as it was.
 
 .. list-table::
    :header-rows: 1
