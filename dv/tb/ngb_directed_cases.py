@@ -119,6 +119,95 @@ def banded(pattern):
     return lambda width, height, seed: bands(width, height, seed, pattern)
 
 
+def period_of_bin(frequency):
+    """Return the ridge period at the centre of a frequency bin."""
+    return 5.625 + 1.25 * frequency
+
+
+def block_stripes(spec, seed, noise=2.0):
+    """Fill each block with its own stripes, spec[row][col] = (theta, period, amplitude) or None."""
+    rng = np.random.default_rng(seed)
+    block_rows, block_cols = len(spec), len(spec[0])
+    rows, cols = grid(BLOCK * block_cols, BLOCK * block_rows)
+    values = np.full(rows.shape, float(BACKGROUND_LEVEL))
+    for row in range(block_rows):
+        for col in range(block_cols):
+            if spec[row][col] is None:
+                continue
+            theta, period, amplitude = spec[row][col]
+            area = (slice(BLOCK * row, BLOCK * (row + 1)), slice(BLOCK * col, BLOCK * (col + 1)))
+            values[area] = 128.0 + stripes(rows[area], cols[area], theta, period, amplitude)
+    return finish(values, rng, noise)
+
+
+def kernel_edges_spec(width, height, seed):
+    """Random frequency bin per block, horizontal ridges on the left and vertical on the right,
+    and a background region on the right whose edge steps between block rows."""
+    rng = np.random.default_rng(seed)
+    block_rows, block_cols = height // BLOCK, width // BLOCK
+    spec = [[None] * block_cols for _ in range(block_rows)]
+    intended = [[None] * block_cols for _ in range(block_rows)]
+    edge = int(rng.integers(8, 13))
+    for row in range(block_rows):
+        edge = int(np.clip(edge + rng.integers(-2, 3), 6, 14))
+        for col in range(edge):
+            frequency = int(rng.integers(0, 8))
+            theta = 0.0 if col < block_cols // 2 else 90.0
+            spec[row][col] = (theta, period_of_bin(frequency), 90.0)
+            intended[row][col] = frequency
+    return spec, intended
+
+
+def kernel_edges(width, height, seed):
+    """Blocks of random frequency bins ending in a stepped background edge."""
+    return block_stripes(kernel_edges_spec(width, height, seed)[0], seed)
+
+
+# Frequency bins along each block row of the A, B, A case
+ALTERNATING_BINS = (0, 3, 0, 6, 0, 3, 1, 5, 1, 2, 7, 2, 4, 0, 4, 6)
+
+
+def alternating_spec(width, height, seed):
+    """Horizontal ridges whose frequency bin runs A, B, A along every block row."""
+    block_rows, block_cols = height // BLOCK, width // BLOCK
+    spec = [[(0.0, period_of_bin(ALTERNATING_BINS[col % len(ALTERNATING_BINS)]), 90.0)
+             for col in range(block_cols)] for _ in range(block_rows)]
+    intended = [[ALTERNATING_BINS[col % len(ALTERNATING_BINS)] for col in range(block_cols)]
+                for _ in range(block_rows)]
+    return spec, intended
+
+
+def alternating(width, height, seed):
+    """Block rows whose bins run A, B, A."""
+    return block_stripes(alternating_spec(width, height, seed)[0], seed)
+
+
+# Ridge angle, amplitude and period of each group of four block columns. A weak group next to a
+# strong one takes the strong group's orientation bin in its edge blocks, so blocks of bins 1 and
+# 15 (and 3 and 5) meet. The weak period is shorter because the weak edge blocks measure it along
+# a normal 22.5 degrees off.
+TRANSFORM_GROUPS = ((11.25, 20.0, 9.0), (168.75, 120.0, 9.4), (33.75, 20.0, 9.0),
+                    (56.25, 120.0, 9.4))
+
+
+def transform_spec(width, height, seed):
+    """Groups of four block columns at bins 1, 15, 3 and 5, one frequency bin."""
+    block_rows, block_cols = height // BLOCK, width // BLOCK
+    spec = []
+    for _ in range(block_rows):
+        row = []
+        for col in range(block_cols):
+            theta, amplitude, period = TRANSFORM_GROUPS[(col // 4) % len(TRANSFORM_GROUPS)]
+            row.append((theta, period, amplitude))
+        spec.append(row)
+    return spec, None
+
+
+def transform_neighbours(width, height, seed):
+    """Neighbouring blocks whose kernels differ only in transform."""
+    return block_stripes(transform_spec(width, height, seed)[0], seed)
+
+
 CASES = {
     "mixed_64x64": (mixed, 64, 64, 114, "random stripe patches and flat background"),
     "mixed_80x80": (mixed, 80, 80, 102, "random stripe patches, odd block count"),
@@ -137,6 +226,18 @@ CASES = {
                       "two background block rows over two foreground ones"),
     "bandsfb_256x128": (banded("FFFBBBFF"), 256, 128, 111,
                         "foreground block rows first, a background band, foreground again"),
+    "blend_kedges_256x128": (kernel_edges, 256, 128, 2,
+                             "random frequency bins per block ending in a stepped background edge"),
+    "blend_aba_256x64": (alternating, 256, 64, 8, "frequency bins A, B, A along every block row"),
+    "blend_transform_256x64": (transform_neighbours, 256, 64, 9,
+                               "neighbouring blocks whose kernels differ only in transform"),
+}
+
+# Block specifications of the blend cases, for the report
+BLEND_SPECS = {
+    "blend_kedges_256x128": kernel_edges_spec,
+    "blend_aba_256x64": alternating_spec,
+    "blend_transform_256x64": transform_spec,
 }
 
 
@@ -154,11 +255,162 @@ def write_case(name, out_dir):
     print("wrote %s (%d x %d)" % (name, width, height), flush=True)
 
 
+# Frames of the blend tests that the report looks at, beside the blend cases
+BLEND_REPORT_CASES = ("mixed_64x64", "mixed_80x80", "corners_64x64", "corners_128x112",
+                      "edges_checker_64x64", "split_256x400", "mixed_256x400")
+
+# Registers of the testbench's data job
+TESTBENCH_JOB = dict(variance_threshold=100, coherence_threshold=40, target_deviation=40,
+                     default_frequency=3, output_shift=13, output_offset=128, fill_value=255)
+
+
+def kernel_of_bins(orientation, frequency):
+    """Return the (canonical kernel, transform) pair of a block's bins."""
+    if orientation <= 4:
+        return 8 * orientation + frequency, 0
+    if orientation <= 8:
+        return 8 * (8 - orientation) + frequency, 1
+    if orientation <= 12:
+        return 8 * (orientation - 8) + frequency, 2
+    return 8 * (16 - orientation) + frequency, 3
+
+
+def merge_pattern(kernels):
+    """Number the kernels of own, horizontal, vertical and diagonal in order of appearance."""
+    labels = {}
+    return tuple(labels.setdefault(kernel, len(labels)) for kernel in kernels)
+
+
+def blend_steps(records):
+    """Yield (row, col, side, half, pattern, outside, background) of every foreground
+    half-block column step: side 0 is the left half, half 0 the top half."""
+    orientation = records & 15
+    frequency = (records >> 4) & 7
+    foreground = ((records >> 7) & 1).astype(bool)
+    block_rows, block_cols = records.shape
+    for row in range(block_rows):
+        for col in range(block_cols):
+            if not foreground[row, col]:
+                continue
+            own = kernel_of_bins(int(orientation[row, col]), int(frequency[row, col]))
+            for half in range(2):
+                neighbour_row = row - 1 if half == 0 else row + 1
+                for side in range(2):
+                    neighbour_col = col - 1 if side == 0 else col + 1
+                    kernels = [own]
+                    outside = background = 0
+                    for block_row, block_col in ((row, neighbour_col), (neighbour_row, col),
+                                                 (neighbour_row, neighbour_col)):
+                        if not (0 <= block_row < block_rows and 0 <= block_col < block_cols):
+                            outside += 1
+                            kernels.append(own)
+                        elif not foreground[block_row, block_col]:
+                            background += 1
+                            kernels.append(own)
+                        else:
+                            kernels.append(kernel_of_bins(int(orientation[block_row, block_col]),
+                                                          int(frequency[block_row, block_col])))
+                    yield row, col, side, half, merge_pattern(kernels), outside, background
+
+
+def blend_hits(records):
+    """Count what a block map gives blend mode to do."""
+    foreground = ((records >> 7) & 1).astype(bool)
+    kernels = [[kernel_of_bins(int(r & 15), int((r >> 4) & 7)) for r in line] for line in records]
+    block_rows, block_cols = records.shape
+    hits = {"K": {}, "patterns": set(), "edge K": {}, "K 4 beside edge": 0, "A B A": 0,
+            "transform pairs": 0, "outside": 0, "background": 0}
+    for row, col, side, half, pattern, outside, background in blend_steps(records):
+        count = max(pattern) + 1
+        hits["K"][count] = hits["K"].get(count, 0) + 1
+        hits["patterns"].add(pattern)
+        hits["outside"] += outside > 0
+        hits["background"] += background > 0
+        # Last foreground step before a background block, in the order of the strip
+        if side == 1 and col + 1 < block_cols and not foreground[row, col + 1]:
+            hits["edge K"][count] = hits["edge K"].get(count, 0) + 1
+        if side == 0 and count == 4 and col + 1 < block_cols and not foreground[row, col + 1]:
+            hits["K 4 beside edge"] += 1
+    for row in range(block_rows):
+        for col in range(block_cols - 2):
+            if foreground[row, col:col + 3].all() and kernels[row][col] == kernels[row][col + 2] \
+                    and kernels[row][col] != kernels[row][col + 1]:
+                hits["A B A"] += 1
+        for col in range(block_cols):
+            for other_row, other_col in ((row, col + 1), (row + 1, col)):
+                if other_row < block_rows and other_col < block_cols and \
+                        foreground[row, col] and foreground[other_row, other_col]:
+                    first, second = kernels[row][col], kernels[other_row][other_col]
+                    if first[0] == second[0] and first[1] != second[1]:
+                        hits["transform pairs"] += 1
+    return hits
+
+
+def report(case_dir, names):
+    """Run the C model in blend mode on each case and print what it hits."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+    import ngb_model  # pylint: disable=import-outside-toplevel
+
+    with open(os.path.join(case_dir, "kernels.hex")) as handle:
+        kernel_bytes = np.array([int(w, 16) for w in handle.read().split()],
+                                dtype="<u8").view(np.uint8)
+    union_patterns = set()
+    union_edges = set()
+    totals = {"A B A": 0, "transform pairs": 0, "K 4 beside edge": 0}
+    for name in names:
+        with open(os.path.join(case_dir, name + ".json")) as handle:
+            meta = json.load(handle)
+        with open(os.path.join(case_dir, name + ".frame.hex")) as handle:
+            words = np.array([int(w, 16) for w in handle.read().split()], dtype="<u8")
+        frame = words.view(np.uint8).reshape(meta["height"], meta["width"])
+        records, _, _ = ngb_model.run_job(frame, kernel_bytes, blend=1, **TESTBENCH_JOB)
+        hits = blend_hits(records)
+        union_patterns |= hits["patterns"]
+        union_edges |= set(hits["edge K"])
+        for key in totals:
+            totals[key] += hits[key]
+        line = "report %s: K %s, %d of 15 merge patterns, fg-to-bg edge K %s, K 4 beside an " \
+               "edge %d, A B A %d, transform pairs %d, steps with outside neighbours %d, with " \
+               "background neighbours %d" % (
+                   name, dict(sorted(hits["K"].items())), len(hits["patterns"]),
+                   dict(sorted(hits["edge K"].items())), hits["K 4 beside edge"], hits["A B A"],
+                   hits["transform pairs"], hits["outside"], hits["background"])
+        if name in BLEND_SPECS:
+            _, intended = BLEND_SPECS[name](meta["width"], meta["height"], meta["seed"])
+            if intended is not None:
+                planned = [(r, c) for r, line_bins in enumerate(intended)
+                           for c, value in enumerate(line_bins) if value is not None]
+                same = sum(1 for r, c in planned if (records[r, c] >> 4) & 7 == intended[r][c])
+                line += ", %d of %d blocks in the intended frequency bin" % (same, len(planned))
+        print(line, flush=True)
+    print("report: over all cases %d of 15 merge patterns, fg-to-bg edge K %s, K 4 beside an "
+          "edge %d, A B A %d, transform pairs %d" % (
+              len(union_patterns), sorted(union_edges), totals["K 4 beside edge"],
+              totals["A B A"], totals["transform pairs"]))
+    # A background neighbour takes the own kernel, so the step before a background block has
+    # at most 3 distinct kernels and K 4 is judged one half-block earlier
+    failed = 0
+    for what, met in (("all 15 merge patterns", len(union_patterns) == 15),
+                      ("fg-to-bg edges with K 1 to 3", union_edges >= {1, 2, 3}),
+                      ("a K 4 step beside a fg-to-bg edge", totals["K 4 beside edge"] > 0),
+                      ("bins A, B, A along a block row", totals["A B A"] > 0),
+                      ("neighbours that differ only in transform", totals["transform pairs"] > 0)):
+        print("report: %s: %s" % (what, "PASS" if met else "FAIL"))
+        failed += not met
+    print("%d passed, %d failed" % (5 - failed, failed))
+    return 1 if failed else 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the directed top-level test frames.")
     parser.add_argument("--out", default="dv/tests/cases", help="case folder")
+    parser.add_argument("--report", action="store_true",
+                        help="run the C model in blend mode on the blend frames and print "
+                             "what they hit")
     parser.add_argument("names", nargs="*", help="cases to write, all when empty")
     args = parser.parse_args(argv)
+    if args.report:
+        return report(args.out, args.names or sorted(BLEND_SPECS) + list(BLEND_REPORT_CASES))
     os.makedirs(args.out, exist_ok=True)
     for name in args.names or sorted(CASES):
         if name not in CASES:
