@@ -21,7 +21,8 @@ import sys
 GROUPS = (
     "cover_record", "cover_angle", "cover_frequency", "cover_map", "cover_frame",
     "cover_error_log", "cover_write_error", "cover_read_error", "cover_axi", "cover_stream",
-    "cover_kernel", "cover_gather", "cover_abort", "cover_qchannel",
+    "cover_kernel", "cover_gather", "cover_abort", "cover_qchannel", "cover_blend",
+    "cover_blend_edge",
 )
 
 # Points that no legal run reaches, with the reason the test plan gives
@@ -36,6 +37,9 @@ WAIVED = {
         "the bin table of the specification uses transforms 0 to 3 only",
     "cover_abort.cp_phase.check":
         "the check phase lasts one cycle and the next APB access phase is two cycles after START",
+    "cover_blend_edge.cp_before_background.kernels_4":
+        "the horizontal and diagonal terms of the step before a background block name that "
+        "block's column, and a background block takes the own kernel, so at most 3 remain",
 }
 for transform in range(4, 8):
     for action in ("skipped", "loaded"):

@@ -53,6 +53,9 @@ module ngb_tb_cover
   localparam int CORNER_BOTTOM_LEFT = 4;
   localparam int CORNER_BOTTOM_RIGHT = 5;
 
+  // Terms of a blended pixel, in the order of the merge pattern
+  localparam int TERMS = 4;
+
   // Operations that own the read master
   localparam int MODE_IDLE = 0;
   localparam int MODE_JOB = 1;
@@ -164,6 +167,44 @@ module ngb_tb_cover
     }
   endgroup
 
+  // Merge pattern of a column step: the kernel numbers of own, horizontal, vertical and
+  // diagonal, numbered in order of first appearance, as the hex digits of the value
+  covergroup cover_blend with function sample (int kernels, int pattern);
+    cp_kernels: coverpoint kernels {
+      bins kernels_1 = {1}; bins kernels_2 = {2}; bins kernels_3 = {3}; bins kernels_4 = {4};
+    }
+    cp_pattern: coverpoint pattern {
+      bins pattern_0000 = {'h0000};
+      bins pattern_0001 = {'h0001};
+      bins pattern_0010 = {'h0010};
+      bins pattern_0011 = {'h0011};
+      bins pattern_0012 = {'h0012};
+      bins pattern_0100 = {'h0100};
+      bins pattern_0101 = {'h0101};
+      bins pattern_0102 = {'h0102};
+      bins pattern_0110 = {'h0110};
+      bins pattern_0111 = {'h0111};
+      bins pattern_0112 = {'h0112};
+      bins pattern_0120 = {'h0120};
+      bins pattern_0121 = {'h0121};
+      bins pattern_0122 = {'h0122};
+      bins pattern_0123 = {'h0123};
+    }
+  endgroup
+
+  // Neighbours that take the own kernel, the step before a background block, and LOAD_WAITS
+  covergroup cover_blend_edge with function sample (int kernels, bit outside, bit background,
+                                                    bit before_background, bit beside_background,
+                                                    bit waits);
+    cp_outside: coverpoint outside {bins outside = {1};}
+    cp_background: coverpoint background {bins background = {1};}
+    cp_before_background: coverpoint kernels iff (before_background) {
+      bins kernels_1 = {1}; bins kernels_2 = {2}; bins kernels_3 = {3}; bins kernels_4 = {4};
+    }
+    cp_beside_background: coverpoint kernels iff (beside_background) {bins kernels_4 = {4};}
+    cp_load_waits: coverpoint waits {bins seen = {1};}
+  endgroup
+
   cover_record record_cover = new();
   cover_angle angle_cover = new();
   cover_frequency frequency_cover = new();
@@ -174,6 +215,8 @@ module ngb_tb_cover
   cover_read_error read_error_cover = new();
   cover_axi axi_cover = new();
   cover_stream stream_cover = new();
+  cover_blend blend_cover = new();
+  cover_blend_edge blend_edge_cover = new();
 
   //---------------------------------------------------------------------------
   // Register state seen on APB
@@ -187,6 +230,8 @@ module ngb_tb_cover
   bit [31:0] register_width;
   bit [31:0] register_height;
   bit [31:0] register_map_base;
+  bit [31:0] register_mode;
+  bit job_blend;
   int unsigned job_width;
   int unsigned job_height;
   bit [31:0] job_map_base;
@@ -226,6 +271,7 @@ module ngb_tb_cover
     job_width = register_width[8:0];
     job_height = register_height[8:0];
     job_map_base = register_map_base;
+    job_blend = register_mode[0];
     job_blocks = (job_width / BLOCK_SIZE) * (job_height / BLOCK_SIZE);
     if (job_blocks > MAX_BLOCKS) job_blocks = 0;
     mode = MODE_JOB;
@@ -246,6 +292,7 @@ module ngb_tb_cover
         REG_WIDTH: register_width = merge(register_width, bus.pwdata, bus.pstrb);
         REG_HEIGHT: register_height = merge(register_height, bus.pwdata, bus.pstrb);
         REG_MAP_BASE: register_map_base = merge(register_map_base, bus.pwdata, bus.pstrb);
+        REG_MODE: register_mode = merge(register_mode, bus.pwdata, bus.pstrb);
         REG_CTRL: begin
           if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_START[2:0]) start_job();
           if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_KLOAD[2:0]) mode = MODE_KLOAD;
@@ -255,6 +302,8 @@ module ngb_tb_cover
     end
     if (!bus.pwrite && !bus.pslverr && address == REG_ERR_CAUSE && bus.prdata[3:0] != 0)
       error_log_cover.sample(bus.prdata[3:0], bus.prdata[8]);
+    if (!bus.pwrite && !bus.pslverr && address == REG_LOAD_WAITS && bus.prdata != 0 && job_blend)
+      blend_edge_cover.sample(0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
   endfunction
 
   //---------------------------------------------------------------------------
@@ -310,7 +359,10 @@ module ngb_tb_cover
       frame_cover.sample(job_width, job_height);
       size_sampled = 1'b1;
     end
-    if (records_seen == job_blocks) sample_map_shape();
+    if (records_seen == job_blocks) begin
+      sample_map_shape();
+      if (job_blend) sample_blend_steps();
+    end
     expected = ngb_dpi_trace_record(block, block_width, block_height);
     if (block_width != job_width / BLOCK_SIZE || block_height != job_height / BLOCK_SIZE ||
         expected != record)
@@ -335,6 +387,62 @@ module ngb_tb_cover
     if (records[bw-1][7]) map_cover.sample(CORNER_TOP_RIGHT);
     if (records[(bh-1)*bw][7]) map_cover.sample(CORNER_BOTTOM_LEFT);
     if (records[bh*bw-1][7]) map_cover.sample(CORNER_BOTTOM_RIGHT);
+  endfunction
+
+  // Kernel of a block record as (canonical kernel, transform), background as -1
+  function automatic int kernel_key(bit [31:0] record);
+    int orientation = record[3:0];
+    int frequency = record[6:4];
+    if (!record[7]) return -1;
+    if (orientation <= 4) return 8 * (8 * orientation + frequency);
+    if (orientation <= 8) return 8 * (8 * (8 - orientation) + frequency) + 1;
+    if (orientation <= 12) return 8 * (8 * (orientation - 8) + frequency) + 2;
+    return 8 * (8 * (16 - orientation) + frequency) + 3;
+  endfunction
+
+  // Kernel set of every half-block column step of a complete blend map
+  function automatic void sample_blend_steps();
+    int bw = job_width / BLOCK_SIZE;
+    int bh = job_height / BLOCK_SIZE;
+    for (int br = 0; br < bh; br++) begin
+      for (int bc = 0; bc < bw; bc++) begin
+        int own = kernel_key(records[br*bw+bc]);
+        if (own < 0) continue;
+        for (int half = 0; half < 2; half++) begin
+          for (int side = 0; side < 2; side++) begin
+            int rows[TERMS];
+            int cols[TERMS];
+            int keys[TERMS];
+            int labels[TERMS];
+            int kernels = 0;
+            int pattern = 0;
+            bit outside = 1'b0;
+            bit background = 1'b0;
+            bit next_background;
+            rows = '{br, br, half == 0 ? br - 1 : br + 1, half == 0 ? br - 1 : br + 1};
+            cols = '{bc, side == 0 ? bc - 1 : bc + 1, bc, side == 0 ? bc - 1 : bc + 1};
+            // Take the own kernel for a neighbour outside the frame or in the background
+            for (int j = 0; j < TERMS; j++) begin
+              keys[j] = own;
+              if (rows[j] < 0 || rows[j] >= bh || cols[j] < 0 || cols[j] >= bw) outside = 1'b1;
+              else if (kernel_key(records[rows[j]*bw+cols[j]]) < 0) background = 1'b1;
+              else keys[j] = kernel_key(records[rows[j]*bw+cols[j]]);
+            end
+            // Number the kernels in order of first appearance
+            for (int j = 0; j < TERMS; j++) begin
+              labels[j] = kernels;
+              for (int i = 0; i < j; i++) if (keys[i] == keys[j]) labels[j] = labels[i];
+              if (labels[j] == kernels) kernels++;
+              pattern = 16 * pattern + labels[j];
+            end
+            next_background = bc + 1 < bw && kernel_key(records[br*bw+bc+1]) < 0;
+            blend_cover.sample(kernels, pattern);
+            blend_edge_cover.sample(kernels, outside, background, side == 1 && next_background,
+                                    side == 0 && next_background, 1'b0);
+          end
+        end
+      end
+    end
   endfunction
 
   // Match write beats to bursts in address order and pick out the map
@@ -366,6 +474,8 @@ module ngb_tb_cover
     register_width = 0;
     register_height = 0;
     register_map_base = 0;
+    register_mode = 0;
+    job_blend = 1'b0;
     job_blocks = 0;
     frame_started = 1'b0;
     frame_complete = 1'b0;

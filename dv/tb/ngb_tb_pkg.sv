@@ -25,7 +25,9 @@ package ngb_tb_pkg;
   localparam bit [13:0] REG_IMAGE_BASE = 14'h048;
   localparam bit [13:0] REG_MAP_BASE = 14'h04C;
   localparam bit [13:0] REG_KERNEL_BASE = 14'h050;
+  localparam bit [13:0] REG_MODE = 14'h054;
   localparam bit [13:0] REG_CYCLES = 14'h080;
+  localparam bit [13:0] REG_LOAD_WAITS = 14'h0A0;
   localparam bit [13:0] REG_ENABLES = 14'h0C0;
   localparam bit [13:0] REG_TREE_ENABLES = 14'h0E8;
   localparam bit [13:0] REG_NORM_ENABLES = 14'h0EC;
@@ -78,6 +80,7 @@ package ngb_tb_pkg;
     bit [31:0]   image_base;
     bit [31:0]   map_base;
     bit [31:0]   kernel_base;
+    bit          blend;
   } ngb_job_t;
 
   // Read burst protocol faults of the read slave
@@ -1256,7 +1259,8 @@ package ngb_tb_pkg;
           frame_case.frame,
           kernels,
           records,
-          image
+          image,
+          job.blend
       );
       if (status != 0) begin
         log.fail($sformatf("model returned %0d for %s", status, frame_case.name));
@@ -1378,6 +1382,8 @@ package ngb_tb_pkg;
     bit stopped;
     // Leave every input pin to the test, the bus models paused
     bit hold_pins;
+    // MODE holds a value other than its reset value
+    bit mode_written;
 
     function new(virtual ngb_tb_if vif, int unsigned seed, string case_directory);
       this.vif = vif;
@@ -1395,6 +1401,7 @@ package ngb_tb_pkg;
       reset_edges = 0;
       stopped = 1'b0;
       hold_pins = 1'b0;
+      mode_written = 1'b0;
       apb.idle();
       vif.rst_n = 1'b0;
       vif.qreqn = 1'b1;
@@ -1506,7 +1513,8 @@ package ngb_tb_pkg;
       apb.idle();
       repeat (cycles) @(negedge vif.clk);
       vif.rst_n = 1'b1;
-      stopped   = 1'b0;
+      stopped = 1'b0;
+      mode_written = 1'b0;
     endtask
 
     // Register access helpers
@@ -1608,6 +1616,7 @@ package ngb_tb_pkg;
       job.image_base = 32'h0004_0338;
       job.map_base = 32'h0008_0FE8;
       job.kernel_base = 32'h0002_0F10;
+      job.blend = 1'b0;
       return job;
     endfunction
 
@@ -1625,6 +1634,11 @@ package ngb_tb_pkg;
       write(REG_IMAGE_BASE, job.image_base);
       write(REG_MAP_BASE, job.map_base);
       write(REG_KERNEL_BASE, job.kernel_base);
+      // Write MODE only once a blend job used it, so plain tests keep their cycle timing
+      if (job.blend || mode_written) begin
+        write(REG_MODE, 32'(job.blend));
+        mode_written = job.blend;
+      end
     endtask
 
     // Place a frame and the kernels in memory

@@ -1256,6 +1256,7 @@ package ngb_tb_tests_pkg;
         end
       end
       vif.rst_n = 1'b1;
+      env.mode_written = 1'b0;
       env.reader.reset();
       env.writer.reset();
       env.stream.reset();

@@ -55,7 +55,7 @@ opt_fast=-O1
 opt_slow=-O0
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv
-  dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_cover.sv
+  dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_cover.sv
   dv/tb/ngb_tb_cover_bind.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
@@ -80,6 +80,13 @@ mem_tests+=(collide_irq_clear collide_error_log collide_abort_error collide_abor
   collide_read_overflow collide_log_timing collide_log_timing_read)
 stream_tests+=(stream_collide_irq_clear stream_collide_qchannel_start stream_collide_qchannel_denied
   stream_collide_window stream_collide_abort_frame stream_collide_log_timing)
+
+# Blend-mode tests, and blend twins of four print tests for the accuracy check
+mem_tests+=(blend_job_64x64 blend_job_80x80 blend_job_256x400 blend_corners blend_edges
+  blend_kernels blend_abort blend_reset blend_slverr blend_modes blend_reload blend_load_abort
+  blend_budget_256x400 blend_budget_whorl blend_print_whorl_256x400 blend_print_loop_256x400
+  blend_print_delta_256x400 blend_print_split_256x400)
+stream_tests+=(stream_blend_job_64x64 stream_blend_job_256x400)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls)
