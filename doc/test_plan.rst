@@ -201,6 +201,30 @@ Features, tests and cover points
        ``random_frames_stream``
      - ``cover_stream.cp_event`` gap, dropped_before_tuser, tlast_missing,
        tlast_early, tuser_mid, not_taken_after_frame
+   * - Blend mode output bytes (Blend mode)
+     - ``blend_job_64x64``, ``blend_job_80x80``, ``blend_job_256x400``,
+       ``stream_blend_job_64x64``, ``stream_blend_job_256x400``,
+       ``blend_corners``, ``blend_edges``, ``blend_kernels``,
+       ``blend_print_*``
+     - ``cover_blend.cp_kernels`` 1 to 4, ``cover_blend.cp_pattern`` all 15
+       merge patterns, ``cover_blend_edge.cp_outside``, ``cp_background``
+   * - Blend mode next to background blocks (Blend mode, Job sequence)
+     - ``blend_kernels`` on ``blend_kedges_256x128``, ``blend_job_256x400``,
+       ``blend_print_split_256x400``, each under the write model that flags
+       a byte written twice or outside the image and map
+     - ``cover_blend_edge.cp_before_background`` 1 to 3,
+       ``cover_blend_edge.cp_beside_background``
+   * - ``MODE`` shadowed at START, mode changes and kernel reload between
+       blend jobs (Blend mode, Registers)
+     - ``blend_modes``, ``blend_reload``, ``blend_load_abort``
+     - ``cover_blend_edge.cp_load_waits``
+   * - ABORT, SLVERR and reset in a blended pass 3 (Commands, Job sequence)
+     - ``blend_abort``, ``blend_slverr``, ``blend_reset``,
+       ``blend_load_abort``
+     - ``cover_abort.cp_phase`` pass3
+   * - Blend-mode pass 3 cycles and counters (Counters, Blend mode)
+     - ``blend_budget_256x400``, ``blend_budget_whorl``
+     - none, the tests compare the counters with the formula
 
 Cover points
 ------------
@@ -259,6 +283,27 @@ Cover points
        kernel load reports its end, a job is active, a kernel load is active
        or commanded, a kernel window access runs, or status is pending,
        checked in that order
+   * - ``cover_blend.cp_kernels``
+     - a complete map of a blend job has a foreground half-block column step
+       with that many distinct kernels, a neighbour outside the frame or in
+       the background taking the own kernel
+   * - ``cover_blend.cp_pattern``
+     - such a step has that merge pattern. The four digits number the
+       kernels of own, horizontal, vertical and diagonal in order of first
+       appearance, so 0000 is one kernel, 0012 gives vertical and diagonal
+       kernels of their own, and 0123 is four kernels
+   * - ``cover_blend_edge.cp_outside``, ``cp_background``
+     - such a step has a neighbour outside the frame, or a background
+       neighbour
+   * - ``cover_blend_edge.cp_before_background``
+     - the right half of a foreground block whose right neighbour is
+       background has that many distinct kernels, so its outputs are the
+       last foreground outputs before fill bytes in the strip
+   * - ``cover_blend_edge.cp_beside_background``
+     - the left half of such a block has 4 distinct kernels
+   * - ``cover_blend_edge.cp_load_waits``
+     - an APB read of ``LOAD_WAITS`` after a blend job's START returns a
+       nonzero count
 
 The engine monitor also prints a line ``cover monitor: ...`` when a request
 is accepted with activity in its decision cycle, when one is denied with none,
@@ -512,3 +557,9 @@ Unreachable points
    * - ``cover_abort.cp_phase.check``
      - The check phase lasts one cycle. An APB access takes at least two
        cycles, so an ABORT cannot be accepted in the cycle after a START.
+   * - ``cover_blend_edge.cp_before_background.kernels_4``
+     - The horizontal and diagonal terms of the last column step before a
+       background block name that block's column. The horizontal one is the
+       background block itself and takes the own kernel, so at most 3
+       distinct kernels remain. ``cp_beside_background`` covers a 4-kernel
+       step one half-block before the edge instead.

@@ -123,11 +123,11 @@ run_targets() {
   echo "test: accuracy targets"
   if python3 dv/py/ngb_target_suite.py >"$log_dir/targets.log" 2>&1; then
     passed=$((passed + 1))
-    grep '^targets: ' "$log_dir/targets.log" | tail -n 8
+    grep '^targets: ' "$log_dir/targets.log" | tail -n 12
     echo "test: check targets: PASS"
   else
     failed=$((failed + 1))
-    grep '^targets: ' "$log_dir/targets.log" | tail -n 8
+    grep '^targets: ' "$log_dir/targets.log" | tail -n 12
     echo "test: check targets: FAIL (log $log_dir/targets.log)"
   fi
 }

@@ -17,6 +17,9 @@ import ngb_targets  # noqa: E402
 # The data job of the top-level testbench
 TESTBENCH_JOB = ngb_reference.Job(100, 40, 40, 3, 13, 128, 255)
 
+# Prints whose blend-mode twin runs as the top-level test blend_print_NAME
+BLEND_TWINS = ("whorl_256x400", "loop_256x400", "delta_256x400", "split_256x400")
+
 
 class Tally(ngb_targets.Report):
     """Keep the counts behind each figure of one case."""
@@ -28,6 +31,37 @@ class Tally(ngb_targets.Report):
     def percentage(self, label, hits, total, target):
         self.counts[label[:3]] = (hits, total)
         super().percentage(label, hits, total, target)
+
+
+def read_dump(cases, dump, name):
+    """Return the frame, the RTL's block maps and the RTL's image of one print test."""
+    pixels, meta = ngb_prints.load_case(cases, name)
+    h, w = pixels.shape
+    rtl = ngb_reference.unpack_records(
+        ngb_reference.read_map_hex(os.path.join(dump, "map.hex"), h // 16, w // 16))
+    image = ngb_prints.read_frame(os.path.join(dump, "image.hex"), w, h)
+    return pixels, meta, rtl, image
+
+
+def measure_blend(cases, dumps):
+    """Return the blend-mode filter errors of every twin and the count of wrong fill bytes,
+    or None when a dump cannot be read."""
+    errors = []
+    wrong_fill = 0
+    for name in BLEND_TWINS:
+        dump = os.path.join(dumps, "blend_print_" + name)
+        try:
+            pixels, _, rtl, image = read_dump(cases, dump, name)
+        except (OSError, ValueError, KeyError) as error:
+            print(f"targets: FAIL, blend_print_{name}: unreadable dump ({error}); "
+                  f"run make targets first")
+            return None, 0
+        print(f"targets: measuring {name} in blend mode", flush=True)
+        report = ngb_targets.Report(allow_empty=False)
+        errors.append(ngb_targets.check_blend_accuracy(pixels, rtl, image, TESTBENCH_JOB, report))
+        fg_pixels = np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
+        wrong_fill += int((image[~fg_pixels] != TESTBENCH_JOB.fill_value).sum())
+    return errors, wrong_fill
 
 
 def main():
@@ -49,11 +83,7 @@ def main():
         name = os.path.basename(meta_path)[:-len(".json")]
         dump = os.path.join(args.dumps, "print_" + name)
         try:
-            pixels, meta = ngb_prints.load_case(args.cases, name)
-            h, w = pixels.shape
-            rtl = ngb_reference.unpack_records(
-                ngb_reference.read_map_hex(os.path.join(dump, "map.hex"), h // 16, w // 16))
-            image = ngb_prints.read_frame(os.path.join(dump, "image.hex"), w, h)
+            pixels, meta, rtl, image = read_dump(args.cases, dump, name)
         except (OSError, ValueError, KeyError) as error:
             print(f"targets: FAIL, {name}: unreadable dump ({error}); run make test first")
             return 2
@@ -77,6 +107,10 @@ def main():
     if not cases:
         print("targets: FAIL, no synthetic print was measured")
         return 2
+    blend_errors, blend_wrong_fill = measure_blend(args.cases, args.dumps)
+    if blend_errors is None:
+        return 2
+    blend_error = np.concatenate(blend_errors)
     error = np.concatenate(errors)
     reference = 100.0 * hits["(1)"] / totals["(1)"]
     analytic = 100.0 * hits["(2)"] / totals["(2)"]
@@ -89,9 +123,17 @@ def main():
          error.max() <= ngb_targets.FILTER_MAX_TARGET),
         ("filter, mean abs error over fg pixels", f"{error.mean():.3f} LSB", "<= 0.5",
          error.mean() <= ngb_targets.FILTER_MEAN_TARGET),
+        ("blend filter, max abs error over fg pixels", f"{blend_error.max():.0f} LSB", "<= 4",
+         blend_error.max() <= ngb_targets.FILTER_MAX_TARGET),
+        ("blend filter, mean abs error over fg pixels", f"{blend_error.mean():.3f} LSB",
+         "<= 0.5", blend_error.mean() <= ngb_targets.FILTER_MEAN_TARGET),
+        ("blend background bytes other than FILL_VALUE", f"{blend_wrong_fill}", "0",
+         blend_wrong_fill == 0),
     ]
     print(f"targets: over {cases} synthetic prints, {totals['(1)']} coherent foreground "
           f"blocks, {totals['(2)']} contact blocks, {error.size} foreground pixels")
+    print(f"targets: blend mode over {len(BLEND_TWINS)} prints ({' '.join(BLEND_TWINS)}), "
+          f"{blend_error.size} foreground pixels")
     for label, value, target, passed in figures:
         print(f"targets: {label:44s} {value:>10s}  target {target:7s} "
               f"{'PASS' if passed else 'FAIL'}")
