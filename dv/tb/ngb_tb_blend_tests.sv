@@ -73,7 +73,8 @@ package ngb_tb_blend_tests_pkg;
     endfunction
 
     function string signed_percent(real fraction);
-      return $sformatf("%s%0.2f", fraction < 0.0 ? "-" : "+", 100.0 * (fraction < 0.0 ? -fraction : fraction));
+      return $sformatf("%s%0.2f", fraction < 0.0 ? "-" : "+",
+                       100.0 * (fraction < 0.0 ? -fraction : fraction));
     endfunction
 
     function string mode_name(ngb_job_t job);
@@ -118,9 +119,9 @@ package ngb_tb_blend_tests_pkg;
     endfunction
 
     // Distinct kernels of the column step of pixel rows in block row br, column x
-    function int unsigned step_kernels(const ref bit [31:0] map[MAX_BLOCKS],
-                                       input int block_width, input int block_height,
-                                       input int br, input bit bottom, input int x);
+    function int unsigned step_kernels(const ref bit [31:0] map[MAX_BLOCKS], input int block_width,
+                                       input int block_height, input int br, input bit bottom,
+                                       input int x);
       int bc = x / BLOCK_SIZE;
       int keys[4];
       int rows[4];
@@ -129,7 +130,12 @@ package ngb_tb_blend_tests_pkg;
       int own = kernel_key(map[br*block_width+bc]);
       if (own < 0) return 1;
       rows = '{br, br, bottom ? br + 1 : br - 1, bottom ? br + 1 : br - 1};
-      cols = '{bc, (x % BLOCK_SIZE) < 8 ? bc - 1 : bc + 1, bc, (x % BLOCK_SIZE) < 8 ? bc - 1 : bc + 1};
+      cols = '{
+          bc,
+          (x % BLOCK_SIZE) < 8 ? bc - 1 : bc + 1,
+          bc,
+          (x % BLOCK_SIZE) < 8 ? bc - 1 : bc + 1
+      };
       for (int j = 0; j < 4; j++) begin
         keys[j] = own;
         if (rows[j] >= 0 && rows[j] < block_height && cols[j] >= 0 && cols[j] < block_width) begin
@@ -159,7 +165,8 @@ package ngb_tb_blend_tests_pkg;
         total += STRIP_OVERHEAD;
         for (int x = 0; x < job.width; x++) begin
           int unsigned count = step_kernels(
-              map, block_width, block_height, row / BLOCK_SIZE, (row % BLOCK_SIZE) >= 8, x);
+              map, block_width, block_height, row / BLOCK_SIZE, (row % BLOCK_SIZE) >= 8, x
+          );
           histogram[count]++;
           total += 2 * count;
         end
@@ -232,7 +239,9 @@ package ngb_tb_blend_tests_pkg;
                name,
                blend[6],
                expected,
-               signed_percent(deviation),
+               signed_percent(
+                   deviation
+               ),
                plain[6],
                blend[0] - blend[1],
                plain[0] - plain[1],
@@ -253,7 +262,9 @@ package ngb_tb_blend_tests_pkg;
                  "%s: blend pass 3 is %0d cycles, %s%% off the formula's %0d",
                  name,
                  blend[6],
-                 signed_percent(deviation),
+                 signed_percent(
+                     deviation
+                 ),
                  expected
                  ));
     endtask

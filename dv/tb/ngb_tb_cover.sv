@@ -193,9 +193,14 @@ module ngb_tb_cover
   endgroup
 
   // Neighbours that take the own kernel, the step before a background block, and LOAD_WAITS
-  covergroup cover_blend_edge with function sample (int kernels, bit outside, bit background,
-                                                    bit before_background, bit beside_background,
-                                                    bit waits);
+  covergroup cover_blend_edge with function sample (
+      int kernels,
+      bit outside,
+      bit background,
+      bit before_background,
+      bit beside_background,
+      bit waits
+  );
     cp_outside: coverpoint outside {bins outside = {1};}
     cp_background: coverpoint background {bins background = {1};}
     cp_before_background: coverpoint kernels iff (before_background) {
