@@ -25,9 +25,10 @@ They only count when the build has ``--coverage-user``.
      - What it sees
    * - Port traffic
      - ``dv/tb/ngb_tb_cover.sv``, instance ``cover_ports`` in ``tb_top``
-     - APB transfers (job registers, commands, ``ERR_CAUSE`` reads), the
-       AXI and stream handshakes, and the block map records written over
-       AXI, which give orientation bin, frequency bin and foreground bit
+     - APB transfers (job registers, commands, ``ERR_CAUSE`` and
+       ``LOAD_WAITS`` reads), the AXI and stream handshakes, and the block map
+       records written over AXI, which give orientation bin, frequency bin and
+       foreground bit, and in a blend job the kernel set of every column step
    * - Engine monitor
      - ``dv/tb/ngb_tb_cover_bind.sv``, bound into ``ngb_engine``
      - the phase when an ABORT command is accepted, the activity in the
@@ -540,6 +541,74 @@ before ``o_irq`` rises.
      - ``o_qactive`` rising for a window write from idle, window write and
        read refused in the stopped state with the word unchanged after it,
        and window accesses working in the denied state
+
+Blend-mode tests
+----------------
+
+Every blend test compares each output byte and block record with the C model
+in blend mode, under the write model that flags a byte written twice or
+outside the image and map, and reads ``MODE`` back after each job. The frames
+``blend_*`` come from ``dv/tb/ngb_directed_cases.py``, and its ``--report``
+option prints what each frame gives blend mode to do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Blend test
+     - What it checks
+   * - ``blend_job_64x64``, ``blend_job_80x80``, ``blend_job_256x400``,
+       ``stream_blend_job_64x64``, ``stream_blend_job_256x400``
+     - one blend job on ``mixed_*`` with backpressure level 1
+   * - ``blend_corners``, ``blend_edges``
+     - blend jobs on ``corners_64x64`` and ``corners_128x112`` (foreground
+       up to the frame corners), and on ``edges_checker_64x64`` and
+       ``cover_edges_64x64`` (blocks beside bin edges) with the write channel
+       always ready
+   * - ``blend_kernels``
+     - ``blend_kedges_256x128`` with the write channel always ready and with
+       backpressure level 2. Its blocks have random frequency bins and a
+       background edge that steps between block rows, so the steps before
+       background blocks have 1, 2 and 3 kernels and all 15 merge patterns
+       occur. Then ``blend_aba_256x64`` (bins A, B, A along every block row)
+       and ``blend_transform_256x64`` (neighbours of bins 1 and 15, or 3 and
+       5, whose kernels differ only in transform)
+   * - ``blend_abort``, ``blend_reset``
+     - ABORT at 0, 17, 300 and 2,500 cycles into pass 3, 2 cycles after its
+       first write burst and at half of it, or a reset with random inputs at
+       0 and 700 cycles, after the first write and at half. Each stop is
+       followed by a clean blend job. The written bytes must match the model
+       and be written once, ABORTED must be set with an empty error log,
+       and after a reset ``MODE`` must read 0
+   * - ``blend_slverr``
+     - SLVERR on one image beat of a blend job. The job must end with ERROR,
+       cause WRITE at the burst address, every written byte correct and
+       written once, then a clean blend job
+   * - ``blend_load_abort``
+     - ABORT 0, 3, 8, 16, 40 and 150 cycles into pass 3, while the first
+       coefficient files load, each followed by a blend job whose first
+       kernel is the same
+   * - ``blend_modes``
+     - ``MODE`` reads 1 after a write of all ones. Plain, blend, plain and
+       blend jobs back to back on ``blend_aba_256x64`` with the same
+       kernels, then a blend and a plain job with ``MODE`` flipped after
+       START, which must keep the mode of the shadow copy
+   * - ``blend_reload``
+     - blend job, kernel reload with every coefficient negated, blend job
+       with the same first kernel, reload of the first set, blend job
+   * - ``blend_budget_256x400``, ``blend_budget_whorl``
+     - a plain then a blend job on ``allfg_256x400`` or ``whorl_256x400``
+       with the write channel always ready. The blend pass-3 count must be
+       within 2% of the sum over the strips of 28 plus 2K for each column,
+       K from the map the job wrote, plus the plain job's pass-3 count minus
+       2W + 28 per strip. The log line ``blend budget NAME: ...`` gives the
+       pass-3 counts, the job time without the fill, ``LOAD_WAITS`` and the
+       tree and normalization enables of both modes
+   * - ``blend_print_whorl_256x400``, ``blend_print_loop_256x400``,
+       ``blend_print_delta_256x400``, ``blend_print_split_256x400``
+     - a blend job on the print with backpressure level 2, whose image and
+       map dumps ``dv/py/ngb_target_suite.py`` judges against SciPy's float
+       blend (at most 4 LSB, mean at most 0.5 LSB over foreground pixels)
 
 Unreachable points
 ------------------
