@@ -9,9 +9,16 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-No test fails. One target is missed: not every unit has a finished layout
-at 64 MHz, see Layouts not finished and Frame buffer fails global route
-below.
+One target is missed: not every unit has a finished layout at 64 MHz, see
+Layouts not finished and Frame buffer fails global route below.
+
+The 20 blend-mode tests of the test plan (``blend_*`` and ``stream_blend_*``)
+fail because the RTL does not have blend mode yet. ``MODE`` reads 0, and the
+first mismatch is the first output pixel whose four blend terms use more than
+one kernel, at column 8 of row 0 on most frames. They are listed in
+``dv/tb/known_issues.txt`` and do not fail ``make test``, but
+``make targets`` fails, because its blend accuracy figures are measured on
+the dumps of the blend twins.
 
 Weaknesses
 ----------
