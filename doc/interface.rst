@@ -492,11 +492,21 @@ load, not the running one.
      - RW
      - 0
      - 31:0 kernel address, memory-attached build only, reads 0 in the other
+   * - 0x054
+     - ``MODE``
+     - RW, S
+     - 0
+     - 0 BLEND, filter with kernels blended per pixel (blend mode, see Pass 3)
    * - 0x080 to 0x09C
      - ``CYCLES``
      - RO
      - 0
      - job and phase cycle counters, see below
+   * - 0x0A0
+     - ``LOAD_WAITS``
+     - RO
+     - 0
+     - pass 3 cycles spent waiting for a coefficient load, see below
    * - 0x0C0 to 0x0EC
      - ``ENABLES``
      - RO
@@ -511,6 +521,13 @@ load, not the running one.
 ``STATUS.PHASE`` holds the phase code of the running job: 0 idle, 1 check,
 2 fill, 3 pass 1, 4 field, 5 pass 2, 6 fill-in, 7 pass 3, 8 drain, 9 abort
 drain, 10 kernel load.
+
+``MODE.BLEND`` chooses how pass 3 filters the job. With BLEND clear, plain
+mode, every pixel is filtered with the kernel of its own block, and the output
+bytes, map records and counters are those of a block without the register.
+With BLEND set, each pixel is filtered with the kernels of the blocks around
+it (blend mode, see Pass 3). BLEND is shadowed at START like the other job
+registers, so a write during a job takes effect at the next one.
 
 Commands
 ~~~~~~~~
@@ -667,6 +684,10 @@ after the job. They count cycles while ``STATUS.BUSY`` is high.
      - in pass 3
    * - 0x09C
      - in the drain phase (including an abort drain)
+   * - 0x0A0
+     - in pass 3 in which a strip waits at the filter's issue point because a
+       coefficient load it needs is not done (``LOAD_WAITS``), always 0 in
+       plain mode
    * - 0x0C0 + 4u
      - with the clock enable of unit u high: 0 fill, 1 frame buffer,
        2 grad, 3 orient, 4 segm, 5 freq, 6 kernel bank, 7 gabor, 8 write DMA,

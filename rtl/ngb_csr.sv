@@ -43,6 +43,7 @@ module ngb_csr
     input  logic          [       UNIT_COUNT-1:0] i_unit_enables,
     input  logic                                  i_tree_enable,
     input  logic                                  i_norm_enable,
+    input  logic                                  i_load_wait,
     // Kernel window to the kernel bank
     output logic                                  o_window_valid,
     output logic                                  o_window_write,
@@ -76,6 +77,8 @@ module ngb_csr
   localparam offset_t OFFSET_IMAGE_BASE = 14'h048;
   localparam offset_t OFFSET_MAP_BASE = 14'h04C;
   localparam offset_t OFFSET_KERNEL_BASE = 14'h050;
+  localparam offset_t OFFSET_MODE = 14'h054;
+  localparam offset_t OFFSET_LOAD_WAITS = 14'h0A0;
 
   // Counter and window regions
   localparam int CYCLE_COUNTERS = 8;
@@ -112,6 +115,7 @@ module ngb_csr
   logic        [   AXI_ADDR_WIDTH-1:0] error_address_r;
   logic        [    COUNTER_WIDTH-1:0] cycle_count_r         [ CYCLE_COUNTERS];
   logic        [    COUNTER_WIDTH-1:0] enable_count_r        [ENABLE_COUNTERS];
+  logic        [    COUNTER_WIDTH-1:0] load_wait_count_r;
   logic                                window_valid_r;
   logic                                window_pending_r;
   logic                                window_write_r;
@@ -235,6 +239,8 @@ module ngb_csr
         OFFSET_IMAGE_BASE: read_data = config_r.image_base;
         OFFSET_MAP_BASE: read_data = config_r.map_base;
         OFFSET_KERNEL_BASE: read_data = kernel_base_r;
+        OFFSET_MODE: read_data[0] = config_r.blend;
+        OFFSET_LOAD_WAITS: read_data = load_wait_count_r;
         default: read_data = '0;
       endcase
     end
@@ -297,6 +303,9 @@ module ngb_csr
           if (!SENSOR_BUILD) begin
             kernel_base_r <= merge_write(kernel_base_r, i_pwdata, i_pstrb);
           end
+        end
+        OFFSET_MODE: begin
+          config_r.blend <= 1'(merge_write(32'(config_r.blend), i_pwdata, i_pstrb));
         end
         default: ;
       endcase
@@ -397,6 +406,15 @@ module ngb_csr
       end else if (i_busy && enable_events[counter]) begin
         enable_count_r[counter] <= enable_count_r[counter] + 1'b1;
       end
+    end
+  end
+
+  // Count pass 3 cycles waiting for a coefficient load
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_start) begin
+      load_wait_count_r <= '0;
+    end else if (i_busy && i_load_wait) begin
+      load_wait_count_r <= load_wait_count_r + 1'b1;
     end
   end
 

@@ -140,7 +140,7 @@ module ngb_ctl
     end
   end
 
-  assign unused_inputs = ^{i_config.variance_threshold, i_config.coherence_threshold,
+  assign unused_inputs = ^{i_config.blend, i_config.variance_threshold, i_config.coherence_threshold,
                            i_config.target_deviation, i_config.default_frequency,
                            i_config.output_shift, i_config.output_offset, i_config.fill_value,
                            i_config.frame_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],

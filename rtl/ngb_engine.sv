@@ -229,6 +229,7 @@ module ngb_engine
       .i_unit_enables       (unit_enables),
       .i_tree_enable        (tree_enable),
       .i_norm_enable        (norm_enable),
+      .i_load_wait          (1'b0),
       .o_window_valid       (window_valid),
       .o_window_write       (window_write),
       .o_window_address     (window_address),

@@ -361,7 +361,7 @@ module ngb_fill_axi
 
   // Inputs not used by the read master
   logic unused_inputs;
-  assign unused_inputs = ^{i_rid, i_rresp[0], i_config.variance_threshold,
+  assign unused_inputs = ^{i_rid, i_rresp[0], i_config.blend, i_config.variance_threshold,
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.image_base,

@@ -329,6 +329,7 @@ module ngb_freq
   // Ignore the configuration and record fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{
+    i_config.blend,
     i_config.width[BLOCK_SHIFT-1:0],
     i_config.height[BLOCK_SHIFT-1:0],
     i_config.variance_threshold,

@@ -24,6 +24,7 @@
 #define NGB_IMAGE_BASE        0x048u
 #define NGB_MAP_BASE          0x04Cu
 #define NGB_KERNEL_BASE       0x050u
+#define NGB_MODE              0x054u
 
 /* Identification value */
 #define NGB_ID_VALUE          0x4E474231u
@@ -64,6 +65,9 @@
 /* KVALID field */
 #define NGB_KVALID_VALID      (1u << 0)
 
+/* MODE field */
+#define NGB_MODE_BLEND        (1u << 0)
+
 /* ERR_CAUSE fields */
 #define NGB_ERR_CAUSE_SHIFT   0
 #define NGB_ERR_CAUSE_MASK    (0xFu << NGB_ERR_CAUSE_SHIFT)
@@ -101,6 +105,9 @@
 #define NGB_CYCLES_FILLIN     0x094u
 #define NGB_CYCLES_PASS3      0x098u
 #define NGB_CYCLES_DRAIN      0x09Cu
+
+/* Pass 3 cycles spent waiting for a coefficient load */
+#define NGB_LOAD_WAITS        0x0A0u
 
 /* Clock-enable counters, one per unit, then the gabor gates */
 #define NGB_ENABLES(unit)     (0x0C0u + 4u * (unit))

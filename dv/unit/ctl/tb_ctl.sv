@@ -26,6 +26,8 @@ module tb_ctl
   localparam logic [APB_ADDR_WIDTH-1:0] IMAGE_BASE = 14'h048;
   localparam logic [APB_ADDR_WIDTH-1:0] MAP_BASE = 14'h04C;
   localparam logic [APB_ADDR_WIDTH-1:0] KERNEL_BASE = 14'h050;
+  localparam logic [APB_ADDR_WIDTH-1:0] MODE = 14'h054;
+  localparam logic [APB_ADDR_WIDTH-1:0] LOAD_WAITS = 14'h0A0;
   localparam logic [APB_ADDR_WIDTH-1:0] CYCLES = 14'h080;
   localparam logic [APB_ADDR_WIDTH-1:0] ENABLES = 14'h0C0;
   localparam logic [APB_ADDR_WIDTH-1:0] WINDOW = 14'h2000;
@@ -110,6 +112,7 @@ module tb_ctl
   logic [UNIT_COUNT-1:0] unit_enables;
   logic tree_enable;
   logic norm_enable;
+  logic load_wait;
 
   // Kernel window
   logic window_valid;
@@ -206,6 +209,7 @@ module tb_ctl
       .i_unit_enables       (unit_enables),
       .i_tree_enable        (tree_enable),
       .i_norm_enable        (norm_enable),
+      .i_load_wait          (load_wait),
       .o_window_valid       (window_valid),
       .o_window_write       (window_write),
       .o_window_address     (window_address),
@@ -402,6 +406,7 @@ module tb_ctl
   always @(negedge clk) begin
     tree_enable <= 1'($urandom_range(1));
     norm_enable <= 1'($urandom_range(1));
+    load_wait   <= 1'($urandom_range(1));
   end
 
   // Test bookkeeping
@@ -447,6 +452,7 @@ module tb_ctl
   int stand_abort_seen[STANDS];
   logic [31:0] model_cycles[CYCLE_COUNTERS];
   logic [31:0] model_enables[ENABLE_COUNTERS];
+  logic [31:0] model_load_waits;
   int monitor_errors;
   logic window_valid_seen;
   int window_valid_cycle;
@@ -540,8 +546,10 @@ module tb_ctl
       if (start_command) begin
         for (int counter = 0; counter < CYCLE_COUNTERS; counter++) model_cycles[counter] <= 0;
         for (int counter = 0; counter < ENABLE_COUNTERS; counter++) model_enables[counter] <= 0;
+        model_load_waits <= 0;
       end else if (job_busy) begin
-        model_cycles[0] <= model_cycles[0] + 1;
+        model_cycles[0]  <= model_cycles[0] + 1;
+        model_load_waits <= model_load_waits + 32'(load_wait);
         case (phase)
           PHASE_FILL: model_cycles[1] <= model_cycles[1] + 1;
           PHASE_PASS1: model_cycles[2] <= model_cycles[2] + 1;
@@ -562,6 +570,7 @@ module tb_ctl
       last_phase <= PHASE_IDLE;
       for (int counter = 0; counter < CYCLE_COUNTERS; counter++) model_cycles[counter] <= 0;
       for (int counter = 0; counter < ENABLE_COUNTERS; counter++) model_enables[counter] <= 0;
+      model_load_waits <= 0;
     end
   end
 
@@ -766,6 +775,9 @@ module tb_ctl
       check(data == model_enables[counter], $sformatf(
             "enable counter %0d read %0d expected %0d", counter, data, model_enables[counter]));
     end
+    read_reg(LOAD_WAITS, data);
+    check(data == model_load_waits, $sformatf(
+          "load-wait counter read %0d expected %0d", data, model_load_waits));
   endtask
 
   // Configuration check case
@@ -819,6 +831,8 @@ module tb_ctl
     for (int counter = 0; counter < ENABLE_COUNTERS; counter++) begin
       expect_reg(ENABLES + 14'(4 * counter), 0);
     end
+    expect_reg(MODE, 0);
+    expect_reg(LOAD_WAITS, 0);
     check(qacceptn && !qdeny && !qactive && !irq, "power or interrupt outputs after reset");
     check(!job_busy && !kload_busy && phase == PHASE_IDLE, "sequencer not idle after reset");
     check(unit_enables == '0, "unit clocks enabled when idle");
@@ -829,9 +843,9 @@ module tb_ctl
     logic error;
     logic [31:0] data;
     logic [APB_ADDR_WIDTH-1:0] unmapped[8] = '{
-        14'h054,
+        14'h058,
         14'h07C,
-        14'h0A0,
+        14'h0A4,
         14'h0F0,
         14'h100,
         14'h1FFC,
@@ -869,6 +883,12 @@ module tb_ctl
     expect_reg(MAP_BASE, 32'h0F0F_0F08);
     write_ok(KERNEL_BASE, 32'h4444_0000);
     expect_reg(KERNEL_BASE, SENSOR_BUILD ? 32'h0 : 32'h4444_0000);
+    write_ok(MODE, 32'hFFFF_FFFF);
+    expect_reg(MODE, 32'h1);
+    apb_at(0, 1'b1, MODE, 32'h0, 4'b1110, data, error);
+    expect_reg(MODE, 32'h1);
+    write_ok(MODE, 32'h0);
+    expect_reg(MODE, 32'h0);
     check(apb_waits == 0, "register access took wait states");
 
     // Write single bytes
@@ -895,6 +915,8 @@ module tb_ctl
     expect_reg(CYCLES, 0);
     write_ok(ENABLES + 14'h2C, 32'h5);
     expect_reg(ENABLES + 14'h2C, 0);
+    write_ok(LOAD_WAITS, 32'h5);
+    expect_reg(LOAD_WAITS, 0);
     foreach (unmapped[index]) begin
       write_ok(unmapped[index], 32'hFFFF_FFFF);
       expect_reg(unmapped[index], 0);
@@ -997,10 +1019,13 @@ module tb_ctl
     configure_good();
     write_ok(14'h028, 32'h1234);
     write_ok(14'h040, 32'h55);
+    write_ok(MODE, 32'h1);
     start_job();
     first = config_shadow;
-    check(first.width == 64 && first.variance_threshold == 16'h1234 && first.fill_value == 8'h55,
-          "shadow not loaded at start");
+    check(
+        first.width == 64 && first.variance_threshold == 16'h1234 && first.fill_value == 8'h55
+            && first.blend,
+        "shadow not loaded at start");
 
     // Write every job register during the job
     write_ok(WIDTH, 32'd256);
@@ -1015,6 +1040,7 @@ module tb_ctl
     write_ok(FRAME_BASE, 32'h1111_1110);
     write_ok(IMAGE_BASE, 32'h2222_2220);
     write_ok(MAP_BASE, 32'h3333_3330);
+    write_ok(MODE, 32'h0);
     check(config_shadow == first, "shadow changed during the job");
     expect_reg(WIDTH, 256);
     expect_reg(14'h028, 32'hBEEF);
@@ -1036,7 +1062,8 @@ module tb_ctl
           && config_shadow.output_shift == 5'h4 && config_shadow.output_offset == 8'h66
           && config_shadow.fill_value == 8'h77
           && config_shadow.frame_base == (SENSOR_BUILD ? 32'h0 : 32'h1111_1110)
-          && config_shadow.image_base == 32'h2222_2220 && config_shadow.map_base == 32'h3333_3330,
+          && config_shadow.image_base == 32'h2222_2220 && config_shadow.map_base == 32'h3333_3330
+          && !config_shadow.blend,
         "shadow not reloaded at the next start");
     wait_idle();
     check_end(1, 0, 0, IRQ_DONE);
@@ -1744,7 +1771,9 @@ module tb_ctl
     expect_reg(KVALID, 0);
     expect_reg(IRQ_ENABLE, 0);
     expect_reg(WIDTH, 0);
+    expect_reg(MODE, 0);
     expect_reg(CYCLES, 0);
+    expect_reg(LOAD_WAITS, 0);
     check(config_shadow == '0, "shadow not cleared by reset");
     default_units();
     end_test();
