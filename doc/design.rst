@@ -38,7 +38,8 @@ synchronizer of the Q-channel request, one clock gate per unit and the units.
    * - ``ngb_freq``
      - pass 2 signatures, peak rule and fill-in
    * - ``ngb_kbank``
-     - kernel SRAM, dihedral loader, active and shadow coefficient files
+     - kernel SRAM, dihedral loader, six coefficient files (active and shadow
+       in plain mode, a pool in blend mode)
    * - ``ngb_gabor``
      - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes
    * - ``ngb_wdma``
@@ -156,6 +157,22 @@ the transform in 11 cycles, or skips the load when kernel and transform equal
 the active ones and the active tag is valid. Gabor pulses ``o_advance`` when
 the first output of the block reaches the multipliers, and the files swap. The
 loader never writes the active file.
+
+Coefficient-file pool. In blend mode the kernel bank keeps its six coefficient
+files as a pool. Each file has a tag (kernel and transform), a valid bit and a
+count of the column-step groups that name it. Gabor assigns each distinct tag
+of a group once before the group issues and releases it once when the group's
+last tree pass has left the multipliers. A tag that is valid or being loaded
+is taken at once. A new tag is taken when the loader is free and some file has
+a zero count, preferring an invalid file, and its load starts. The loader
+writes only that file, and its valid bit rises when the load completes. Gabor
+reads a file only after its valid bit rose, and names it one cycle ahead
+because the file select is registered in front of the multipliers. Every
+valid bit clears at a start and at every kernel-SRAM write, and the counts
+clear at a start. An abort drops the running load, so its file stays invalid,
+and clears the counts with the flushed filter. In plain mode the same loader
+fills files 0 and 1 as active and shadow, and the registered select keeps the
+cycle timing of the swap.
 
 Output bytes. Gabor sends one byte per cycle at most, for each strip the bytes
 of rows ``2s`` and ``2s + 1`` column by column. It issues a column only when

@@ -22,6 +22,13 @@ Weaknesses
 
    * - Item
      - What happens
+   * - Blend mode not run by the filter
+     - ``MODE.BLEND`` is stored, shadowed and reaches the kernel bank, whose
+       coefficient-file pool is in place and tested by ``make unit-kbank`` and
+       ``make formal``. The Gabor filter does not drive the pool yet and still
+       uses the plain kernel port, which the bank closes in blend mode. A job
+       started with BLEND set therefore waits in pass 3 for a kernel that is
+       never loaded. Leave BLEND clear. ``LOAD_WAITS`` reads 0.
    * - Orientation near cores and in dry patches
      - Over all synthetic prints 97.2% of contact blocks are within one bin of
        the analytic orientation, meeting the target. Two prints miss it on

@@ -168,6 +168,11 @@ module ngb_engine
   logic                                                         tree_enable;
   logic                                                         norm_enable;
 
+  // Coefficient-file pool, blend mode
+  logic                                                         assign_ready;
+  logic           [  POOL_INDEX_WIDTH-1:0]                      assign_file;
+  logic           [        POOL_FILES-1:0]                      file_valid;
+
   // Synchronize power request
   ngb_sync #(
       .WIDTH      (1),
@@ -434,6 +439,8 @@ module ngb_engine
       .i_clk                (unit_clocks[UNIT_KBANK]),
       .i_rst_n              (i_rst_n),
       .i_start              (kbank_start),
+      .i_abort              (unit_abort),
+      .i_blend              (config_shadow.blend),
       .i_load_valid         (i_kernel_write_valid),
       .i_load_address       (i_kernel_write_address),
       .i_load_data          (i_kernel_write_data),
@@ -450,8 +457,19 @@ module ngb_engine
       .o_next_ready         (next_ready),
       .o_next_loaded        (next_loaded),
       .i_advance            (advance),
+      .i_assign_valid       (1'b0),
+      .i_assign_tag         ('0),
+      .o_assign_ready       (assign_ready),
+      .o_assign_file        (assign_file),
+      .i_release            ('0),
+      .o_file_valid         (file_valid),
+      .i_read_file          ('0),
       .o_coefficients       (coefficients)
   );
+
+  // Tie off the filter side of the pool
+  logic unused_pool;
+  assign unused_pool = ^{assign_ready, assign_file, file_valid};
 
   ngb_gabor u_gabor (
       .i_clk                (unit_clocks[UNIT_GABOR]),

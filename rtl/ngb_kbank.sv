@@ -5,6 +5,8 @@ module ngb_kbank
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
     input  logic                                                 i_start,
+    input  logic                                                 i_abort,
+    input  logic                                                 i_blend,
     // Kernel load port
     input  logic                                                 i_load_valid,
     input  logic        [  KSRAM_ADDR_WIDTH-1:0]                 i_load_address,
@@ -17,13 +19,21 @@ module ngb_kbank
     input  logic        [                   3:0]                 i_window_write_strobe,
     output logic                                                 o_window_done,
     output logic        [    APB_DATA_WIDTH-1:0]                 o_window_read_data,
-    // Kernel selection from the filter
+    // Kernel selection from the filter, plain mode
     input  logic                                                 i_next_valid,
     input  logic        [KERNEL_INDEX_WIDTH-1:0]                 i_next_kernel,
     input  logic        [   TRANSFORM_WIDTH-1:0]                 i_next_transform,
     output logic                                                 o_next_ready,
     output logic                                                 o_next_loaded,
     input  logic                                                 i_advance,
+    // Coefficient-file pool, blend mode
+    input  logic                                                 i_assign_valid,
+    input  kernel_tag_t                                          i_assign_tag,
+    output logic                                                 o_assign_ready,
+    output logic        [  POOL_INDEX_WIDTH-1:0]                 o_assign_file,
+    input  logic        [        POOL_FILES-1:0]                 i_release,
+    output logic        [        POOL_FILES-1:0]                 o_file_valid,
+    input  logic        [  POOL_INDEX_WIDTH-1:0]                 i_read_file,
     output logic signed [        COEF_COUNT-1:0][COEF_WIDTH-1:0] o_coefficients
 );
 
@@ -32,7 +42,8 @@ module ngb_kbank
   localparam int STROBE_WIDTH = APB_DATA_WIDTH / 8;
   localparam int WORD_INDEX_WIDTH = $clog2(KERNEL_WORDS + 1);
   localparam int TRANSFORM_COUNT = 2 ** TRANSFORM_WIDTH;
-  localparam int FILE_COUNT = 2;
+  localparam int COUNT_WIDTH = 3;
+  localparam logic [COUNT_WIDTH-1:0] COUNT_MAX = '1;
   localparam int LAST_COEF = COEF_COUNT - 1;
   localparam int MIRROR_SUM = 2 * LAST_COEF;
 
@@ -123,28 +134,54 @@ module ngb_kbank
   logic          [KERNEL_INDEX_WIDTH-1:0]                 load_kernel_r;
   logic          [   TRANSFORM_WIDTH-1:0]                 load_transform_r;
   logic                                                   load_skip_r;
-  logic                                                   load_target_r;
+  logic                                                   load_blend_r;
+  logic          [  POOL_INDEX_WIDTH-1:0]                 load_target_r;
   logic          [  WORD_INDEX_WIDTH-1:0]                 read_word_r;
+  logic                                                   loader_reading;
   logic                                                   read_issue;
   logic          [  KSRAM_ADDR_WIDTH-1:0]                 kernel_base;
   logic                                                   word_valid_r;
   logic          [  WORD_INDEX_WIDTH-1:0]                 word_index_r;
+  logic                                                   load_done;
+  logic                                                   stop;
   logic                                                   accept;
   logic                                                   tag_match;
 
-  // Active file and tag
+  // Active file and tag, plain mode
   logic                                                   active_r;
   logic          [KERNEL_INDEX_WIDTH-1:0]                 tag_kernel_r;
   logic          [   TRANSFORM_WIDTH-1:0]                 tag_transform_r;
   logic                                                   tag_valid_r;
   logic                                                   ram_written;
   logic                                                   swap;
+  logic                                                   active_next;
 
-  // Coefficient files
-  logic          [        FILE_COUNT-1:0]                 file_write;
+  // Pool tags, valid bits and counts, blend mode
+  kernel_tag_t                                            file_tag_r             [POOL_FILES];
+  logic          [        POOL_FILES-1:0]                 file_valid_r;
+  logic          [       COUNT_WIDTH-1:0]                 file_count_r           [POOL_FILES];
+  logic          [        POOL_FILES-1:0]                 file_loading;
+  logic          [        POOL_FILES-1:0]                 file_hit;
+  logic          [        POOL_FILES-1:0]                 file_free;
+  logic          [        POOL_FILES-1:0]                 file_spare;
+  logic          [        POOL_FILES-1:0]                 file_full;
+  logic          [        POOL_FILES-1:0]                 file_counted;
+  logic          [        POOL_FILES-1:0]                 file_taken;
+  logic          [  POOL_INDEX_WIDTH-1:0]                 hit_file;
+  logic          [  POOL_INDEX_WIDTH-1:0]                 free_file;
+  logic                                                   assign_request;
+  logic                                                   take_hit;
+  logic                                                   take_load;
+  logic                                                   take;
+
+  // Coefficient files and registered select
+  logic          [        POOL_FILES-1:0]                 file_write;
   logic          [        COEF_COUNT-1:0]                 coefficient_match;
   logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficient_value;
-  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] file_r                 [FILE_COUNT];
+  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] file_r                 [POOL_FILES];
+  logic          [  POOL_INDEX_WIDTH-1:0]                 read_index;
+  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] read_value;
+  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficients_r;
 
   // Select window request, new or held
   always_comb begin
@@ -180,8 +217,9 @@ module ngb_kbank
   // Give the port to load, then window, then loader
   assign window_issue = window_request && !i_load_valid;
   assign kernel_base = KSRAM_ADDR_WIDTH'(load_kernel_r) * KSRAM_ADDR_WIDTH'(KERNEL_WORDS);
-  assign read_issue = (loader_state_r == LOADER_READ) &&
-      (read_word_r < WORD_INDEX_WIDTH'(KERNEL_WORDS)) && !i_load_valid && !window_request;
+  assign loader_reading = (loader_state_r == LOADER_READ);
+  assign read_issue = loader_reading && (read_word_r < WORD_INDEX_WIDTH'(KERNEL_WORDS)) &&
+      !i_load_valid && !window_request;
 
   always_comb begin
     ram_enable     = 1'b0;
@@ -249,23 +287,27 @@ module ngb_kbank
       ram_read_data[APB_DATA_WIDTH*window_lane_r+:APB_DATA_WIDTH] : '0;
 
   // Accept the next kernel, skip it when already active
-  assign o_next_ready = (loader_state_r == LOADER_IDLE);
+  assign o_next_ready = (loader_state_r == LOADER_IDLE) && !i_blend;
   assign o_next_loaded = (loader_state_r == LOADER_LOADED);
   assign accept = i_next_valid && o_next_ready && !i_start;
   assign tag_match = tag_valid_r && (i_next_kernel == tag_kernel_r) &&
       (i_next_transform == tag_transform_r);
   assign swap = i_advance && (loader_state_r == LOADER_LOADED) && !load_skip_r;
   assign ram_written = ram_enable && ram_write;
+  assign stop = i_start || i_abort;
+  assign load_done = word_valid_r && (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));
 
+  // Drop a load at start or abort, so its file stays invalid
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loader_state_r <= LOADER_IDLE;
       load_skip_r    <= 1'b0;
-      load_target_r  <= 1'b1;
+      load_blend_r   <= 1'b0;
+      load_target_r  <= POOL_INDEX_WIDTH'(1);
       read_word_r    <= '0;
       word_valid_r   <= 1'b0;
       word_index_r   <= '0;
-    end else if (i_start) begin
+    end else if (stop) begin
       loader_state_r <= LOADER_IDLE;
       load_skip_r    <= 1'b0;
       read_word_r    <= '0;
@@ -280,14 +322,21 @@ module ngb_kbank
         LOADER_IDLE: begin
           if (accept) begin
             load_skip_r <= tag_match;
-            load_target_r <= !active_r;
+            load_blend_r <= 1'b0;
+            load_target_r <= POOL_INDEX_WIDTH'(!active_r);
             read_word_r <= '0;
             loader_state_r <= tag_match ? LOADER_LOADED : LOADER_READ;
+          end else if (take_load) begin
+            load_skip_r <= 1'b0;
+            load_blend_r <= 1'b1;
+            load_target_r <= free_file;
+            read_word_r <= '0;
+            loader_state_r <= LOADER_READ;
           end
         end
         LOADER_READ: begin
-          if (word_valid_r && (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1))) begin
-            loader_state_r <= LOADER_LOADED;
+          if (load_done) begin
+            loader_state_r <= load_blend_r ? LOADER_IDLE : LOADER_LOADED;
           end
         end
         LOADER_LOADED: begin
@@ -304,6 +353,9 @@ module ngb_kbank
     if (accept) begin
       load_kernel_r    <= i_next_kernel;
       load_transform_r <= i_next_transform;
+    end else if (take_load) begin
+      load_kernel_r    <= i_assign_tag.kernel;
+      load_transform_r <= i_assign_tag.transform;
     end
   end
 
@@ -316,13 +368,92 @@ module ngb_kbank
       tag_valid_r     <= 1'b0;
     end else begin
       if (swap) begin
-        active_r        <= load_target_r;
+        active_r        <= load_target_r[0];
         tag_kernel_r    <= load_kernel_r;
         tag_transform_r <= load_transform_r;
         tag_valid_r     <= 1'b1;
       end
       if (i_start || ram_written) begin
         tag_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Compare the tag with every resident file
+  for (genvar file = 0; file < POOL_FILES; file++) begin : g_pool
+    assign file_loading[file] = loader_reading && load_blend_r &&
+        (load_target_r == POOL_INDEX_WIDTH'(file));
+    assign file_hit[file] = (file_valid_r[file] || file_loading[file]) &&
+        (file_tag_r[file] == i_assign_tag);
+    assign file_free[file] = !file_counted[file] && !file_loading[file];
+    assign file_spare[file] = file_free[file] && !file_valid_r[file];
+    assign file_full[file] = (file_count_r[file] == COUNT_MAX);
+    assign file_counted[file] = (file_count_r[file] != '0);
+    assign file_taken[file] = take && (o_assign_file == POOL_INDEX_WIDTH'(file));
+  end
+
+  // Encode the hit, pick a free file, invalid files first
+  always_comb begin
+    hit_file  = '0;
+    free_file = '0;
+    for (int file = 0; file < POOL_FILES; file++) begin
+      if (file_hit[file]) begin
+        hit_file = hit_file | POOL_INDEX_WIDTH'(file);
+      end
+    end
+    for (int file = POOL_FILES - 1; file >= 0; file--) begin
+      if (file_free[file]) begin
+        free_file = POOL_INDEX_WIDTH'(file);
+      end
+    end
+    for (int file = POOL_FILES - 1; file >= 0; file--) begin
+      if (file_spare[file]) begin
+        free_file = POOL_INDEX_WIDTH'(file);
+      end
+    end
+  end
+
+  // Take a resident tag at once, a new one when the loader is free
+  assign assign_request = i_blend && i_assign_valid && !stop;
+  assign take_hit = assign_request && (|file_hit) && !(|(file_hit & file_full));
+  assign take_load = assign_request && !(|file_hit) && (|file_free) &&
+      (loader_state_r == LOADER_IDLE);
+  assign take = take_hit || take_load;
+  assign o_assign_ready = take;
+  assign o_assign_file = (|file_hit) ? hit_file : free_file;
+  assign o_file_valid = file_valid_r;
+
+  // Count the step groups of each file, an abort flushes the filter, so its counts go too
+  always_ff @(posedge i_clk) begin
+    for (int file = 0; file < POOL_FILES; file++) begin
+      if (!i_rst_n || stop) begin
+        file_count_r[file] <= '0;
+      end else begin
+        file_count_r[file] <= file_count_r[file] + COUNT_WIDTH'(file_taken[file]) -
+            COUNT_WIDTH'(i_release[file]);
+      end
+    end
+  end
+
+  // Clear valid bits at start and on kernel writes, set one when its load ends
+  always_ff @(posedge i_clk) begin
+    for (int file = 0; file < POOL_FILES; file++) begin
+      if (!i_rst_n || i_start || ram_written) begin
+        file_valid_r[file] <= 1'b0;
+      end else if (take_load && (free_file == POOL_INDEX_WIDTH'(file))) begin
+        file_valid_r[file] <= 1'b0;
+      end else if (load_done && file_loading[file] && !i_abort) begin
+        file_valid_r[file] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int file = 0; file < POOL_FILES; file++) begin
+      if (!i_rst_n) begin
+        file_tag_r[file] <= '0;
+      end else if (take_load && (free_file == POOL_INDEX_WIDTH'(file))) begin
+        file_tag_r[file] <= i_assign_tag;
       end
     end
   end
@@ -344,9 +475,9 @@ module ngb_kbank
     assign coefficient_value[index] = transform_value[load_transform_r];
   end
 
-  // Write the shadow file only
-  for (genvar file = 0; file < FILE_COUNT; file++) begin : g_file
-    assign file_write[file] = word_valid_r && (load_target_r == 1'(file));
+  // Write the file of the running load only
+  for (genvar file = 0; file < POOL_FILES; file++) begin : g_file
+    assign file_write[file] = word_valid_r && !stop && (load_target_r == POOL_INDEX_WIDTH'(file));
 
     always_ff @(posedge i_clk) begin
       for (int index = 0; index < COEF_COUNT; index++) begin
@@ -357,11 +488,30 @@ module ngb_kbank
     end
   end
 
-  assign o_coefficients = active_r ? file_r[1] : file_r[0];
+  // Register the file select ahead of the multipliers
+  // Plain mode selects the file that is active in the next cycle, so the output changes on the
+  // edge that swaps the files, as an unregistered select of the active file would.
+  assign active_next = swap ? load_target_r[0] : active_r;
+  assign read_index  = i_blend ? i_read_file : POOL_INDEX_WIDTH'(active_next);
+
+  always_comb begin
+    read_value = '0;
+    for (int file = 0; file < POOL_FILES; file++) begin
+      if (read_index == POOL_INDEX_WIDTH'(file)) begin
+        read_value = file_r[file];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    coefficients_r <= read_value;
+  end
+
+  assign o_coefficients = coefficients_r;
 
 `ifndef SYNTHESIS
-  // Check loader never writes the active file
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !file_write[active_r])
+  // Check loader never writes the active file in plain mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(file_write[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r))
   else $error("ngb_kbank: loader wrote the active coefficient file");
 
   // Check swap only when loaded
@@ -375,7 +525,7 @@ module ngb_kbank
 
   // Check load ends within one block
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept |-> ##[1:16] (o_next_loaded || i_start))
+                   accept |-> ##[1:16] (o_next_loaded || i_start || i_abort))
   else $error("ngb_kbank: load took more than 16 cycles");
 
   // Check request data stable while waiting, an abort may withdraw it
@@ -394,6 +544,67 @@ module ngb_kbank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ram_written |-> (loader_state_r != LOADER_READ))
   else $error("ngb_kbank: kernel SRAM written during a coefficient load");
+
+  // Check a load takes only a file no step group names
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take_load |-> (file_count_r[free_file] == '0))
+  else $error("ngb_kbank: load took a file with a non-zero count");
+
+  // Check a counted file is written only by its own load, before it is valid
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (file_write & file_counted & ~(file_loading & ~file_valid_r)) == '0)
+  else $error("ngb_kbank: coefficient write to a file that steps may read");
+
+  // Check the file being loaded is not valid
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (file_loading & file_valid_r) == '0)
+  else $error("ngb_kbank: file valid while it loads");
+
+  // Check counts never underflow or overflow
+  for (genvar file = 0; file < POOL_FILES; file++) begin : g_check_count
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_release[file] |-> (file_count_r[file] != '0))
+    else $error("ngb_kbank: release of file %0d with a zero count", file);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     file_taken[file] |-> (!file_full[file] || i_release[file]))
+    else $error("ngb_kbank: count of file %0d overflows", file);
+  end
+
+  // Check the assignment answer
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(file_hit))
+  else $error("ngb_kbank: tag resident in two files");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_assign_ready |-> (i_assign_valid && (o_assign_file < POOL_INDEX_WIDTH'(POOL_FILES))))
+  else $error("ngb_kbank: assignment answered without a request or outside the pool");
+
+  logic                               check_take_r;
+  logic        [POOL_INDEX_WIDTH-1:0] check_file_r;
+  kernel_tag_t                        check_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    check_take_r <= take;
+    check_file_r <= o_assign_file;
+    check_tag_r  <= i_assign_tag;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check_take_r |-> (file_tag_r[check_file_r] == check_tag_r))
+  else $error("ngb_kbank: assigned file does not carry the assigned tag");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blend |-> (i_read_file < POOL_INDEX_WIDTH'(POOL_FILES)))
+  else $error("ngb_kbank: read of a file outside the pool");
+
+  // Check valid bits and counts clear after start, counts after abort, valid bits after writes
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start |=> (file_valid_r == '0) && (file_counted == '0))
+  else $error("ngb_kbank: valid bit or count left after start");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> (file_counted == '0))
+  else $error("ngb_kbank: count left after abort");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_written |=> (file_valid_r == '0))
+  else $error("ngb_kbank: valid bit left after a kernel write");
 `endif
 
 `ifdef FORMAL
@@ -401,15 +612,52 @@ module ngb_kbank
   logic active_file_written;
   logic read_target_active;
   logic word_outside_read;
+  logic counted_file_taken;
+  logic counted_file_written;
+  logic loading_file_valid;
+  logic loader_state_illegal;
+  logic plain_target_outside;
+  logic tag_resident_twice;
 
-  assign active_file_written = i_rst_n && file_write[active_r];
-  assign read_target_active = i_rst_n && (loader_state_r == LOADER_READ) &&
-      (load_target_r == active_r);
+  assign active_file_written = i_rst_n && file_write[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r;
+  assign read_target_active = i_rst_n && (loader_state_r == LOADER_READ) && !load_blend_r &&
+      (load_target_r == POOL_INDEX_WIDTH'(active_r));
   assign word_outside_read = i_rst_n && word_valid_r && (loader_state_r != LOADER_READ);
+  assign counted_file_taken = i_rst_n && take_load && (file_count_r[free_file] != '0);
+  assign counted_file_written = i_rst_n &&
+      ((file_write & file_counted & ~(file_loading & ~file_valid_r)) != '0);
+  assign loading_file_valid = i_rst_n && ((file_loading & file_valid_r) != '0);
+  assign plain_target_outside = i_rst_n && !load_blend_r && (load_target_r > POOL_INDEX_WIDTH'(1));
+  assign loader_state_illegal = i_rst_n && (loader_state_r != LOADER_IDLE) &&
+      (loader_state_r != LOADER_READ) && (loader_state_r != LOADER_LOADED);
+
+  // Compare the tags of every pair of resident files
+  logic [POOL_FILES-1:0][POOL_FILES-1:0] pair_same;
+
+  for (genvar first = 0; first < POOL_FILES; first++) begin : g_pair_first
+    for (genvar second = 0; second < POOL_FILES; second++) begin : g_pair_second
+      if (second > first) begin : g_pair
+        assign pair_same[first][second] =
+            (file_valid_r[first] || file_loading[first]) &&
+            (file_valid_r[second] || file_loading[second]) &&
+            (file_tag_r[first] == file_tag_r[second]);
+      end else begin : g_no_pair
+        assign pair_same[first][second] = 1'b0;
+      end
+    end
+  end
+
+  assign tag_resident_twice = i_rst_n && (pair_same != '0);
 
   assert property (@(posedge i_clk) !active_file_written);
   assert property (@(posedge i_clk) !read_target_active);
   assert property (@(posedge i_clk) !word_outside_read);
+  assert property (@(posedge i_clk) !counted_file_taken);
+  assert property (@(posedge i_clk) !counted_file_written);
+  assert property (@(posedge i_clk) !loading_file_valid);
+  assert property (@(posedge i_clk) !loader_state_illegal);
+  assert property (@(posedge i_clk) !plain_target_outside);
+  assert property (@(posedge i_clk) !tag_resident_twice);
 `endif
 
 endmodule

@@ -25,6 +25,8 @@ module tb_kbank;
   localparam int LOAD_LIMIT = 32;
   localparam int WINDOW_ACCESSES = 2000;
   localparam int WATCHDOG_CYCLES = 100;
+  localparam int COUNT_LIMIT = 7;
+  localparam int SETTLE = 1;
 
   logic clk;
   logic rst_n;
@@ -52,11 +54,22 @@ module tb_kbank;
   logic next_loaded;
   logic advance;
   logic signed [COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficients;
+  logic abort;
+  logic blend;
+  logic assign_valid;
+  kernel_tag_t assign_tag;
+  logic assign_ready;
+  logic [POOL_INDEX_WIDTH-1:0] assign_file;
+  logic [POOL_FILES-1:0] release_files;
+  logic [POOL_FILES-1:0] file_valid;
+  logic [POOL_INDEX_WIDTH-1:0] read_file;
 
   ngb_kbank u_kbank (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_start              (start),
+      .i_abort              (abort),
+      .i_blend              (blend),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -73,6 +86,13 @@ module tb_kbank;
       .o_next_ready         (next_ready),
       .o_next_loaded        (next_loaded),
       .i_advance            (advance),
+      .i_assign_valid       (assign_valid),
+      .i_assign_tag         (assign_tag),
+      .o_assign_ready       (assign_ready),
+      .o_assign_file        (assign_file),
+      .i_release            (release_files),
+      .o_file_valid         (file_valid),
+      .i_read_file          (read_file),
       .o_coefficients       (coefficients)
   );
 
@@ -167,6 +187,68 @@ module tb_kbank;
     reads   = ram_reads - reads_before;
   endtask
 
+  // Start a job in plain or blend mode
+  task automatic start_job(input bit mode);
+    @(negedge clk);
+    blend = mode;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+  endtask
+
+  // Assign a tag as the filter does; returns the file and the cycles it waited
+  task automatic assign_kernel(input int q, input int t, output int file, output int waited);
+    @(negedge clk);
+    assign_valid = 1'b1;
+    assign_tag   = '{kernel: KERNEL_INDEX_WIDTH'(q), transform: TRANSFORM_WIDTH'(t)};
+    waited       = 0;
+    #SETTLE;
+    while (!assign_ready && waited < WATCHDOG_CYCLES) begin
+      @(negedge clk);
+      #SETTLE;
+      waited++;
+    end
+    file = int'(assign_file);
+    @(negedge clk);
+    assign_valid = 1'b0;
+  endtask
+
+  // Wait for a file's load to complete; returns the cycles waited
+  task automatic wait_file(input int file, output int waited);
+    waited = 0;
+    while (!file_valid[file] && waited < WATCHDOG_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Assign a tag and wait until its file is valid
+  task automatic assign_loaded(input int q, input int t, output int file);
+    int waited;
+    assign_kernel(q, t, file, waited);
+    wait_file(file, waited);
+  endtask
+
+  // Take one off the count of a file
+  task automatic release_file(input int file);
+    @(negedge clk);
+    release_files = POOL_FILES'(1) << file;
+    @(negedge clk);
+    release_files = '0;
+  endtask
+
+  // Select a file and compare its coefficients one cycle later
+  task automatic read_errors(input int file, input int q, input int t, output int errors);
+    @(negedge clk);
+    read_file = POOL_INDEX_WIDTH'(file);
+    @(negedge clk);
+    errors = file_errors(q, t);
+  endtask
+
+  function automatic int file_count(input int file);
+    return int'(u_kbank.file_count_r[file]);
+  endfunction
+
   // Window access, returns read data
   task automatic window_access(input bit write, input int address, input logic [31:0] data,
                                input logic [3:0] strobe, output logic [31:0] read_data,
@@ -192,6 +274,7 @@ module tb_kbank;
     int unsigned reads;
     int errors;
     int worst;
+    int file;
     void'($urandom(SEED));
     ram_reads           = 0;
     start               = 1'b0;
@@ -207,6 +290,12 @@ module tb_kbank;
     next_kernel         = '0;
     next_transform      = '0;
     advance             = 1'b0;
+    abort               = 1'b0;
+    blend               = 1'b0;
+    assign_valid        = 1'b0;
+    assign_tag          = '0;
+    release_files       = '0;
+    read_file           = '0;
 
     u_clock.reset(4);
 
@@ -335,6 +424,214 @@ module tb_kbank;
       errors += file_errors(q, q % TRANSFORMS);
     end
     check(errors == 0, "coefficients after window writes");
+
+    // Blend mode: load six tags and read every file
+    begin
+      int          file;
+      int          files        [POOL_FILES];
+      int          tags         [POOL_FILES] [2];
+      int unsigned reads_before;
+      bit          distinct;
+      $display("blend mode");
+      start_job(1'b1);
+      check(file_valid == '0 && !next_ready,
+            "blend start clears the pool and idles the plain port");
+      reads_before = ram_reads;
+      errors = 0;
+      distinct = 1'b1;
+      for (int slot = 0; slot < POOL_FILES; slot++) begin
+        tags[slot][0] = 5 * slot + 2;
+        tags[slot][1] = (slot + 3) % TRANSFORMS;
+        assign_loaded(tags[slot][0], tags[slot][1], files[slot]);
+        for (int other = 0; other < slot; other++) begin
+          if (files[other] == files[slot]) distinct = 1'b0;
+        end
+      end
+      check(distinct && file_valid == '1, "six tags fill six distinct files");
+      check(ram_reads - reads_before == POOL_FILES * KERNEL_WORDS, $sformatf(
+            "six loads read %0d words", ram_reads - reads_before));
+      for (int slot = 0; slot < POOL_FILES; slot++) begin
+        int file_errors_seen;
+        read_errors(files[slot], tags[slot][0], tags[slot][1], file_errors_seen);
+        errors += file_errors_seen;
+      end
+      check(errors == 0, "every file read back");
+      $display("  every file: 6 loads, %0d words read, %0d coefficient errors",
+               ram_reads - reads_before, errors);
+
+      // Registered select, the file named in one cycle shows in the next
+      errors = 0;
+      @(negedge clk);
+      read_file = POOL_INDEX_WIDTH'(files[0]);
+      for (int step = 0; step < 3 * POOL_FILES; step++) begin
+        int slot;
+        int previous;
+        @(negedge clk);
+        previous = (step + POOL_FILES - 1) % POOL_FILES;
+        slot = step % POOL_FILES;
+        if (step > 0 && file_errors(tags[previous][0], tags[previous][1]) != 0) errors++;
+        read_file = POOL_INDEX_WIDTH'(files[slot]);
+        #SETTLE;
+        if (step > 0 && file_errors(tags[previous][0], tags[previous][1]) != 0) errors++;
+      end
+      check(errors == 0, "registered select timing");
+      $display("  registered select: %0d cycles with the wrong file", errors);
+
+      // Release all, then reuse a resident tag at once without a load
+      for (int slot = 0; slot < POOL_FILES; slot++) release_file(files[slot]);
+      check(file_count(files[0]) == 0 && file_count(files[5]) == 0, "counts back to zero");
+      reads_before = ram_reads;
+      begin
+        int waited;
+        assign_kernel(tags[3][0], tags[3][1], file, waited);
+        check(file == files[3] && waited == 0 && ram_reads == reads_before, $sformatf(
+              "reuse gave file %0d after %0d cycles and %0d reads",
+              file,
+              waited,
+              ram_reads - reads_before
+              ));
+        read_errors(file, tags[3][0], tags[3][1], errors);
+        check(errors == 0 && file_count(file) == 1, "reused file coefficients and count");
+        $display("  reuse: file %0d taken after %0d cycles with %0d reads", file, waited,
+                 ram_reads - reads_before);
+      end
+
+      // Count every assignment, hold the one past the limit until a release
+      begin
+        int waited;
+        int held;
+        held = file;
+        for (int count = 2; count <= COUNT_LIMIT; count++) begin
+          assign_kernel(tags[3][0], tags[3][1], file, waited);
+        end
+        check(file == held && file_count(held) == COUNT_LIMIT, $sformatf(
+              "count %0d after %0d assignments", file_count(held), COUNT_LIMIT));
+        fork
+          assign_kernel(tags[3][0], tags[3][1], file, waited);
+          begin
+            repeat (5) @(negedge clk);
+            release_file(held);
+          end
+        join
+        check(waited >= 5 && file == held && file_count(held) == COUNT_LIMIT, $sformatf(
+              "assignment at the limit waited %0d cycles, count %0d", waited, file_count(held)));
+        for (int count = 0; count < COUNT_LIMIT; count++) release_file(held);
+        check(file_count(held) == 0, "count back to zero after the releases");
+        $display("  counts: limit %0d held an assignment for %0d cycles", COUNT_LIMIT, waited);
+      end
+    end
+
+    // Bins A, B, A: a counted file is never reloaded, a freed one is
+    begin
+      int file_a;
+      int file_c;
+      int file_d;
+      int file_b[POOL_FILES-1];
+      int waited;
+      int unsigned reads_before;
+      $display("bins A, B, A");
+      start_job(1'b1);
+      assign_loaded(30, 1, file_a);
+      for (int slot = 0; slot < POOL_FILES - 1; slot++) begin
+        assign_loaded(8 * slot + 1, 2, file_b[slot]);
+        release_file(file_b[slot]);
+      end
+      check(file_a == 0 && file_valid == '1, $sformatf("A in file %0d, pool full", file_a));
+      assign_loaded(33, 0, file_c);
+      read_errors(file_a, 30, 1, errors);
+      check(file_c != file_a && file_valid[file_a] && errors == 0, $sformatf(
+            "counted file %0d kept A while C loaded into file %0d", file_a, file_c));
+      reads_before = ram_reads;
+      assign_kernel(30, 1, file, waited);
+      check(file == file_a && ram_reads == reads_before && file_count(file_a) == 2,
+            "A again shares its file");
+      release_file(file_a);
+      release_file(file_a);
+      assign_loaded(39, 3, file_d);
+      read_errors(file_d, 39, 3, errors);
+      check(file_d == file_a && errors == 0, $sformatf("freed file %0d reloaded with D", file_d));
+      $display("  A in file %0d kept while counted, C went to file %0d, D reloaded file %0d",
+               file_a, file_c, file_d);
+    end
+
+    // Abort during a load, then a new job
+    begin
+      int file_abort;
+      int waited;
+      int unsigned reads_at_abort;
+      $display("abort during a load");
+      start_job(1'b1);
+      assign_kernel(21, 4, file_abort, waited);
+      repeat (4) @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      reads_at_abort = ram_reads;
+      repeat (2 * LOAD_LIMIT) @(negedge clk);
+      check(!file_valid[file_abort] && ram_reads == reads_at_abort, $sformatf(
+            "aborted load left file %0d valid %0b after %0d more reads",
+            file_abort,
+            file_valid[file_abort],
+            ram_reads - reads_at_abort
+            ));
+      start_job(1'b1);
+      reads_at_abort = ram_reads;
+      assign_loaded(21, 4, file);
+      read_errors(file, 21, 4, errors);
+      check(ram_reads - reads_at_abort == KERNEL_WORDS && errors == 0 && file_count(file) == 1,
+            "new job loads the aborted tag in full");
+      $display("  aborted file %0d stayed invalid, the next job loaded %0d words", file_abort,
+               ram_reads - reads_at_abort);
+    end
+
+    // Kernel SRAM writes clear the tags
+    begin
+      int file_first;
+      int file_second;
+      int latency;
+      logic [31:0] read_data;
+      logic [31:0] data;
+      int unsigned reads_before;
+      $display("kernel writes clear the tags");
+      start_job(1'b1);
+      assign_loaded(12, 5, file_first);
+      assign_loaded(13, 6, file_second);
+      release_file(file_first);
+      release_file(file_second);
+      load_word(10 * 12 + 4, {4{$urandom}});
+      check(file_valid == '0, "load-port write clears every valid bit");
+      reads_before = ram_reads;
+      assign_loaded(12, 5, file);
+      read_errors(file, 12, 5, errors);
+      check(ram_reads - reads_before == KERNEL_WORDS && errors == 0,
+            "tag loaded again after a load-port write");
+      release_file(file);
+      data = $urandom;
+      window_access(1'b1, KERNEL_LANES * (10 * 13 + 9) + 2, data, 4'hF, read_data, latency);
+      ref_set_kernel_lane(10 * 13 + 9, 2, int'(data));
+      check(file_valid == '0, "window write clears every valid bit");
+      reads_before = ram_reads;
+      assign_loaded(13, 6, file);
+      read_errors(file, 13, 6, errors);
+      check(ram_reads - reads_before == KERNEL_WORDS && errors == 0,
+            "tag loaded again after a window write");
+      $display("  both writes cleared the tags and the tags loaded again");
+    end
+
+    // Plain mode after blend jobs
+    begin
+      $display("plain mode after blend");
+      start_job(1'b0);
+      check(file_valid == '0 && next_ready, "plain start clears the pool");
+      select_kernel(12, 5, cycles, reads);
+      check(reads == KERNEL_WORDS && file_errors(12, 5) == 0, "first plain load after blend");
+      select_kernel(12, 5, cycles, reads);
+      check(reads == 0 && file_errors(12, 5) == 0, "plain skip after blend");
+      select_kernel(7, 1, cycles, reads);
+      check(reads == KERNEL_WORDS && file_errors(7, 1) == 0 && file_valid == '0,
+            "plain load leaves the pool tags invalid");
+      $display("  plain loads and skip as before");
+    end
 
     tally.finish();
   end
