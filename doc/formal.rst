@@ -55,7 +55,9 @@ Results
 -------
 
 Measured by ``formal/run_formal.sh``, the script behind ``make formal``, on the
-shared build machine. Times vary with the load of the machine. The three
+shared build machine. Times vary with the load of the machine. The kernel-bank
+row comes from ``FORMAL_TIMEOUT=900 formal/run_formal.sh kbank``, run on its
+own after the coefficient-file pool was added. The three
 Gabor rows come from ``FORMAL_JOBS=2 formal/run_formal.sh gabor_order
 gabor_order_pdr gabor_cover``, run on its own beside other jobs with a load
 average near 16, which took 86 s in all.
@@ -110,11 +112,13 @@ average near 16, which took 86 s in all.
      - PASS
    * - ``kbank``
      - ``ngb_kbank``
-     - the loader never writes the active coefficient file, and the active
-       coefficients change only after an advance
+     - in plain mode the loader never writes the active coefficient file and
+       the active coefficients change only after an advance. In blend mode no
+       file that a step may read is written, a load takes only a file whose
+       count is zero, and every read finds the tag its step was assigned
      - smtbmc bitwuzla
      - 4
-     - 92 s
+     - 12 s
      - PASS
    * - ``ctl_mem``
      - ``ngb_ctl``
@@ -239,18 +243,79 @@ map, so that each run stays well inside its time limit.
 Kernel bank
 -----------
 
-The harness ``ngb_formal_kbank`` leaves every input of the kernel bank free. The
-proof reads the kernel bank with ``FORMAL`` defined, so the three assertions
-inside it are proved as well: no coefficient word is written into the active
-file, a load never targets the active file, and coefficient words arrive only
-while loading. The harness adds that ``o_coefficients`` holds its value in
-every cycle that follows a cycle without ``i_advance``, and two invariants on
-the word counters that let the induction close.
+The harness ``ngb_formal_kbank`` leaves the plain-mode inputs, the kernel load
+port, the window, ``i_start``, ``i_abort`` and ``i_blend`` free. For the
+coefficient-file pool of blend mode it plays the filter. It offers free tags
+for assignment, keeps the file given to each step in one of two slots, lets a
+step read its file only once the file's valid bit was seen, and releases
+steps at free times. The proof reads the kernel bank with ``FORMAL`` defined,
+so the one-expression assertions inside it are proved as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - coefficients stable (harness)
+     - in plain mode ``o_coefficients`` holds its value in every cycle that
+       follows a cycle without ``i_advance``, from the second cycle after
+       reset or a mode change, because the file select is registered
+   * - active file never written (inside ``ngb_kbank``)
+     - no plain-mode coefficient word is written into the active file, and a
+       plain load never targets it
+   * - word only while loading (inside ``ngb_kbank``)
+     - coefficient words arrive only while the loader reads
+   * - no load into a counted file (inside ``ngb_kbank``)
+     - a load takes only a file whose count is zero
+   * - no write to a counted file (inside ``ngb_kbank``)
+     - a file whose count is not zero is written only by the load that took
+       it, while its valid bit is still clear
+   * - no write to a file a step may read (harness)
+     - while a job runs, no coefficient word is written into a file that a
+       step holds after seeing its valid bit
+   * - read finds the assigned tag (harness)
+     - when a step reads its file, the file's tag and the tag of the load
+       that last wrote the file both equal the tag the step was assigned
+
+Because an assignment that starts a load adds one to the count at once, a
+file's count is not zero while it loads. The plan's property "no write to a
+file whose count is not zero" is therefore proved in the two forms above: the
+file being written was taken at count zero and is invalid until the load ends,
+and no step that may read a file sees it written.
+
+The harness drives the bank as the sequencer does, or more freely.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Rule
+   * - ``i_start``, ``i_abort``
+     - any cycle, never both together
+   * - ``i_blend``
+     - changes only in a cycle with ``i_start`` or ``i_abort``
+   * - pool ports
+     - driven by the harness between a start and an abort of a blend job:
+       an assignment only with a slot free, a release only of a held slot,
+       at most one per cycle, and a read only of a held file whose valid bit
+       was seen. Any other cycle reads a free file of the pool
+   * - kernel load port, window, plain kernel port
+     - free in every cycle, including kernel-SRAM writes during a load
+
+The induction closes at depth 4 through helper invariants, which are proved
+with the properties: the word counters stay in step, the loader state is
+legal, no tag is resident in two files, each count equals the slots that hold
+its file, a held file keeps its step's tag, a readable file is not loading and
+was last written under its step's tag, a valid file was last written under its
+own tag, a load keeps the mode it started in, a plain load targets file 0 or
+1, and a plain job leaves the pool empty.
 
 The proof reads ``formal/ngb_formal_sram_sp.sv`` in place of the RAM model. It
 stores nothing and returns a free word on every cycle, because the 400 x 128
-array is too large for the solver. The property does not depend on the RAM
-content, so it holds for the real RAM as well.
+array is too large for the solver. The properties do not depend on the RAM
+content, so they hold for the real RAM as well. ``read_slang`` reads the arrays
+as flops, because the pool compares the count and tag of every file in one
+cycle.
 
 Sequencer
 ---------
@@ -405,9 +470,10 @@ its helper invariants and that every job ends within 60,000 cycles.
        map or just outside, random back-pressure, some aborts and write errors
      - 26
    * - ``kbank``
-     - 12 jobs with kernel requests and advances, kernel loads and window
-       accesses between them
-     - 4
+     - 12 jobs, alternately plain with kernel requests and advances and blend
+       with tag assignments, reads and releases over four slots, four of them
+       aborted, with kernel loads and window accesses between them
+     - 8
    * - ``ctl``
      - 20,000 cycles of random commands, unit busy times, errors and
        Q-channel requests
@@ -435,6 +501,12 @@ These are deliberate test bugs, never part of the design.
    * - the loader targets the active file
      - ``kbank``
      - counterexample
+   * - a load may take a file whose count is not zero
+     - ``kbank``
+     - induction fails
+   * - a file's valid bit rises when its load starts
+     - ``kbank``
+     - induction fails
    * - a request is accepted in the cycle of a start command
      - ``ctl_mem``
      - counterexample
@@ -460,7 +532,11 @@ These are deliberate test bugs, never part of the design.
      - counterexample, a word is written back after a strip read its block row
 
 The write-master bugs show up only after hundreds of cycles, deeper than the
-base case, so they make the induction fail instead of giving a trace. The
+base case, so they make the induction fail instead of giving a trace. The two
+pool bugs need a load of 11 cycles, also deeper than the base case. A bounded
+run of 30 steps, made by hand on each copy and not repeated by the script,
+gave a trace for each: the count bug at step 15 and the valid-bit bug at
+step 5. The
 Gabor bugs give traces that fail at steps 17 and 22. Each Gabor bug was
 also built once by hand into the Verilator run of ``ngb_formal_gabor``, and
 both runs stopped in the first job at an assertion of the filter itself.
@@ -482,7 +558,15 @@ Limits
   and the write-master assertions that Verilator runs check the last-beat
   flag.
 - The kernel-bank proof abstracts the RAM, so it says nothing about the
-  coefficient values.
+  coefficient values. The registered select, which shows the file named in
+  one cycle on ``o_coefficients`` in the next, is checked by
+  ``make unit-kbank``, not by the proof.
+- The kernel-bank harness holds at most two steps at a time in the proof and
+  four in the Verilator run, so the pool is never full of counted files in
+  the proof. Counts up to the limit of 7 are checked by ``make unit-kbank``.
+- The kernel-bank proof assumes that the mode bit changes only together with
+  a start or an abort. A job that ends with a configuration error changes it
+  without either, while the bank is idle.
 - The sequencer proofs check the handshake at the sequencer's ports, after
   the synchronizer. They do not cover the synchronizer or the register
   block.

@@ -9,7 +9,8 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL ngb_pkg.sv ngb_formal_sram_sp.sv ngb_kbank.sv ngb_formal_reset.sv ngb_formal_kbank.sv --top ngb_formal_kbank
+# Read arrays as flops, the pool compares every file's count and tag in one cycle
+read_slang -DFORMAL --no-implicit-memories ngb_pkg.sv ngb_formal_sram_sp.sv ngb_kbank.sv ngb_formal_reset.sv ngb_formal_kbank.sv --top ngb_formal_kbank
 prep -top ngb_formal_kbank
 
 [files]

@@ -1,7 +1,8 @@
 // Kernel bank harness simulation
 
 // Drives the kernel bank harness with random but legal traffic: kernel loads
-// and window accesses between jobs, kernel requests and advances during pass 3.
+// and window accesses between jobs, kernel requests and advances during plain
+// jobs, tag assignments, reads and releases during blend jobs, and some aborts.
 module ngb_formal_kbank_tb;
   import ngb_pkg::*;
   import ngb_formal_random_pkg::*;
@@ -11,30 +12,45 @@ module ngb_formal_kbank_tb;
   localparam int JOB_CYCLES = 400;
   localparam int IDLE_CYCLES = 120;
   localparam int KERNEL_CHOICES = 3;
+  localparam int SLOTS = 4;
+  localparam int SLOT_INDEX_WIDTH = $clog2(SLOTS);
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          start;
-  logic                          load_valid;
-  logic [  KSRAM_ADDR_WIDTH-1:0] load_address;
-  logic [  KSRAM_DATA_WIDTH-1:0] load_data;
-  logic                          window_valid;
-  logic                          window_write;
-  logic [ WINDOW_WORD_WIDTH-1:0] window_address;
-  logic [    APB_DATA_WIDTH-1:0] window_write_data;
-  logic [                   3:0] window_write_strobe;
-  logic                          next_valid;
-  logic [KERNEL_INDEX_WIDTH-1:0] next_kernel;
-  logic [   TRANSFORM_WIDTH-1:0] next_transform;
-  logic                          advance;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 start;
+  logic                                 load_valid;
+  logic        [  KSRAM_ADDR_WIDTH-1:0] load_address;
+  logic        [  KSRAM_DATA_WIDTH-1:0] load_data;
+  logic                                 window_valid;
+  logic                                 window_write;
+  logic        [ WINDOW_WORD_WIDTH-1:0] window_address;
+  logic        [    APB_DATA_WIDTH-1:0] window_write_data;
+  logic        [                   3:0] window_write_strobe;
+  logic                                 next_valid;
+  logic        [KERNEL_INDEX_WIDTH-1:0] next_kernel;
+  logic        [   TRANSFORM_WIDTH-1:0] next_transform;
+  logic                                 advance;
+  logic                                 abort;
+  logic                                 blend;
+  logic                                 assign_request;
+  kernel_tag_t                          assign_tag;
+  logic                                 release_request;
+  logic        [  SLOT_INDEX_WIDTH-1:0] release_slot;
+  logic                                 read_request;
+  logic        [  SLOT_INDEX_WIDTH-1:0] read_slot;
+  logic        [  POOL_INDEX_WIDTH-1:0] read_other;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  ngb_formal_kbank u_harness (
+  ngb_formal_kbank #(
+      .SLOTS(SLOTS)
+  ) u_harness (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_start              (start),
+      .i_abort              (abort),
+      .i_blend              (blend),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -46,7 +62,14 @@ module ngb_formal_kbank_tb;
       .i_next_valid         (next_valid),
       .i_next_kernel        (next_kernel),
       .i_next_transform     (next_transform),
-      .i_advance            (advance)
+      .i_advance            (advance),
+      .i_assign_request     (assign_request),
+      .i_assign_tag         (assign_tag),
+      .i_release_request    (release_request),
+      .i_release_slot       (release_slot),
+      .i_read_request       (read_request),
+      .i_read_slot          (read_slot),
+      .i_read_other         (read_other)
   );
 
   function automatic logic [KSRAM_DATA_WIDTH-1:0] random_word();
@@ -59,11 +82,29 @@ module ngb_formal_kbank_tb;
   endfunction
 
   task automatic clear_inputs();
-    start        <= 1'b0;
-    load_valid   <= 1'b0;
-    window_valid <= 1'b0;
-    next_valid   <= 1'b0;
-    advance      <= 1'b0;
+    start           <= 1'b0;
+    abort           <= 1'b0;
+    load_valid      <= 1'b0;
+    window_valid    <= 1'b0;
+    next_valid      <= 1'b0;
+    advance         <= 1'b0;
+    assign_request  <= 1'b0;
+    release_request <= 1'b0;
+    read_request    <= 1'b0;
+  endtask
+
+  // Play the filter of a blend job, the harness keeps the steps legal
+  task automatic drive_pool();
+    assign_request <= random_below(3) == 0;
+    assign_tag <= '{
+        kernel: KERNEL_INDEX_WIDTH'(random_below(2 * KERNEL_CHOICES)),
+        transform: TRANSFORM_WIDTH'(random_below(2))
+    };
+    release_request <= random_below(5) == 0;
+    release_slot <= SLOT_INDEX_WIDTH'(random_below(SLOTS));
+    read_request <= random_below(2) == 0;
+    read_slot <= SLOT_INDEX_WIDTH'(random_below(SLOTS));
+    read_other <= POOL_INDEX_WIDTH'(random_below(POOL_FILES));
   endtask
 
   // Load kernel words and access the window between jobs
@@ -90,16 +131,26 @@ module ngb_formal_kbank_tb;
     clear_inputs();
   endtask
 
-  // Request kernels and advance like the filter during pass 3
-  task automatic run_job();
+  // Request kernels and advance like the filter during pass 3, or play the pool in blend mode
+  task automatic run_job(input bit mode, input int abort_step);
     @(posedge clk);
     start <= 1'b1;
+    blend <= mode;
     @(posedge clk);
     start <= 1'b0;
     for (int step = 0; step < JOB_CYCLES; step++) begin
       @(posedge clk);
       advance <= 1'b0;
-      if (next_valid && u_harness.next_ready) begin
+      if (step == abort_step) begin
+        clear_inputs();
+        abort <= 1'b1;
+        @(posedge clk);
+        abort <= 1'b0;
+        break;
+      end
+      if (mode) begin
+        drive_pool();
+      end else if (next_valid && u_harness.next_ready) begin
         next_valid <= 1'b0;
       end else if (!next_valid && u_harness.next_ready && random_below(3) == 0) begin
         next_valid     <= 1'b1;
@@ -121,13 +172,20 @@ module ngb_formal_kbank_tb;
     int failed;
     random_seed(SEED);
     rst_n = 1'b0;
+    blend = 1'b0;
     clear_inputs();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     $display("kbank harness: %0d jobs with loads and window accesses between them", JOBS);
     for (int job = 0; job < JOBS; job++) begin
+      bit mode;
+      int abort_step;
+      mode = job % 2 == 1;
+      abort_step = (job % 3 == 2) ? int'(random_below(JOB_CYCLES)) : JOB_CYCLES;
+      $display("kbank harness: job %0d, %0s mode%0s", job, mode ? "blend" : "plain",
+               abort_step < JOB_CYCLES ? ", aborted" : "");
       run_idle();
-      run_job();
+      run_job(mode, abort_step);
     end
     repeat (4) @(posedge clk);
     u_harness.u_checks.report(passed, failed);

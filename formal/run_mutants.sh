@@ -10,7 +10,9 @@ time_limit=${FORMAL_TIMEOUT:-330}
 
 # Deliberate test bugs: name, proof file, task, RTL file, text, replacement
 mutants=(
-  "kbank_load_active|kbank.sby|prove|ngb_kbank.sv|load_target_r <= !active_r;|load_target_r <= active_r;"
+  "kbank_load_active|kbank.sby|prove|ngb_kbank.sv|load_target_r <= POOL_INDEX_WIDTH'(!active_r);|load_target_r <= POOL_INDEX_WIDTH'(active_r);"
+  "kbank_take_counted|kbank.sby|prove|ngb_kbank.sv|assign file_free[file] = !file_counted[file] \&\& !file_loading[file];|assign file_free[file] = !file_loading[file];"
+  "kbank_valid_early|kbank.sby|prove|ngb_kbank.sv|end else if (load_done \&\& file_loading[file] \&\& !i_abort) begin|end else if (file_loading[file] \&\& !i_abort) begin"
   "ctl_accept_with_start|ctl.sby|mem|ngb_ctl.sv|state_r == PHASE_IDLE \&\& !i_start \&\&|state_r == PHASE_IDLE \&\&"
   "ctl_deny_released_early|ctl.sby|mem|ngb_ctl.sv|if (i_qreqn_sync) begin|if (i_qreqn_sync \|\| power_r == POWER_DENIED) begin"
   "wdma_no_row_skip|wdma.sby|address|ngb_wdma.sv|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT) + AXI_ADDR_WIDTH'(i_config.width);|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT);"
