@@ -435,6 +435,7 @@ module ngb_engine
       .i_bmap_read_data (bmap_read_data)
   );
 
+  // Tie off the filter side of the pool
   ngb_kbank u_kbank (
       .i_clk                (unit_clocks[UNIT_KBANK]),
       .i_rst_n              (i_rst_n),
@@ -467,7 +468,7 @@ module ngb_engine
       .o_coefficients       (coefficients)
   );
 
-  // Tie off the filter side of the pool
+  // Pool outputs without a reader yet
   logic unused_pool;
   assign unused_pool = ^{assign_ready, assign_file, file_valid};
 

@@ -104,84 +104,84 @@ module ngb_kbank
   endfunction
 
   // Kernel SRAM port
-  logic                                                   ram_enable;
-  logic                                                   ram_write;
-  logic          [  KSRAM_ADDR_WIDTH-1:0]                 ram_address;
-  logic          [  KSRAM_DATA_WIDTH-1:0]                 ram_write_data;
-  logic          [  KSRAM_DATA_WIDTH-1:0]                 ram_write_mask;
-  logic          [  KSRAM_DATA_WIDTH-1:0]                 ram_read_data;
+  logic ram_enable;
+  logic ram_write;
+  logic [KSRAM_ADDR_WIDTH-1:0] ram_address;
+  logic [KSRAM_DATA_WIDTH-1:0] ram_write_data;
+  logic [KSRAM_DATA_WIDTH-1:0] ram_write_mask;
+  logic [KSRAM_DATA_WIDTH-1:0] ram_read_data;
 
   // Window request
-  logic                                                   window_pending_r;
-  logic                                                   window_write_r;
-  logic          [ WINDOW_WORD_WIDTH-1:0]                 window_address_r;
-  logic          [    APB_DATA_WIDTH-1:0]                 window_data_r;
-  logic          [      STROBE_WIDTH-1:0]                 window_strobe_r;
-  logic                                                   window_request;
-  logic                                                   window_request_write;
-  logic          [ WINDOW_WORD_WIDTH-1:0]                 window_request_address;
-  logic          [    APB_DATA_WIDTH-1:0]                 window_request_data;
-  logic          [      STROBE_WIDTH-1:0]                 window_request_strobe;
-  logic                                                   window_issue;
-  logic                                                   window_done_r;
-  logic                                                   window_read_r;
-  logic          [  LANE_INDEX_WIDTH-1:0]                 window_lane_r;
-  logic          [  LANE_INDEX_WIDTH-1:0]                 window_request_lane;
-  logic          [  KSRAM_DATA_WIDTH-1:0]                 window_mask;
+  logic window_pending_r;
+  logic window_write_r;
+  logic [WINDOW_WORD_WIDTH-1:0] window_address_r;
+  logic [APB_DATA_WIDTH-1:0] window_data_r;
+  logic [STROBE_WIDTH-1:0] window_strobe_r;
+  logic window_request;
+  logic window_request_write;
+  logic [WINDOW_WORD_WIDTH-1:0] window_request_address;
+  logic [APB_DATA_WIDTH-1:0] window_request_data;
+  logic [STROBE_WIDTH-1:0] window_request_strobe;
+  logic window_issue;
+  logic window_done_r;
+  logic window_read_r;
+  logic [LANE_INDEX_WIDTH-1:0] window_lane_r;
+  logic [LANE_INDEX_WIDTH-1:0] window_request_lane;
+  logic [KSRAM_DATA_WIDTH-1:0] window_mask;
 
   // Loader
-  loader_state_e                                          loader_state_r;
-  logic          [KERNEL_INDEX_WIDTH-1:0]                 load_kernel_r;
-  logic          [   TRANSFORM_WIDTH-1:0]                 load_transform_r;
-  logic                                                   load_skip_r;
-  logic                                                   load_blend_r;
-  logic          [  POOL_INDEX_WIDTH-1:0]                 load_target_r;
-  logic          [  WORD_INDEX_WIDTH-1:0]                 read_word_r;
-  logic                                                   loader_reading;
-  logic                                                   read_issue;
-  logic          [  KSRAM_ADDR_WIDTH-1:0]                 kernel_base;
-  logic                                                   word_valid_r;
-  logic          [  WORD_INDEX_WIDTH-1:0]                 word_index_r;
-  logic                                                   load_done;
-  logic                                                   stop;
-  logic                                                   accept;
-  logic                                                   tag_match;
+  loader_state_e loader_state_r;
+  logic [KERNEL_INDEX_WIDTH-1:0] load_kernel_r;
+  logic [TRANSFORM_WIDTH-1:0] load_transform_r;
+  logic load_skip_r;
+  logic load_blend_r;
+  logic [POOL_INDEX_WIDTH-1:0] load_target_r;
+  logic [WORD_INDEX_WIDTH-1:0] read_word_r;
+  logic loader_reading;
+  logic read_issue;
+  logic [KSRAM_ADDR_WIDTH-1:0] kernel_base;
+  logic word_valid_r;
+  logic [WORD_INDEX_WIDTH-1:0] word_index_r;
+  logic load_done;
+  logic stop;
+  logic accept;
+  logic tag_match;
 
   // Active file and tag, plain mode
-  logic                                                   active_r;
-  logic          [KERNEL_INDEX_WIDTH-1:0]                 tag_kernel_r;
-  logic          [   TRANSFORM_WIDTH-1:0]                 tag_transform_r;
-  logic                                                   tag_valid_r;
-  logic                                                   ram_written;
-  logic                                                   swap;
-  logic                                                   active_next;
+  logic active_r;
+  logic [KERNEL_INDEX_WIDTH-1:0] tag_kernel_r;
+  logic [TRANSFORM_WIDTH-1:0] tag_transform_r;
+  logic tag_valid_r;
+  logic ram_written;
+  logic swap;
+  logic active_next;
 
   // Pool tags, valid bits and counts, blend mode
-  kernel_tag_t                                            file_tag_r             [POOL_FILES];
-  logic          [        POOL_FILES-1:0]                 file_valid_r;
-  logic          [       COUNT_WIDTH-1:0]                 file_count_r           [POOL_FILES];
-  logic          [        POOL_FILES-1:0]                 file_loading;
-  logic          [        POOL_FILES-1:0]                 file_hit;
-  logic          [        POOL_FILES-1:0]                 file_free;
-  logic          [        POOL_FILES-1:0]                 file_spare;
-  logic          [        POOL_FILES-1:0]                 file_full;
-  logic          [        POOL_FILES-1:0]                 file_counted;
-  logic          [        POOL_FILES-1:0]                 file_taken;
-  logic          [  POOL_INDEX_WIDTH-1:0]                 hit_file;
-  logic          [  POOL_INDEX_WIDTH-1:0]                 free_file;
-  logic                                                   assign_request;
-  logic                                                   take_hit;
-  logic                                                   take_load;
-  logic                                                   take;
+  kernel_tag_t file_tag_r[POOL_FILES];
+  logic [POOL_FILES-1:0] file_valid_r;
+  logic [COUNT_WIDTH-1:0] file_count_r[POOL_FILES];
+  logic [POOL_FILES-1:0] file_loading;
+  logic [POOL_FILES-1:0] file_hit;
+  logic [POOL_FILES-1:0] file_free;
+  logic [POOL_FILES-1:0] file_spare;
+  logic [POOL_FILES-1:0] file_full;
+  logic [POOL_FILES-1:0] file_counted;
+  logic [POOL_FILES-1:0] file_taken;
+  logic [POOL_INDEX_WIDTH-1:0] hit_file;
+  logic [POOL_INDEX_WIDTH-1:0] free_file;
+  logic assign_request;
+  logic take_hit;
+  logic take_load;
+  logic take;
 
   // Coefficient files and registered select
-  logic          [        POOL_FILES-1:0]                 file_write;
-  logic          [        COEF_COUNT-1:0]                 coefficient_match;
-  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficient_value;
-  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] file_r                 [POOL_FILES];
-  logic          [  POOL_INDEX_WIDTH-1:0]                 read_index;
-  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] read_value;
-  logic          [        COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficients_r;
+  logic [POOL_FILES-1:0] file_write;
+  logic [COEF_COUNT-1:0] coefficient_match;
+  logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficient_value;
+  logic [POOL_FILES-1:0][COEF_COUNT-1:0][COEF_WIDTH-1:0] file_values;
+  logic [POOL_INDEX_WIDTH-1:0] read_index;
+  logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] read_value;
+  logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficients_r;
 
   // Select window request, new or held
   always_comb begin
@@ -476,16 +476,21 @@ module ngb_kbank
   end
 
   // Write the file of the running load only
+  // Each file is its own register, because synthesis would turn an array of six into a RAM.
   for (genvar file = 0; file < POOL_FILES; file++) begin : g_file
+    logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] file_r;
+
     assign file_write[file] = word_valid_r && !stop && (load_target_r == POOL_INDEX_WIDTH'(file));
 
     always_ff @(posedge i_clk) begin
       for (int index = 0; index < COEF_COUNT; index++) begin
         if (file_write[file] && coefficient_match[index]) begin
-          file_r[file][index] <= coefficient_value[index];
+          file_r[index] <= coefficient_value[index];
         end
       end
     end
+
+    assign file_values[file] = file_r;
   end
 
   // Register the file select ahead of the multipliers
@@ -498,7 +503,7 @@ module ngb_kbank
     read_value = '0;
     for (int file = 0; file < POOL_FILES; file++) begin
       if (read_index == POOL_INDEX_WIDTH'(file)) begin
-        read_value = file_r[file];
+        read_value = file_values[file];
       end
     end
   end

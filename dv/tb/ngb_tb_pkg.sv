@@ -25,6 +25,8 @@ package ngb_tb_pkg;
   localparam bit [13:0] REG_IMAGE_BASE = 14'h048;
   localparam bit [13:0] REG_MAP_BASE = 14'h04C;
   localparam bit [13:0] REG_KERNEL_BASE = 14'h050;
+  localparam bit [13:0] REG_MODE = 14'h054;
+  localparam bit [13:0] REG_LOAD_WAITS = 14'h0A0;
   localparam bit [13:0] REG_CYCLES = 14'h080;
   localparam bit [13:0] REG_ENABLES = 14'h0C0;
   localparam bit [13:0] REG_TREE_ENABLES = 14'h0E8;

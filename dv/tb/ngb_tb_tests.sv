@@ -159,9 +159,9 @@ package ngb_tb_tests_pkg;
       } field_t;
       field_t fields[$];
       bit [13:0] unmapped[9] = '{
-          14'h054,
+          14'h058,
           14'h07C,
-          14'h0A0,
+          14'h0A4,
           14'h0BC,
           14'h0F0,
           14'h100,
@@ -176,8 +176,9 @@ package ngb_tb_tests_pkg;
       log.note("reset values");
       env.expect_read(REG_ID, ID_VALUE, "ID");
       env.expect_read(REG_ID | 14'h3, ID_VALUE, "ID with address bits 1:0 set");
-      for (int a = 14'h004; a <= 14'h050; a += 4) env.expect_read(a, 0, "reset value");
+      for (int a = 14'h004; a <= 14'h054; a += 4) env.expect_read(a, 0, "reset value");
       for (int a = 14'h080; a <= 14'h09C; a += 4) env.expect_read(a, 0, "cycle counter reset");
+      env.expect_read(REG_LOAD_WAITS, 0, "load-wait counter reset");
       for (int a = 14'h0C0; a <= 14'h0EC; a += 4) env.expect_read(a, 0, "enable counter reset");
 
       log.note("read-write fields");
@@ -195,6 +196,7 @@ package ngb_tb_tests_pkg;
       fields.push_back('{REG_IMAGE_BASE, 32'hFFFF_FFFF, "IMAGE_BASE"});
       fields.push_back('{REG_MAP_BASE, 32'hFFFF_FFFF, "MAP_BASE"});
       fields.push_back('{REG_KERNEL_BASE, 32'hFFFF_FFFF, "KERNEL_BASE"});
+      fields.push_back('{REG_MODE, 32'h0000_0001, "MODE"});
       foreach (fields[i]) begin
         env.write(fields[i].address, 32'hFFFF_FFFF);
         env.expect_read(fields[i].address, fields[i].mask, {fields[i].name, " all ones"});
@@ -235,7 +237,7 @@ package ngb_tb_tests_pkg;
       env.write(REG_ERR_CAUSE, 32'hFFFF_FFFF);
       env.expect_read(REG_ERR_CAUSE, 0, "ERR_CAUSE after a write");
       for (int a = 14'h080; a <= 14'h0EC; a += 4) begin
-        if (a > 14'h09C && a < 14'h0C0) continue;
+        if (a > 14'h09C && a < 14'h0C0 && a != REG_LOAD_WAITS) continue;
         env.write(a, 32'hFFFF_FFFF);
         env.expect_read(a, 0, "counter after a write");
       end
