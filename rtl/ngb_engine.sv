@@ -168,6 +168,11 @@ module ngb_engine
   logic                                                         tree_enable;
   logic                                                         norm_enable;
 
+  // Coefficient-file pool, blend mode
+  logic                                                         assign_ready;
+  logic           [  POOL_INDEX_WIDTH-1:0]                      assign_file;
+  logic           [        POOL_FILES-1:0]                      file_valid;
+
   // Synchronize power request
   ngb_sync #(
       .WIDTH      (1),
@@ -229,6 +234,7 @@ module ngb_engine
       .i_unit_enables       (unit_enables),
       .i_tree_enable        (tree_enable),
       .i_norm_enable        (norm_enable),
+      .i_load_wait          (1'b0),
       .o_window_valid       (window_valid),
       .o_window_write       (window_write),
       .o_window_address     (window_address),
@@ -429,10 +435,13 @@ module ngb_engine
       .i_bmap_read_data (bmap_read_data)
   );
 
+  // Tie off the filter side of the pool
   ngb_kbank u_kbank (
       .i_clk                (unit_clocks[UNIT_KBANK]),
       .i_rst_n              (i_rst_n),
       .i_start              (kbank_start),
+      .i_abort              (unit_abort),
+      .i_blend              (config_shadow.blend),
       .i_load_valid         (i_kernel_write_valid),
       .i_load_address       (i_kernel_write_address),
       .i_load_data          (i_kernel_write_data),
@@ -449,8 +458,19 @@ module ngb_engine
       .o_next_ready         (next_ready),
       .o_next_loaded        (next_loaded),
       .i_advance            (advance),
+      .i_assign_valid       (1'b0),
+      .i_assign_tag         ('0),
+      .o_assign_ready       (assign_ready),
+      .o_assign_file        (assign_file),
+      .i_release            ('0),
+      .o_file_valid         (file_valid),
+      .i_read_file          ('0),
       .o_coefficients       (coefficients)
   );
+
+  // Pool outputs without a reader yet
+  logic unused_pool;
+  assign unused_pool = ^{assign_ready, assign_file, file_valid};
 
   ngb_gabor u_gabor (
       .i_clk                (unit_clocks[UNIT_GABOR]),

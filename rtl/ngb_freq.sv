@@ -140,6 +140,7 @@ module ngb_freq
   // Ignore the configuration fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{
+    i_config.blend,
     i_config.variance_threshold,
     i_config.coherence_threshold,
     i_config.target_deviation,
