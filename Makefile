@@ -16,6 +16,7 @@ UNIT_TESTS += sram_sp_macro
 UNIT_TESTS += sync
 UNIT_TESTS += kbank
 UNIT_TESTS += gabor
+UNIT_TESTS += gabor_blend
 UNIT_TESTS += fill_axi
 UNIT_TESTS += fill_stream
 UNIT_TESTS += wdma

@@ -23,6 +23,18 @@ package ngb_gabor_pkg;
   localparam int TREE_STAGES = 5;
   localparam int FULL_PAIRS = COEF_COUNT - 1;
 
+  // Blend weights and sums
+  localparam int BLEND_BLOCKS = 4;
+  localparam int BLEND_OWN = 0;
+  localparam int BLEND_HORIZONTAL = 1;
+  localparam int BLEND_VERTICAL = 2;
+  localparam int BLEND_DIAGONAL = 3;
+  localparam int BLEND_KERNELS = BLEND_BLOCKS;
+  localparam int DISTANCE_WIDTH = BLOCK_SHIFT;
+  localparam int WEIGHT_SHIFT = 10;
+  localparam int WEIGHT_WIDTH = WEIGHT_SHIFT + 1;
+  localparam int BLEND_SUM_WIDTH = ACC_WIDTH + WEIGHT_WIDTH;
+
   // Copies of the row select, one for each group of tree terms
   localparam int SECOND_GROUP_TERMS = 3;
   localparam int SECOND_COPIES = (COEF_COUNT + SECOND_GROUP_TERMS - 1) / SECOND_GROUP_TERMS;
@@ -44,6 +56,19 @@ package ngb_gabor_pkg;
   localparam int ISSUE_TO_COLUMN = 3;
   localparam int ISSUE_TO_SHIFT = 7;
   localparam int ISSUE_TO_TREE = 8;
+
+  // One tree pass of a blended column step
+  typedef struct packed {
+    logic                    valid;
+    logic                    foreground;
+    logic                    second;
+    logic                    first;
+    logic                    final_term;
+    logic                    last;
+    logic [BLOCK_SHIFT-1:0]  row;
+    logic [BLOCK_SHIFT-1:0]  column;
+    logic [BLEND_BLOCKS-1:0] blocks;
+  } blend_pass_t;
 
   // Mean and gain of one block
   typedef struct packed {

@@ -133,6 +133,7 @@ package ngb_pkg;
 
   // Shadowed job configuration
   typedef struct packed {
+    logic                       blend;
     logic [SIZE_WIDTH-1:0]      width;
     logic [SIZE_WIDTH-1:0]      height;
     logic [15:0]                variance_threshold;

@@ -1,0 +1,5 @@
+rtl/ngb_pkg.sv
+rtl/ngb_gabor_pkg.sv
+rtl/ngb_clock_gate.sv
+rtl/ngb_gabor_blend.sv
+-f dv/unit/common/files.f
