@@ -99,6 +99,11 @@ module ngb_formal_gabor
   logic          [       PIXEL_WIDTH-1:0] pixel;
   logic                                   tree_enable;
   logic                                   norm_enable;
+  logic                                   assign_valid;
+  kernel_tag_t                            assign_tag;
+  logic          [        POOL_FILES-1:0] release_files;
+  logic          [  POOL_INDEX_WIDTH-1:0] read_file;
+  logic                                   load_wait;
 
   ngb_gabor #(
       .TREE_PAIRS(TREE_PAIRS)
@@ -129,6 +134,14 @@ module ngb_formal_gabor
       .i_next_loaded        (i_next_loaded),
       .o_advance            (o_advance),
       .i_coefficients       (i_coefficients),
+      .o_assign_valid       (assign_valid),
+      .o_assign_tag         (assign_tag),
+      .i_assign_ready       (1'b0),
+      .i_assign_file        ('0),
+      .o_release            (release_files),
+      .i_file_valid         ('0),
+      .o_read_file          (read_file),
+      .o_load_wait          (load_wait),
       .o_pixel_valid        (o_pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (i_credit_return),
@@ -142,7 +155,8 @@ module ngb_formal_gabor
   logic unused_signals;
   assign unused_signals = ^{tile_request.col_word, write_col_word, write_data, bmap_request.write,
                             bmap_request.write_data, bmap_request.write_mask, next_kernel,
-                            next_transform, pixel, tree_enable, norm_enable};
+                            next_transform, pixel, tree_enable, norm_enable, assign_valid,
+                            assign_tag, release_files, read_file, load_wait};
 
   // Answer a tile request one cycle later, as the frame buffer does
   always_ff @(posedge i_clk) begin

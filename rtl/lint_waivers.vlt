@@ -9,3 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ngb_pkg.sv"
 
 // The specification ignores APB protection, so PPROT reaches no logic.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ngb_top_*.sv" -match "*i_pprot*"
+
+// Only pass 3 reads the blend mode bit, the first field of the job configuration.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ngb_*.sv" -match "*'i_config'?170?*"

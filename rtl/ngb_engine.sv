@@ -452,6 +452,18 @@ module ngb_engine
       .o_coefficients       (coefficients)
   );
 
+  // Coefficient-file pool of blend mode. The kernel bank has no pool yet, so
+  // no assignment is taken and no file is valid.
+  logic                               pool_assign_valid;
+  kernel_tag_t                        pool_assign_tag;
+  logic        [      POOL_FILES-1:0] pool_release;
+  logic        [POOL_INDEX_WIDTH-1:0] pool_read_file;
+  logic                               load_wait;
+  logic                               pool_unused;
+
+  assign pool_unused = ^{pool_assign_valid, pool_assign_tag, pool_release, pool_read_file,
+                         load_wait};
+
   ngb_gabor u_gabor (
       .i_clk                (unit_clocks[UNIT_GABOR]),
       .i_rst_n              (i_rst_n),
@@ -479,6 +491,14 @@ module ngb_engine
       .i_next_loaded        (next_loaded),
       .o_advance            (advance),
       .i_coefficients       (coefficients),
+      .o_assign_valid       (pool_assign_valid),
+      .o_assign_tag         (pool_assign_tag),
+      .i_assign_ready       (1'b0),
+      .i_assign_file        ('0),
+      .o_release            (pool_release),
+      .i_file_valid         ('0),
+      .o_read_file          (pool_read_file),
+      .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (credit_return),

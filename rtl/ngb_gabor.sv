@@ -38,6 +38,15 @@ module ngb_gabor
     input  logic                                                        i_next_loaded,
     output logic                                                        o_advance,
     input  logic signed   [        COEF_COUNT-1:0][     COEF_WIDTH-1:0] i_coefficients,
+    // Coefficient-file pool, blend mode
+    output logic                                                        o_assign_valid,
+    output kernel_tag_t                                                 o_assign_tag,
+    input  logic                                                        i_assign_ready,
+    input  logic          [  POOL_INDEX_WIDTH-1:0]                      i_assign_file,
+    output logic          [        POOL_FILES-1:0]                      o_release,
+    input  logic          [        POOL_FILES-1:0]                      i_file_valid,
+    output logic          [  POOL_INDEX_WIDTH-1:0]                      o_read_file,
+    output logic                                                        o_load_wait,
     // Output bytes to the write master
     output logic                                                        o_pixel_valid,
     output logic          [       PIXEL_WIDTH-1:0]                      o_pixel,
@@ -99,6 +108,32 @@ module ngb_gabor
   logic signed [FBUF_BANKS-1:0][NORM_WIDTH-1:0] column;
   logic signed [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] window;
   logic pixel_last;
+  logic tree_pixel_valid;
+  logic [PIXEL_WIDTH-1:0] tree_pixel;
+  logic tree_pixel_last;
+  logic tree_empty;
+  // Only the accumulator of the tree's last stage is blended
+  logic signed [ngb_gabor_pkg::ACC_WIDTH-1:0] tree_acc;
+
+  // Blend mode
+  logic plan_ready;
+  logic [STRIP_WIDTH-1:0] plan_strip;
+  logic [BLOCK_COL_WIDTH-1:0] plan_block;
+  logic [BLOCK_COL_WIDTH-1:0] plan_side_block;
+  logic plan_side_inside;
+  block_kernel_t [BLEND_BLOCKS-1:0] plan_kernels;
+  logic group_valid;
+  group_plan_t group;
+  logic group_take;
+  blend_pass_t blend_pass;
+  logic blend_pixel_valid;
+  logic [PIXEL_WIDTH-1:0] blend_pixel;
+  logic blend_pixel_last;
+  logic blend_empty;
+  // The weight stage's enable is not counted
+  // verilator lint_off UNUSEDSIGNAL
+  logic blend_enable;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Normalize every pixel a foreground output reads, once, beside the strips
   ngb_gabor_prenorm u_prenorm (
@@ -184,12 +219,19 @@ module ngb_gabor
       .i_start            (i_start),
       .i_abort            (i_abort),
       .i_busy             (strips_busy),
+      .i_blend            (i_config.blend),
       .i_width            (i_config.width),
       .i_height           (i_config.height),
       .i_issue_strip      (issue_strip),
       .o_strip_ready      (records_strip_ready),
       .i_lookup_block     (lookup_block),
       .o_lookup_foreground(lookup_foreground),
+      .i_plan_strip       (plan_strip),
+      .o_plan_ready       (plan_ready),
+      .i_plan_block       (plan_block),
+      .i_plan_side_block  (plan_side_block),
+      .i_plan_side_inside (plan_side_inside),
+      .o_plan_kernels     (plan_kernels),
       .o_bmap_valid       (records_bmap_valid),
       .o_bmap_request     (records_bmap_request),
       .i_bmap_grant       (records_bmap_grant),
@@ -202,11 +244,37 @@ module ngb_gabor
       .o_request_sent     (request_sent)
   );
 
+  // Plan the kernels of each half block and claim their files, blend mode
+  ngb_gabor_plan u_plan (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (i_start),
+      .i_abort           (i_abort),
+      .i_blend           (i_config.blend),
+      .i_busy            (strips_busy),
+      .i_width           (i_config.width),
+      .i_height          (i_config.height),
+      .o_plan_strip      (plan_strip),
+      .i_plan_ready      (plan_ready),
+      .o_plan_block      (plan_block),
+      .o_plan_side_block (plan_side_block),
+      .o_plan_side_inside(plan_side_inside),
+      .i_plan_kernels    (plan_kernels),
+      .o_assign_valid    (o_assign_valid),
+      .o_assign_tag      (o_assign_tag),
+      .i_assign_ready    (i_assign_ready),
+      .i_assign_file     (i_assign_file),
+      .o_group_valid     (group_valid),
+      .o_group           (group),
+      .i_group_take      (group_take)
+  );
+
   ngb_gabor_issue u_issue (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_start            (i_start),
       .i_abort            (i_abort),
+      .i_blend            (i_config.blend),
       .i_width            (i_config.width),
       .i_height           (i_config.height),
       .o_busy             (strips_busy),
@@ -218,6 +286,13 @@ module ngb_gabor
       .i_lookup_foreground(lookup_foreground),
       .i_request_sent     (request_sent),
       .i_next_loaded      (i_next_loaded),
+      .i_group_valid      (group_valid),
+      .i_group            (group),
+      .o_group_take       (group_take),
+      .i_file_valid       (i_file_valid),
+      .o_read_file        (o_read_file),
+      .o_release          (o_release),
+      .o_load_wait        (o_load_wait),
       .i_credit_return    (i_credit_return),
       .i_pipeline_empty   (pipeline_empty),
       .o_slot             (slot),
@@ -226,7 +301,8 @@ module ngb_gabor
       .o_tree_foreground  (tree_foreground),
       .o_tree_second      (tree_second),
       .o_tree_last        (tree_last),
-      .o_advance          (o_advance)
+      .o_advance          (o_advance),
+      .o_blend_pass       (blend_pass)
   );
 
   ngb_gabor_column u_column (
@@ -262,12 +338,36 @@ module ngb_gabor
       .i_last         (tree_last),
       .i_window       (window),
       .i_coefficients (i_coefficients),
-      .o_pixel_valid  (o_pixel_valid),
-      .o_pixel        (o_pixel),
-      .o_pixel_last   (pixel_last),
+      .o_pixel_valid  (tree_pixel_valid),
+      .o_pixel        (tree_pixel),
+      .o_pixel_last   (tree_pixel_last),
+      .o_acc          (tree_acc),
       .o_enable       (o_tree_enable),
-      .o_empty        (pipeline_empty)
+      .o_empty        (tree_empty)
   );
+
+  // Weight and sum the kernels of each output, blend mode
+  ngb_gabor_blend u_blend (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_abort),
+      .i_output_shift (i_config.output_shift),
+      .i_output_offset(i_config.output_offset),
+      .i_fill_value   (i_config.fill_value),
+      .i_pass         (blend_pass),
+      .i_acc          (tree_acc),
+      .o_pixel_valid  (blend_pixel_valid),
+      .o_pixel        (blend_pixel),
+      .o_pixel_last   (blend_pixel_last),
+      .o_enable       (blend_enable),
+      .o_empty        (blend_empty)
+  );
+
+  // Take bytes from the tree in plain mode and from the weight stage in blend mode
+  assign o_pixel_valid = i_config.blend ? blend_pixel_valid : tree_pixel_valid;
+  assign o_pixel = i_config.blend ? blend_pixel : tree_pixel;
+  assign pixel_last = i_config.blend ? blend_pixel_last : tree_pixel_last;
+  assign pipeline_empty = tree_empty && blend_empty;
 
 `ifndef SYNTHESIS
   // Count bytes of each strip

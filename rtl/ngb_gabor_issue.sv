@@ -3,43 +3,55 @@ module ngb_gabor_issue
   import ngb_pkg::*;
   import ngb_gabor_pkg::*;
 (
-    input  logic                                                   i_clk,
-    input  logic                                                   i_rst_n,
-    input  logic                                                   i_start,
-    input  logic                                                   i_abort,
-    input  logic          [   SIZE_WIDTH-1:0]                      i_width,
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
+    input  logic                                                      i_start,
+    input  logic                                                      i_abort,
+    input  logic                                                      i_blend,
+    input  logic          [      SIZE_WIDTH-1:0]                      i_width,
     // Only the strip count of the height is used
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          [   SIZE_WIDTH-1:0]                      i_height,
+    input  logic          [      SIZE_WIDTH-1:0]                      i_height,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                                   o_busy,
+    output logic                                                      o_busy,
     // Tile port
-    output logic                                                   o_tile_valid,
-    output tile_request_t                                          o_tile_request,
+    output logic                                                      o_tile_valid,
+    output tile_request_t                                             o_tile_request,
     // Record lookups
-    output logic          [  STRIP_WIDTH-1:0]                      o_issue_strip,
-    input  logic                                                   i_strip_ready,
-    output logic          [      LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] o_lookup_block,
-    input  logic          [      LOOKUPS-1:0]                      i_lookup_foreground,
+    output logic          [     STRIP_WIDTH-1:0]                      o_issue_strip,
+    input  logic                                                      i_strip_ready,
+    output logic          [         LOOKUPS-1:0][BLOCK_COL_WIDTH-1:0] o_lookup_block,
+    input  logic          [         LOOKUPS-1:0]                      i_lookup_foreground,
     // Kernel state
-    input  logic                                                   i_request_sent,
-    input  logic                                                   i_next_loaded,
+    input  logic                                                      i_request_sent,
+    input  logic                                                      i_next_loaded,
+    // Planned half blocks and coefficient files, blend mode
+    input  logic                                                      i_group_valid,
+    input  group_plan_t                                               i_group,
+    output logic                                                      o_group_take,
+    input  logic          [      POOL_FILES-1:0]                      i_file_valid,
+    output logic          [POOL_INDEX_WIDTH-1:0]                      o_read_file,
+    output logic          [      POOL_FILES-1:0]                      o_release,
+    output logic                                                      o_load_wait,
     // Credits from the write master
-    input  logic                                                   i_credit_return,
+    input  logic                                                      i_credit_return,
     // Pipeline behind the issue point
-    input  logic                                                   i_pipeline_empty,
-    output column_slot_t                                           o_slot,
-    output logic                                                   o_shift,
-    output logic                                                   o_tree_valid,
-    output logic                                                   o_tree_foreground,
-    output logic          [SECOND_COPIES-1:0]                      o_tree_second,
-    output logic                                                   o_tree_last,
-    output logic                                                   o_advance
+    input  logic                                                      i_pipeline_empty,
+    output column_slot_t                                              o_slot,
+    output logic                                                      o_shift,
+    output logic                                                      o_tree_valid,
+    output logic                                                      o_tree_foreground,
+    output logic          [   SECOND_COPIES-1:0]                      o_tree_second,
+    output logic                                                      o_tree_last,
+    output logic                                                      o_advance,
+    output blend_pass_t                                               o_blend_pass
 );
 
   localparam int LEAD_STEPS = KERNEL_RADIUS;
   localparam int FIRST_OUTPUT_STEP = 2 * KERNEL_RADIUS;
   localparam int CREDIT_CHECK_WIDTH = CREDIT_WIDTH + 2;
+  localparam int PASS_WIDTH = BLEND_INDEX_WIDTH + 1;
+  localparam int ISSUE_TO_RELEASE = ISSUE_TO_TREE + 2;
 
   typedef enum logic [1:0] {
     ISSUE_IDLE,
@@ -47,7 +59,13 @@ module ngb_gabor_issue
     ISSUE_DRAIN
   } issue_state_e;
 
-  // Step held for the second cycle
+  // Tree pass of a blended step with its coefficient file
+  typedef struct packed {
+    blend_pass_t                 pass;
+    logic [POOL_INDEX_WIDTH-1:0] file;
+  } blend_event_t;
+
+  // Step held for its later passes
   typedef struct packed {
     logic take_column;
     logic output_valid;
@@ -58,7 +76,10 @@ module ngb_gabor_issue
   issue_state_e                           state_r;
   logic          [       STRIP_WIDTH-1:0] strip_r;
   logic          [        STEP_WIDTH-1:0] step_r;
-  logic                                   second_r;
+  logic          [        PASS_WIDTH-1:0] pass_r;
+  logic          [        PASS_WIDTH-1:0] final_pass_r;
+  logic                                   holding;
+  logic                                   final_pass;
   logic          [      CREDIT_WIDTH-1:0] credits_r;
   logic                                   kernel_pending_r;
   step_info_t                             info_r;
@@ -85,14 +106,37 @@ module ngb_gabor_issue
   logic                                   step_last;
   logic                                   strip_last;
   logic                                   credits_ok;
+
+  // Half blocks and tree passes, blend mode
+  group_plan_t                            group_r;
+  group_plan_t                            step_group;
+  // The foreground of a pass comes with its step
+  // verilator lint_off UNUSEDSIGNAL
+  group_plan_t                            pass_group;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                   group_first;
+  logic                                   group_end;
+  logic                                   group_files_ready;
+  logic                                   group_ok;
+  logic                                   blend_step;
+  logic          [        PASS_WIDTH-1:0] step_final_pass;
+  logic          [        PASS_WIDTH-1:0] pass_index;
+  logic          [ BLEND_INDEX_WIDTH-1:0] pass_kernel;
+  logic          [       BLOCK_SHIFT-1:0] column_in_block_r;
+  logic                                   group_end_r;
+  logic          [        POOL_FILES-1:0] group_files;
+  blend_event_t                           blend_now;
+  blend_event_t                           blend_r           [   1:ISSUE_TO_TREE];
+  logic          [        POOL_FILES-1:0] release_now;
+  logic          [        POOL_FILES-1:0] release_r         [1:ISSUE_TO_RELEASE];
   logic          [        SIZE_WIDTH-1:0] row;
   logic signed   [    TILE_ROW_WIDTH-1:0] first_row;
 
   // Pipeline registers
   step_event_t                            event_now;
-  step_event_t                            event_r           [  1:ISSUE_TO_TREE];
+  step_event_t                            event_r           [   1:ISSUE_TO_TREE];
   column_slot_t                           slot_now;
-  column_slot_t                           slot_r            [1:ISSUE_TO_COLUMN];
+  column_slot_t                           slot_r            [ 1:ISSUE_TO_COLUMN];
   logic                                   tile_valid_r;
   tile_request_t                          tile_request_r;
   logic                                   pipeline_busy;
@@ -102,6 +146,8 @@ module ngb_gabor_issue
   assign width_steps = i_width;
   assign last_step = width_steps + STEP_WIDTH'(2 * KERNEL_RADIUS - 1);
   assign step_last = (step_r == last_step);
+  assign holding = (pass_r != '0);
+  assign final_pass = holding && (pass_r == final_pass_r);
   assign strip_last = (strip_r == strips - 1'b1);
 
   // Clamp the step to a frame column
@@ -144,38 +190,69 @@ module ngb_gabor_issue
   assign o_lookup_block[LOOKUP_OUTPUT] = output_column[COL_WIDTH-1:BLOCK_COL_WIDTH];
   assign needed = i_lookup_foreground[LOOKUP_LOW] || i_lookup_foreground[LOOKUP_HIGH];
   assign output_foreground = has_output && i_lookup_foreground[LOOKUP_OUTPUT];
-  assign need_kernel = output_foreground && block_first;
+  assign need_kernel = !i_blend && output_foreground && block_first;
 
   // Find the first window row of the strip
   assign row = {strip_r, 1'b0};
   assign first_row = $signed({1'b0, row}) - TILE_ROW_WIDTH'(KERNEL_RADIUS);
 
-  // Issue a step when records, credits and kernel allow
+  // Take a planned half block at its first step, once its files are loaded
+  assign group_first = i_blend && has_output && (output_column[PIXEL_INDEX_WIDTH-1:0] == '0);
+  assign group_end = i_blend && has_output &&
+      (output_column[PIXEL_INDEX_WIDTH-1:0] == PIXEL_INDEX_WIDTH'(GROUP_STEPS - 1));
+  assign step_group = group_first ? i_group : group_r;
+
+  always_comb begin
+    group_files_ready = 1'b1;
+    group_files = '0;
+    for (int kernel = 0; kernel < BLEND_KERNELS; kernel++) begin
+      if (step_group.foreground && (BLEND_COUNT_WIDTH'(kernel) < step_group.kernels)) begin
+        group_files_ready &= i_file_valid[step_group.files[kernel]];
+        group_files[step_group.files[kernel]] = 1'b1;
+      end
+    end
+  end
+
+  assign group_ok = !group_first || (i_group_valid && group_files_ready);
+  assign blend_step = i_blend && has_output && output_foreground;
+  assign step_final_pass = blend_step ?
+      PASS_WIDTH'({step_group.kernels, 1'b0} - 1'b1) : PASS_WIDTH'(1);
+
+  // Issue a step when records, credits, kernel and files allow
   assign credits_ok = !has_output || (credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP));
-  assign go = (state_r == ISSUE_RUN) && !second_r && i_strip_ready && credits_ok &&
-      (!need_kernel || (kernel_pending_r && i_next_loaded));
+  assign go = (state_r == ISSUE_RUN) && !holding && i_strip_ready && credits_ok &&
+      (!need_kernel || (kernel_pending_r && i_next_loaded)) && group_ok;
+  assign o_group_take = go && group_first;
+
+  // Count cycles a foreground half block waits for its plan or its loads
+  assign o_load_wait = (state_r == ISSUE_RUN) && !holding && group_first && output_foreground &&
+      !(i_group_valid && group_files_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= ISSUE_IDLE;
-      strip_r  <= '0;
-      step_r   <= '0;
-      second_r <= 1'b0;
+      state_r      <= ISSUE_IDLE;
+      strip_r      <= '0;
+      step_r       <= '0;
+      pass_r       <= '0;
+      final_pass_r <= '0;
     end else if (i_start) begin
-      state_r  <= ISSUE_RUN;
-      strip_r  <= '0;
-      step_r   <= '0;
-      second_r <= 1'b0;
+      state_r <= ISSUE_RUN;
+      strip_r <= '0;
+      step_r  <= '0;
+      pass_r  <= '0;
     end else if (i_abort) begin
-      state_r  <= ISSUE_IDLE;
-      second_r <= 1'b0;
+      state_r <= ISSUE_IDLE;
+      pass_r  <= '0;
     end else begin
       case (state_r)
         ISSUE_RUN: begin
           if (go) begin
-            second_r <= 1'b1;
-          end else if (second_r) begin
-            second_r <= 1'b0;
+            pass_r       <= PASS_WIDTH'(1);
+            final_pass_r <= step_final_pass;
+          end else if (holding && !final_pass) begin
+            pass_r <= pass_r + 1'b1;
+          end else if (final_pass) begin
+            pass_r <= '0;
             if (step_last) begin
               step_r <= '0;
               if (strip_last) begin
@@ -228,7 +305,21 @@ module ngb_gabor_issue
     end
   end
 
-  // Hold the step for its second cycle
+  // Hold the half block of the running steps
+  always_ff @(posedge i_clk) begin
+    if (o_group_take) begin
+      group_r <= i_group;
+    end
+  end
+
+  // Hold the step for its later passes
+  always_ff @(posedge i_clk) begin
+    if (go) begin
+      column_in_block_r <= output_column[BLOCK_SHIFT-1:0];
+      group_end_r       <= group_end && output_foreground;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (go) begin
       info_r.take_column  <= column_step && needed;
@@ -250,16 +341,39 @@ module ngb_gabor_issue
       event_now.foreground   = output_foreground;
       event_now.advance      = need_kernel;
       slot_now.valid         = column_step && needed;
-    end else if (second_r) begin
+    end else if (holding) begin
       event_now.valid        = 1'b1;
-      event_now.second       = 1'b1;
+      event_now.second       = pass_r[0];
       event_now.output_valid = info_r.output_valid;
       event_now.foreground   = info_r.foreground;
-      event_now.strip_last   = info_r.strip_last;
-      slot_now.valid         = info_r.take_column;
+      event_now.strip_last   = info_r.strip_last && final_pass;
+      slot_now.valid         = info_r.take_column && (pass_r == PASS_WIDTH'(1));
       slot_now.half          = 1'b1;
     end
   end
+
+  // Describe the tree pass for the weight stage and the file it reads
+  assign pass_index  = go ? '0 : pass_r;
+  assign pass_kernel = pass_index[PASS_WIDTH-1:1];
+  assign pass_group  = go ? step_group : group_r;
+
+  always_comb begin
+    blend_now = '0;
+    blend_now.file = pass_group.files[pass_kernel];
+    blend_now.pass.foreground = event_now.foreground;
+    blend_now.pass.second = pass_index[0];
+    blend_now.pass.first = (pass_kernel == '0);
+    blend_now.pass.final_term = !event_now.foreground ||
+        (BLEND_COUNT_WIDTH'(pass_kernel) == pass_group.kernels - 1'b1);
+    blend_now.pass.last = event_now.strip_last;
+    blend_now.pass.row = {strip_r[BLOCK_SHIFT-2:0], pass_index[0]};
+    blend_now.pass.column = go ? output_column[BLOCK_SHIFT-1:0] : column_in_block_r;
+    blend_now.pass.blocks = event_now.foreground ? pass_group.blocks[pass_kernel] : '1;
+    blend_now.pass.valid = i_blend && event_now.valid && event_now.output_valid;
+  end
+
+  // Release the files of a half block once its last pass leaves the multipliers
+  assign release_now = (holding && final_pass && group_end_r) ? group_files : '0;
 
   // Delay events to each stage
   always_ff @(posedge i_clk) begin
@@ -286,6 +400,36 @@ module ngb_gabor_issue
       end
     end
   end
+
+  // Delay blend passes to the tree and releases past the multipliers
+  always_ff @(posedge i_clk) begin
+    blend_r[1] <= blend_now;
+    for (int stage = 2; stage <= ISSUE_TO_TREE; stage++) begin
+      blend_r[stage] <= blend_r[stage-1];
+    end
+    if (!i_rst_n || i_abort) begin
+      for (int stage = 1; stage <= ISSUE_TO_TREE; stage++) begin
+        blend_r[stage].pass.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      for (int stage = 1; stage <= ISSUE_TO_RELEASE; stage++) begin
+        release_r[stage] <= '0;
+      end
+    end else begin
+      release_r[1] <= release_now;
+      for (int stage = 2; stage <= ISSUE_TO_RELEASE; stage++) begin
+        release_r[stage] <= release_r[stage-1];
+      end
+    end
+  end
+
+  assign o_blend_pass = blend_r[ISSUE_TO_TREE].pass;
+  assign o_read_file = blend_r[ISSUE_TO_TREE].file;
+  assign o_release = release_r[ISSUE_TO_RELEASE];
 
   assign o_slot = slot_r[ISSUE_TO_COLUMN];
   assign o_shift = event_r[ISSUE_TO_SHIFT].valid && !event_r[ISSUE_TO_SHIFT].second &&
@@ -340,6 +484,9 @@ module ngb_gabor_issue
     for (int stage = 1; stage <= ISSUE_TO_COLUMN; stage++) begin
       pipeline_busy |= slot_r[stage].valid;
     end
+    for (int stage = 1; stage <= ISSUE_TO_RELEASE; stage++) begin
+      pipeline_busy |= (release_r[stage] != '0);
+    end
   end
 
 `ifndef SYNTHESIS
@@ -349,7 +496,7 @@ module ngb_gabor_issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       strip_outputs_r <= '0;
-    end else if (second_r && step_last) begin
+    end else if (final_pass && step_last) begin
       strip_outputs_r <= '0;
     end else if (go && has_output) begin
       strip_outputs_r <= strip_outputs_r + 1'b1;
@@ -358,7 +505,7 @@ module ngb_gabor_issue
 
   // Check W output steps per strip
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-                   second_r && step_last |-> (strip_outputs_r == width_steps))
+                   final_pass && step_last |-> (strip_outputs_r == width_steps))
   else $error("ngb_gabor_issue: strip ended after %0d output steps", strip_outputs_r);
 
   // Check credits never negative and never above the buffer
@@ -380,9 +527,31 @@ module ngb_gabor_issue
                    o_tree_second == {SECOND_COPIES{event_r[ISSUE_TO_TREE].second}})
   else $error("ngb_gabor_issue: row select copies disagree");
 
-  // Check the second cycle always follows
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) go |=> second_r)
-  else $error("ngb_gabor_issue: step issued without its second cycle");
+  // Check the later passes always follow
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) go |=> holding)
+  else $error("ngb_gabor_issue: step issued without its later passes");
+
+  // Check two passes in plain mode and two per kernel in blend mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   go |-> (step_final_pass == PASS_WIDTH'(1)) ||
+                   (blend_step && (step_group.kernels >= BLEND_COUNT_WIDTH'(1)) &&
+                    (step_group.kernels <= BLEND_COUNT_WIDTH'(BLEND_KERNELS))))
+  else $error("ngb_gabor_issue: step with %0d passes", step_final_pass + 1'b1);
+
+  // Check the half block agrees with the records
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   go && i_blend && has_output |-> (step_group.foreground == output_foreground))
+  else $error("ngb_gabor_issue: half block plan and records disagree on the foreground");
+
+  // Check every foreground tree pass reads a loaded file
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   o_blend_pass.valid && o_blend_pass.foreground |-> i_file_valid[o_read_file])
+  else $error("ngb_gabor_issue: tree pass reads file %0d before its load", o_read_file);
+
+  // Check nothing blended and nothing taken in plain mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_blend |-> !o_group_take && (release_now == '0) && !blend_now.pass.valid)
+  else $error("ngb_gabor_issue: blend activity in plain mode");
 `endif
 
 endmodule

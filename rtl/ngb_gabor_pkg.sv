@@ -30,6 +30,10 @@ package ngb_gabor_pkg;
   localparam int BLEND_VERTICAL = 2;
   localparam int BLEND_DIAGONAL = 3;
   localparam int BLEND_KERNELS = BLEND_BLOCKS;
+  localparam int BLEND_INDEX_WIDTH = $clog2(BLEND_KERNELS);
+  localparam int BLEND_COUNT_WIDTH = $clog2(BLEND_KERNELS + 1);
+  localparam int PLAN_GROUPS = 2;
+  localparam int GROUP_STEPS = BLOCK_SIZE / 2;
   localparam int DISTANCE_WIDTH = BLOCK_SHIFT;
   localparam int WEIGHT_SHIFT = 10;
   localparam int WEIGHT_WIDTH = WEIGHT_SHIFT + 1;
@@ -69,6 +73,14 @@ package ngb_gabor_pkg;
     logic [BLOCK_SHIFT-1:0]  column;
     logic [BLEND_BLOCKS-1:0] blocks;
   } blend_pass_t;
+
+  // Kernels of one half block, in the order the tree runs them
+  typedef struct packed {
+    logic                                           foreground;
+    logic [BLEND_COUNT_WIDTH-1:0]                   kernels;
+    logic [BLEND_KERNELS-1:0][POOL_INDEX_WIDTH-1:0] files;
+    logic [BLEND_KERNELS-1:0][BLEND_BLOCKS-1:0]     blocks;
+  } group_plan_t;
 
   // Mean and gain of one block
   typedef struct packed {

@@ -30,6 +30,7 @@ module ngb_gabor_tree
     output logic                                                             o_pixel_valid,
     output logic        [  PIXEL_WIDTH-1:0]                                  o_pixel,
     output logic                                                             o_pixel_last,
+    output logic signed [    ACC_WIDTH-1:0]                                  o_acc,
     output logic                                                             o_enable,
     output logic                                                             o_empty
 );
@@ -264,6 +265,7 @@ module ngb_gabor_tree
   assign o_pixel_valid = pixel_valid_r;
   assign o_pixel = pixel_r;
   assign o_pixel_last = pixel_last_r;
+  assign o_acc = acc_r;
   assign o_empty = !(|stage_valid_r) && !pixel_valid_r;
 
 `ifndef SYNTHESIS

@@ -21,11 +21,13 @@ rtl/ngb_freq.sv
 rtl/ngb_kbank.sv
 rtl/ngb_gabor_add_level.sv
 rtl/ngb_gabor_records.sv
+rtl/ngb_gabor_plan.sv
 rtl/ngb_gabor_issue.sv
 rtl/ngb_gabor_prenorm.sv
 rtl/ngb_gabor_column.sv
 rtl/ngb_gabor_window.sv
 rtl/ngb_gabor_tree.sv
+rtl/ngb_gabor_blend.sv
 rtl/ngb_gabor.sv
 rtl/ngb_wdma.sv
 rtl/ngb_engine.sv

@@ -64,7 +64,38 @@ static void kernel_select(int k, int f, int *q, int *t) {
 
 static int ref_taps[40][8][REF_TAPS * REF_TAPS];
 
-void ref_run(int output_shift, int output_offset, int fill_value) {
+/* Correlate the normalized frame around (y, x) with one kernel */
+static int64_t correlate(int y, int x, int q, int t) {
+  int64_t acc = 0;
+  int dr;
+  int dc;
+  for (dr = -REF_RADIUS; dr <= REF_RADIUS; dr++) {
+    int row = (int)clamp64(y + dr, 0, ref_height - 1);
+    for (dc = -REF_RADIUS; dc <= REF_RADIUS; dc++) {
+      int col = (int)clamp64(x + dc, 0, ref_width - 1);
+      acc += (int64_t)ref_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] *
+             ref_normalized[row * ref_width + col];
+    }
+  }
+  return acc;
+}
+
+/* Kernel of a block, or of the own block when outside the frame or background */
+static void block_kernel(int by, int bx, uint32_t own, int *q, int *t) {
+  int bw = ref_width / 16;
+  int bh = ref_height / 16;
+  uint32_t record = own;
+  if (by >= 0 && by < bh && bx >= 0 && bx < bw) {
+    uint32_t candidate = ref_records[by * bw + bx];
+    if ((candidate >> 7) & 1) {
+      record = candidate;
+    }
+  }
+  kernel_select((int)(record & 15), (int)((record >> 4) & 7), q, t);
+}
+
+/* Pass 3 in plain mode, or blended over the four blocks around each pixel */
+void ref_run_mode(int output_shift, int output_offset, int fill_value, int blend) {
   int bw = ref_width / 16;
   int y;
   int x;
@@ -93,29 +124,45 @@ void ref_run(int output_shift, int output_offset, int fill_value) {
   }
   for (y = 0; y < ref_height; y++) {
     for (x = 0; x < ref_width; x++) {
-      uint32_t record = ref_records[(y / 16) * bw + x / 16];
-      int64_t acc = 0;
+      int by = y / 16;
+      int bx = x / 16;
+      uint32_t record = ref_records[by * bw + bx];
       int64_t r;
       if (((record >> 7) & 1) == 0) {
         ref_image[y * ref_width + x] = (uint8_t)fill_value;
         continue;
       }
-      kernel_select((int)(record & 15), (int)((record >> 4) & 7), &q, &t);
-      for (dr = -REF_RADIUS; dr <= REF_RADIUS; dr++) {
-        int row = (int)clamp64(y + dr, 0, ref_height - 1);
-        for (dc = -REF_RADIUS; dc <= REF_RADIUS; dc++) {
-          int col = (int)clamp64(x + dc, 0, ref_width - 1);
-          acc += (int64_t)ref_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] *
-                 ref_normalized[row * ref_width + col];
+      if (!blend) {
+        kernel_select((int)(record & 15), (int)((record >> 4) & 7), &q, &t);
+        r = correlate(y, x, q, t);
+        if (output_shift != 0) {
+          r = shift_floor(r + ((int64_t)1 << (output_shift - 1)), output_shift);
         }
-      }
-      r = acc;
-      if (output_shift != 0) {
-        r = shift_floor(acc + ((int64_t)1 << (output_shift - 1)), output_shift);
+      } else {
+        int u = y % 16;
+        int v = x % 16;
+        int ny = u < 8 ? by - 1 : by + 1;
+        int nx = v < 8 ? bx - 1 : bx + 1;
+        int dy = 2 * u - 15 < 0 ? 15 - 2 * u : 2 * u - 15;
+        int dx = 2 * v - 15 < 0 ? 15 - 2 * v : 2 * v - 15;
+        int rows[4] = {by, by, ny, ny};
+        int cols[4] = {bx, nx, bx, nx};
+        int64_t weights[4] = {(32 - dy) * (32 - dx), (32 - dy) * dx, dy * (32 - dx), dy * dx};
+        int64_t sum = 0;
+        int block;
+        for (block = 0; block < 4; block++) {
+          block_kernel(rows[block], cols[block], record, &q, &t);
+          sum += weights[block] * correlate(y, x, q, t);
+        }
+        r = shift_floor(sum + ((int64_t)1 << (output_shift + 9)), output_shift + 10);
       }
       ref_image[y * ref_width + x] = (uint8_t)clamp64(r + output_offset, 0, 255);
     }
   }
+}
+
+void ref_run(int output_shift, int output_offset, int fill_value) {
+  ref_run_mode(output_shift, output_offset, fill_value, 0);
 }
 
 int ref_output(int y, int x) { return ref_image[y * ref_width + x]; }

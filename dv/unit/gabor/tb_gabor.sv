@@ -27,6 +27,17 @@ module tb_gabor;
     input int output_offset,
     input int fill_value
   );
+  import "DPI-C" function void ref_run_mode(
+    input int output_shift,
+    input int output_offset,
+    input int fill_value,
+    input int blend
+  );
+  import "DPI-C" function int ref_coefficient(
+    input int q,
+    input int t,
+    input int i
+  );
   import "DPI-C" function int ref_output(
     input int y,
     input int x
@@ -39,7 +50,7 @@ module tb_gabor;
   localparam int SEED = 1;
   // Frame buffer from rtl/, or the behavioural tile model when 0
   localparam bit USE_FBUF = 1'b1;
-  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int WATCHDOG_CYCLES = 600_000;
   localparam int ABORT_IDLE_CYCLES = 2;
   localparam int KERNEL_LANES = KSRAM_DATA_WIDTH / 32;
   localparam int TREE_TARGET_PERCENT = 65;
@@ -57,7 +68,9 @@ module tb_gabor;
     MASK_PARTIAL,
     MASK_SPLIT,
     MASK_BANDS,
-    MASK_BINS
+    MASK_BINS,
+    MASK_ALTERNATE,
+    MASK_UNIFORM
   } mask_e;
 
   typedef enum int {
@@ -83,6 +96,7 @@ module tb_gabor;
     bit           check_budget;
     bit           check_overlap;
     bit           check_credit_overlap;
+    bit           blend;
   } job_t;
 
   // Clock and reset
@@ -126,6 +140,17 @@ module tb_gabor;
   logic                                                        next_loaded;
   logic                                                        advance;
   logic signed   [        COEF_COUNT-1:0][     COEF_WIDTH-1:0] coefficients;
+  logic signed   [        COEF_COUNT-1:0][     COEF_WIDTH-1:0] bank_coefficients;
+
+  // Coefficient-file pool of blend mode
+  logic                                                        assign_valid;
+  kernel_tag_t                                                 assign_tag;
+  logic                                                        assign_ready;
+  logic          [  POOL_INDEX_WIDTH-1:0]                      assign_file;
+  logic          [        POOL_FILES-1:0]                      release_files;
+  logic          [        POOL_FILES-1:0]                      file_valid;
+  logic          [  POOL_INDEX_WIDTH-1:0]                      read_file;
+  logic                                                        load_wait;
 
   // Kernel load and window
   logic                                                        load_valid;
@@ -169,6 +194,14 @@ module tb_gabor;
       .i_next_loaded        (next_loaded),
       .o_advance            (advance),
       .i_coefficients       (coefficients),
+      .o_assign_valid       (assign_valid),
+      .o_assign_tag         (assign_tag),
+      .i_assign_ready       (assign_ready),
+      .i_assign_file        (assign_file),
+      .o_release            (release_files),
+      .i_file_valid         (file_valid),
+      .o_read_file          (read_file),
+      .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (credit_return),
@@ -196,8 +229,130 @@ module tb_gabor;
       .o_next_ready         (next_ready),
       .o_next_loaded        (next_loaded),
       .i_advance            (advance),
-      .o_coefficients       (coefficients)
+      .o_coefficients       (bank_coefficients)
   );
+
+  // Behavioural pool of six files. A lookup takes a resident tag at once and
+  // loads a new one into a free file of count zero, picked at random, when the
+  // loader is idle. The coefficients follow the file named one cycle earlier,
+  // and are scrambled in every cycle whose file is not loaded or that follows
+  // no tree pass, so that a misaligned read gives wrong bytes.
+  localparam int POOL_LOAD_CYCLES = 12;
+
+  kernel_tag_t                                  pool_tag          [POOL_FILES];
+  int                                           pool_count        [POOL_FILES];
+  logic        [POOL_FILES-1:0]                 pool_valid;
+  int                                           pool_loading;
+  int                                           pool_load_left;
+  int                                           pool_loads;
+  int                                           pool_errors;
+  int                                           load_wait_cycles;
+  int                                           pool_pick;
+  logic signed [COEF_COUNT-1:0][COEF_WIDTH-1:0] pool_coefficients;
+
+  function automatic bit pool_resident(kernel_tag_t tag, output int file);
+    for (int index = 0; index < POOL_FILES; index++) begin
+      if ((pool_valid[index] || pool_loading == index) && pool_tag[index] == tag) begin
+        file = index;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Answer assignments in the cycle they are asked
+  always_comb begin
+    int file;
+    int free_count;
+    int chosen;
+    assign_ready = 1'b0;
+    assign_file  = '0;
+    free_count   = 0;
+    file         = 0;
+    chosen       = 0;
+    if (assign_valid && job_config.blend) begin
+      if (pool_resident(assign_tag, file)) begin
+        assign_ready = 1'b1;
+        assign_file  = POOL_INDEX_WIDTH'(file);
+      end else if (pool_loading < 0) begin
+        for (int index = 0; index < POOL_FILES; index++) begin
+          if (pool_count[index] == 0) free_count++;
+        end
+        if (free_count != 0) begin
+          chosen = pool_pick % free_count;
+          for (int index = 0; index < POOL_FILES; index++) begin
+            if (pool_count[index] == 0) begin
+              if (chosen == 0) begin
+                assign_ready = 1'b1;
+                assign_file  = POOL_INDEX_WIDTH'(index);
+              end
+              chosen--;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign file_valid = pool_valid;
+
+  always @(posedge clk) begin
+    int file;
+    pool_pick <= int'($urandom_range(1000));
+    if (!rst_n || start) begin
+      pool_valid <= '0;
+      pool_loading   = -1;
+      pool_load_left = 0;
+      for (int index = 0; index < POOL_FILES; index++) pool_count[index] = 0;
+    end else begin
+      // Count releases and assignments
+      for (int index = 0; index < POOL_FILES; index++) begin
+        if (release_files[index]) begin
+          if (pool_count[index] == 0) begin
+            pool_errors++;
+            $display("  pool file %0d released below zero at cycle %0d", index, cycle);
+          end else begin
+            pool_count[index]--;
+          end
+        end
+      end
+      if (assign_valid && assign_ready) begin
+        int found;
+        file = int'(assign_file);
+        if (!pool_resident(assign_tag, found)) begin
+          pool_tag[file] = assign_tag;
+          pool_valid[file] <= 1'b0;
+          pool_loading   = file;
+          pool_load_left = POOL_LOAD_CYCLES;
+          pool_loads++;
+        end
+        pool_count[file]++;
+      end
+
+      // Finish a load
+      if (pool_loading >= 0) begin
+        pool_load_left--;
+        if (pool_load_left <= 0) begin
+          pool_valid[pool_loading] <= 1'b1;
+          pool_loading = -1;
+        end
+      end
+    end
+    if (load_wait && counting) load_wait_cycles++;
+
+    // Give the named file one cycle later, scrambled unless a tree pass reads it
+    for (int index = 0; index < COEF_COUNT; index++) begin
+      if (u_gabor.blend_pass.valid && u_gabor.blend_pass.foreground && pool_valid[read_file]) begin
+        pool_coefficients[index] <=
+            COEF_WIDTH'(ref_coefficient(int'(pool_tag[read_file].kernel),
+                                        int'(pool_tag[read_file].transform), index));
+      end else begin
+        pool_coefficients[index] <= COEF_WIDTH'($urandom);
+      end
+    end
+  end
+
+  assign coefficients = job_config.blend ? pool_coefficients : bank_coefficients;
 
   // Frame, records and kernels of the current job
   logic [PIXEL_WIDTH-1:0] frame[MAX_FRAME_HEIGHT][MAX_FRAME_WIDTH];
@@ -627,6 +782,14 @@ module tb_gabor;
         record.mean = 8'($urandom_range(60, 200));
         record.gain = ($urandom_range(3) == 0) ? 8'($urandom_range(255)) :
             8'($urandom_range(8, 48));
+        if (job.mask == MASK_ALTERNATE) begin
+          record.orientation = (bc % 2 == 0) ? 4'd3 : 4'd9;
+          record.frequency   = (bc % 2 == 0) ? 3'd2 : 3'd5;
+        end
+        if (job.mask == MASK_UNIFORM) begin
+          record.orientation = 4'd11;
+          record.frequency   = 3'd6;
+        end
         if (job.mask == MASK_BINS) begin
           combination        = (job.bins_offset + block) % 128;
           record.orientation = 4'(combination % 16);
@@ -654,6 +817,99 @@ module tb_gabor;
     scrambled_cycles    = 0;
   endtask
 
+  // Count the distinct kernels of the half block of output column x in strip s
+  function automatic int blend_kernels(job_t job, int strip, int x);
+    int bw;
+    int bh;
+    int by;
+    int bx;
+    int ny;
+    int nx;
+    int tags[4];
+    int rows[4];
+    int cols[4];
+    int count;
+    block_record_t own;
+    bw   = job.width / 16;
+    bh   = job.height / 16;
+    by   = (2 * strip) / 16;
+    bx   = x / 16;
+    ny   = ((2 * strip) % 16 < 8) ? by - 1 : by + 1;
+    nx   = (x % 16 < 8) ? bx - 1 : bx + 1;
+    own  = block_record_t'(records[by*bw+bx]);
+    rows = '{by, by, ny, ny};
+    cols = '{bx, nx, bx, nx};
+    if (!own.foreground) return 1;
+    count = 0;
+    for (int block = 0; block < 4; block++) begin
+      block_record_t record;
+      block_record_t neighbour;
+      record = own;
+      if (rows[block] >= 0 && rows[block] < bh && cols[block] >= 0 && cols[block] < bw) begin
+        neighbour = block_record_t'(records[rows[block]*bw+cols[block]]);
+        if (neighbour.foreground) record = neighbour;
+      end
+      tags[block] = kernel_tag(record);
+      count++;
+      for (int other = 0; other < block; other++) begin
+        if (tags[other] == tags[block]) begin
+          count--;
+          break;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Canonical kernel and transform of a record as one number
+  function automatic int kernel_tag(block_record_t record);
+    int o;
+    int t;
+    int bin;
+    bin = int'(record.orientation);
+    if (bin <= 4) begin
+      o = bin;
+      t = 0;
+    end else if (bin <= 8) begin
+      o = 8 - bin;
+      t = 1;
+    end else if (bin <= 12) begin
+      o = bin - 8;
+      t = 2;
+    end else begin
+      o = 16 - bin;
+      t = 3;
+    end
+    return 8 * (8 * o + int'(record.frequency)) + t;
+  endfunction
+
+  // Check the strips take 28 + sum of 2K cycles, plus the cycles spent waiting for loads
+  task automatic check_blend_timing(job_t job, int pass_cycles, inout bit ok);
+    int formula;
+    int strips_formula;
+    int measured;
+    formula = 0;
+    strips_formula = 0;
+    for (int strip = 0; strip < job.height / 2; strip++) begin
+      int strip_cycles;
+      strip_cycles = 28;
+      for (int x = 0; x < job.width; x++) strip_cycles += 2 * blend_kernels(job, strip, x);
+      formula += strip_cycles;
+      if (strip >= 1) strips_formula += strip_cycles;
+    end
+    measured = strip_end_cycle.size() > 1 ?
+        strip_end_cycle[strip_end_cycle.size()-1] - strip_end_cycle[0] : 0;
+    $display(
+        "  %s: blend mode, %0d pass-3 cycles, formula 28 + sum 2K = %0d, %0d load waits, %0d loads",
+        job.name, pass_cycles, formula, load_wait_cycles, pool_loads);
+    if (job.check_timing && (measured < strips_formula ||
+                             measured > strips_formula + load_wait_cycles)) begin
+      $display("  %s: strips 1 to %0d took %0d cycles, formula %0d with %0d load waits", job.name,
+               job.height / 2 - 1, measured, strips_formula, load_wait_cycles);
+      ok = 1'b0;
+    end
+  endtask
+
   // Run one job and compare every byte
   task automatic run_job(job_t job);
     int mismatches;
@@ -666,8 +922,9 @@ module tb_gabor;
     int expected_words;
     bit ok;
     build_job(job);
-    ref_run(job.output_shift, job.output_offset, job.fill_value);
+    ref_run_mode(job.output_shift, job.output_offset, job.fill_value, int'(job.blend));
     job_config               = '0;
+    job_config.blend         = job.blend;
     job_config.width         = SIZE_WIDTH'(job.width);
     job_config.height        = SIZE_WIDTH'(job.height);
     job_config.output_shift  = 5'(job.output_shift);
@@ -683,6 +940,9 @@ module tb_gabor;
     norm_cycles = 0;
     gate_edges = '{default: 0};
     gate_enables = '{default: 0};
+    load_wait_cycles = 0;
+    pool_loads = 0;
+    pool_errors = 0;
     clear_order_checks(job);
     @(posedge clk);
     start <= 1'b1;
@@ -782,11 +1042,23 @@ module tb_gabor;
       ok = 1'b0;
     end
 
+    // Check the pool counts return to zero
+    if (job.blend) begin
+      int held;
+      held = 0;
+      for (int index = 0; index < POOL_FILES; index++) held += pool_count[index];
+      if (held != 0 || pool_errors != 0) begin
+        $display("  %s: %0d file counts left, %0d release errors", job.name, held, pool_errors);
+        ok = 1'b0;
+      end
+      check_blend_timing(job, pass_cycles, ok);
+    end
+
     // Check 2W + 28 cycles per strip
     strips = job.height / 2;
     strip_cycles = 2 * job.width + 28;
     timing_errors = 0;
-    if (job.check_timing) begin
+    if (job.check_timing && !job.blend) begin
       for (int strip = 1; strip < strip_end_cycle.size(); strip++) begin
         if (strip_end_cycle[strip] - strip_end_cycle[strip-1] != strip_cycles) begin
           timing_errors++;
@@ -847,6 +1119,7 @@ module tb_gabor;
     build_job(job);
     ref_run(job.output_shift, job.output_offset, job.fill_value);
     job_config        = '0;
+    job_config.blend  = job.blend;
     job_config.width  = SIZE_WIDTH'(job.width);
     job_config.height = SIZE_WIDTH'(job.height);
     credit_mode       = job.credits;
@@ -921,6 +1194,7 @@ module tb_gabor;
     job.check_budget         = 1'b0;
     job.check_overlap        = 1'b0;
     job.check_credit_overlap = 1'b0;
+    job.blend                = 1'b0;
     return job;
   endfunction
 
@@ -1057,6 +1331,56 @@ module tb_gabor;
     job.check_overlap = 1'b1;
     run_job(job);
 
+    // Blend mode
+    $display("blend mode");
+    job = make_fast_job("blend_uniform_64x64", 64, 64, MASK_UNIFORM);
+    job.blend = 1'b1;
+    run_job(job);
+    job = make_fast_job("blend_corners_64x64", 64, 64, MASK_ALL);
+    job.blend = 1'b1;
+    run_job(job);
+    job = make_fast_job("blend_alternate_96x64", 96, 64, MASK_ALTERNATE);
+    job.blend = 1'b1;
+    run_job(job);
+    job = make_job("blend_bins_128x128", 128, 128, MASK_BINS);
+    job.blend = 1'b1;
+    run_job(job);
+    job = make_job("blend_checker_96x80", 96, 80, MASK_CHECKER);
+    job.blend = 1'b1;
+    run_job(job);
+    job = make_job("blend_staircase_128x96", 128, 96, MASK_STAIRCASE);
+    job.blend = 1'b1;
+    run_job(job);
+    job = make_job("blend_random_mask_160x64", 160, 64, MASK_RANDOM);
+    job.blend = 1'b1;
+    run_job(job);
+    job = make_job("blend_starved_64x96", 64, 96, MASK_CHECKER);
+    job.blend = 1'b1;
+    job.credits = CREDITS_STARVED;
+    job.grant_percent = 30;
+    run_job(job);
+
+    // Blend, plain and blend again on the same records
+    void'($urandom(SEED + 9));
+    job = make_job("mixed_blend_first_80x80", 80, 80, MASK_RANDOM);
+    job.blend = 1'b1;
+    run_job(job);
+    void'($urandom(SEED + 9));
+    job = make_job("mixed_plain_80x80", 80, 80, MASK_RANDOM);
+    run_job(job);
+    void'($urandom(SEED + 9));
+    job = make_job("mixed_blend_again_80x80", 80, 80, MASK_RANDOM);
+    job.blend = 1'b1;
+    run_job(job);
+
+    // Abort a blended job, then blend again
+    job = make_job("blend_abort_64x64", 64, 64, MASK_ALL);
+    job.blend = 1'b1;
+    run_abort(job, 1500);
+    job = make_job("blend_after_abort_64x64", 64, 64, MASK_RANDOM);
+    job.blend = 1'b1;
+    run_job(job);
+
     // Shipped kernels on ridges, full size, enable ratios
     $display("loading %s", KERNEL_FILE);
     file_kernels();
@@ -1069,6 +1393,9 @@ module tb_gabor;
     run_job(job);
     job = make_ridge_job("split_256x400", MASK_SPLIT);
     job.check_ratio = 1'b1;
+    run_job(job);
+    job = make_ridge_job("blend_budget_256x400", MASK_ALL);
+    job.blend = 1'b1;
     run_job(job);
 
     tally.finish();
