@@ -245,6 +245,65 @@ builds pairs 0 to ``PAIRS - 1`` and the centre only, with the same 5 stages,
 so that a layout trial can build a smaller tree from the same RTL. Such a
 tree does not compute the filter of the specification.
 
+Blend mode in pass 3
+--------------------
+
+With ``MODE.BLEND`` set, the strips run the same window and tree as in plain
+mode, but each column step holds the window for two cycles per distinct kernel
+of its half block and runs the tree once per kernel and row. Three parts of
+``ngb_gabor`` carry the mode, and with the bit clear none of them takes part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job in blend mode
+   * - ``ngb_gabor_records``
+     - fetches for each strip the records of its own block row and of the
+       neighbouring block row on the strip's side, and looks up the own,
+       horizontal, vertical and diagonal blocks of a half block
+   * - ``ngb_gabor_plan``
+     - walks the half blocks in issue order, merges equal kernels into one to
+       four kernels with the blocks that share each, claims one pool file per
+       kernel from ``ngb_kbank`` and queues the plan, at most two half blocks
+       ahead of the issue point
+   * - ``ngb_gabor_issue``
+     - takes a half block's plan at its first column step once every file of
+       the plan is loaded, issues ``2K`` passes per step, names the file of
+       each pass one cycle before the multipliers read it, and releases the
+       files once the half block's last pass has left the multipliers
+   * - ``ngb_gabor_blend``
+     - computes the merged weight of each pass from ``u``, ``v`` and the
+       blocks that share the kernel, multiplies it with the tree's ``acc``,
+       sums the kernels of each row in one of two accumulators, and rounds,
+       offsets and saturates the sum
+
+The passes of a step run kernel by kernel, row ``r`` then row ``r + 1``, so the
+two bytes of a step leave the weight stage in consecutive cycles in row order.
+A background step and a lead-in step keep their two cycles, and a strip takes
+``28 + sum of 2K(c)`` cycles over its columns plus any wait for a load. Every
+output of a blended job goes through the weight stage, foreground or not, so
+a fill byte has the same latency as a blended byte and never overtakes one.
+The weight stage adds three cycles after the tree's accumulator, the product,
+the sum and the output byte, for eight cycles from the last pass of a step to
+its byte.
+
+Half blocks. Output rows ``r`` and ``r + 1`` of a strip lie in one half of a
+block row, and the eight columns of one half of a block share their four
+blocks, so a plan covers eight column steps. A neighbour outside the frame or
+in the background takes the own block's kernel, and a background half block
+has a plan of one pass per row that gives the fill value.
+
+Files. A plan claims each distinct kernel once, and the bank counts the claims
+of each file. Any three consecutive half blocks span at most three block
+columns of two block rows, so they use at most six kernels and the six files
+always hold them. Files can be claimed by up to four half blocks at once (one
+still in the tree, the one issuing and two planned), and then the planner waits
+until the oldest releases its files, which it does within ten cycles of its
+last issue. The planner also waits while the bank's loader is busy, and the
+issue point waits while a file of the next half block is not loaded. ``o_load_wait`` is high in every cycle that a foreground half block
+waits at its first step for its plan or its loads.
+
 Budgets
 -------
 
@@ -263,7 +322,7 @@ Budgets
      - about 500
    * - pass 3
      - about 18 cycles per normalized tile of block row 0, then 2W + 28 per
-       strip
+       strip, or 28 + sum of 2K(c) per strip in blend mode
    * - drain
      - map writes and the last responses, about 500
 
