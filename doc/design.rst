@@ -133,12 +133,53 @@ Ports between units
 
 Frame buffer. A word written for row ``y`` and word ``w`` goes to bank ``y mod
 16``, address ``(y / 16) * 32 + w``. A tile request names a signed first row
-and a word, and the 16 lanes come back exactly one cycle later, lane ``i``
-holding row ``clamp(first + i, 0, H - 1)``. A gather request carries 4 clamped
-samples and a tag. Samples on distinct banks are read in one cycle, samples
-that share a bank are serialized, and two samples on one word count as one
-read. Responses return in request order, two cycles after acceptance when
-there is no conflict.
+and a word, and the 16 lanes come back ``TILE_LATENCY`` cycles later, which is
+2, lane ``i`` holding row ``clamp(first + i, 0, H - 1)``. You may send a tile
+request in every cycle, each with its own first row, anywhere from -15 to
+``H + 7``. The tile port works in three steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+     - Loaded at the end of the cycle
+   * - T
+     - Each bank reads the one row it holds between ``clamp(first)`` and
+       ``clamp(first + 15)``. The port computes the rotation ``first mod 16``
+       and two lane masks, the lanes above row 0 and the lanes below row
+       ``H - 1``.
+     - rotation and masks
+   * - T + 1
+     - The macros present the 16 bank words.
+     - the 16 bank words, rotation and masks
+   * - T + 2
+     - A rotator of four 2:1 levels, one per rotation bit, gives lane ``i``
+       the word of bank ``(first + i) mod 16``. Then each lane in the top mask
+       takes the bank 0 word and each lane in the bottom mask the bank 15
+       word. ``o_tile_valid`` is high and ``o_tile_data`` holds the tile.
+     - nothing in the frame buffer
+
+The bank words are registered in the cycle the macros present them, so an
+access of any port in cycle T + 1, a write included, does not change the
+tile. ``o_tile_data`` comes from these registers through the rotator and the
+edge choice without a register behind them, so register the tile in the
+client with little logic in front. It holds its value until the next tile
+response. Grad, the pre-pass and the strips take their timing from
+``TILE_LATENCY``.
+
+The edge words are right because the banks read clamped rows. A lane above
+the frame means a negative first row, so the rows read start at row 0 and
+bank 0 reads row 0. A lane below the frame means the rows read end at row
+``H - 1``, which bank 15 holds because ``H`` is a multiple of 16. This is also
+true when every lane lies below the frame, and then only bank 15 reads.
+
+A gather request carries 4 clamped samples and a tag. Samples on distinct
+banks are read in one cycle, samples that share a bank are serialized, and two
+samples on one word count as one read. Next to each bank a byte select picks
+each sample's pixel out of the bank's word by the sample's column mod 8, so
+only 8-bit pixels travel from the banks to the samples. Responses return in
+request order, two cycles after acceptance when there is no conflict.
 
 Block map. A client holds its request until the grant, which is combinational
 from valid, phase and priority. Read data comes one cycle after the grant.
@@ -177,11 +218,12 @@ per cycle. It skips a tile that no foreground output reads. For a reached tile
 it reads all 16 rows in one tile read and keeps them in a tile buffer, because
 the strips read the banks before the rows are used. It then normalizes one row
 of 8 pixels per cycle with the 8 multipliers and writes the word back. A tile
-costs one read and 16 writes, about 18 cycles. In every cycle that reads a
-tile, for a strip or for the pre-pass, the pre-pass pipeline holds and writes
-nothing. A pre-pass read that meets a strip read waits one cycle, and the next
-cycle is free because a strip never reads in two cycles in a row. The pre-pass
-fetches foreground bit, mean and gain one block row ahead of its walk.
+costs one read, the tile latency and 16 writes, about 19 cycles. In every
+cycle that reads a tile, for a strip or for the pre-pass, the pre-pass
+pipeline holds and writes nothing. A pre-pass read that meets a strip read
+waits one cycle, and the next cycle is free because a strip never reads in two
+cycles in a row. The pre-pass fetches foreground bit, mean and gain one block
+row ahead of its walk.
 
 Order. Strip ``s`` filters output rows ``2s`` and ``2s + 1`` and reads rows
 ``2s - 7`` to ``2s + 8``, clamped to the frame. It reads its first tile only
@@ -321,7 +363,7 @@ Budgets
    * - fill-in
      - about 500
    * - pass 3
-     - about 18 cycles per normalized tile of block row 0, then 2W + 28 per
+     - about 19 cycles per normalized tile of block row 0, then 2W + 28 per
        strip, or 28 + sum of 2K(c) per strip in blend mode
    * - drain
      - map writes and the last responses, about 500
