@@ -293,9 +293,18 @@ module ngb_gabor_records
   ))
   else $error("ngb_gabor_records: block-map request changed before grant");
 
-  // Check read data only for a granted read
+  // Check read data only for a granted read. A read granted in the cycle of a
+  // start or an abort returns in the cycle after it, and the next fetch writes
+  // over its record.
+  logic stopped_r;
+
+  always_ff @(posedge i_clk) begin
+    stopped_r <= i_start || i_abort;
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_bmap_read_valid |-> (fetch_state_r != FETCH_IDLE) || i_start || i_abort)
+                   i_bmap_read_valid |->
+                   (fetch_state_r != FETCH_IDLE) || i_start || i_abort || stopped_r)
   else $error("ngb_gabor_records: block-map data without a request");
 `endif
 

@@ -239,16 +239,21 @@ module tb_gabor;
   // no tree pass, so that a misaligned read gives wrong bytes.
   localparam int POOL_LOAD_CYCLES = 12;
 
-  kernel_tag_t                                  pool_tag          [POOL_FILES];
-  int                                           pool_count        [POOL_FILES];
-  logic        [POOL_FILES-1:0]                 pool_valid;
-  int                                           pool_loading;
-  int                                           pool_load_left;
-  int                                           pool_loads;
-  int                                           pool_errors;
-  int                                           load_wait_cycles;
-  int                                           pool_pick;
-  logic signed [COEF_COUNT-1:0][COEF_WIDTH-1:0] pool_coefficients;
+  // Draw the pool's numbers from a stream of their own, so that the other jobs see the
+  // same random data with or without the pool
+  ngb_unit_random                                  pool_random = new(SEED, 3);
+  int unsigned                                     pool_scramble;
+
+  kernel_tag_t                                     pool_tag                   [POOL_FILES];
+  int                                              pool_count                 [POOL_FILES];
+  logic           [POOL_FILES-1:0]                 pool_valid;
+  int                                              pool_loading;
+  int                                              pool_load_left;
+  int                                              pool_loads;
+  int                                              pool_errors;
+  int                                              load_wait_cycles;
+  int                                              pool_pick;
+  logic signed    [COEF_COUNT-1:0][COEF_WIDTH-1:0] pool_coefficients;
 
   function automatic bit pool_resident(kernel_tag_t tag, output int file);
     for (int index = 0; index < POOL_FILES; index++) begin
@@ -298,7 +303,8 @@ module tb_gabor;
 
   always @(posedge clk) begin
     int file;
-    pool_pick <= int'($urandom_range(1000));
+    pool_pick <= int'(pool_random.range(1000, 0));
+    pool_scramble = pool_random.range(32'h7FFF_FFFF, 0);
     if (!rst_n || start) begin
       pool_valid <= '0;
       pool_loading   = -1;
@@ -347,7 +353,7 @@ module tb_gabor;
             COEF_WIDTH'(ref_coefficient(int'(pool_tag[read_file].kernel),
                                         int'(pool_tag[read_file].transform), index));
       end else begin
-        pool_coefficients[index] <= COEF_WIDTH'($urandom);
+        pool_coefficients[index] <= COEF_WIDTH'(pool_scramble ^ (32'(index) * 32'h9E37_79B9));
       end
     end
   end
