@@ -169,9 +169,14 @@ module ngb_engine
   logic                                                         norm_enable;
 
   // Coefficient-file pool, blend mode
-  logic                                                         assign_ready;
-  logic           [  POOL_INDEX_WIDTH-1:0]                      assign_file;
-  logic           [        POOL_FILES-1:0]                      file_valid;
+  logic                                                         pool_assign_valid;
+  kernel_tag_t                                                  pool_assign_tag;
+  logic                                                         pool_assign_ready;
+  logic           [  POOL_INDEX_WIDTH-1:0]                      pool_assign_file;
+  logic           [        POOL_FILES-1:0]                      pool_release;
+  logic           [        POOL_FILES-1:0]                      pool_file_valid;
+  logic           [  POOL_INDEX_WIDTH-1:0]                      pool_read_file;
+  logic                                                         load_wait;
 
   // Synchronize power request
   ngb_sync #(
@@ -234,7 +239,7 @@ module ngb_engine
       .i_unit_enables       (unit_enables),
       .i_tree_enable        (tree_enable),
       .i_norm_enable        (norm_enable),
-      .i_load_wait          (1'b0),
+      .i_load_wait          (load_wait),
       .o_window_valid       (window_valid),
       .o_window_write       (window_write),
       .o_window_address     (window_address),
@@ -458,19 +463,15 @@ module ngb_engine
       .o_next_ready         (next_ready),
       .o_next_loaded        (next_loaded),
       .i_advance            (advance),
-      .i_assign_valid       (1'b0),
-      .i_assign_tag         ('0),
-      .o_assign_ready       (assign_ready),
-      .o_assign_file        (assign_file),
-      .i_release            ('0),
-      .o_file_valid         (file_valid),
-      .i_read_file          ('0),
+      .i_assign_valid       (pool_assign_valid),
+      .i_assign_tag         (pool_assign_tag),
+      .o_assign_ready       (pool_assign_ready),
+      .o_assign_file        (pool_assign_file),
+      .i_release            (pool_release),
+      .o_file_valid         (pool_file_valid),
+      .i_read_file          (pool_read_file),
       .o_coefficients       (coefficients)
   );
-
-  // Pool outputs without a reader yet
-  logic unused_pool;
-  assign unused_pool = ^{assign_ready, assign_file, file_valid};
 
   ngb_gabor u_gabor (
       .i_clk                (unit_clocks[UNIT_GABOR]),
@@ -499,6 +500,14 @@ module ngb_engine
       .i_next_loaded        (next_loaded),
       .o_advance            (advance),
       .i_coefficients       (coefficients),
+      .o_assign_valid       (pool_assign_valid),
+      .o_assign_tag         (pool_assign_tag),
+      .i_assign_ready       (pool_assign_ready),
+      .i_assign_file        (pool_assign_file),
+      .o_release            (pool_release),
+      .i_file_valid         (pool_file_valid),
+      .o_read_file          (pool_read_file),
+      .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (credit_return),
