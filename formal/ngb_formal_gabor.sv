@@ -87,7 +87,7 @@ module ngb_formal_gabor
   // Gabor filter
   logic                                   tile_valid;
   tile_request_t                          tile_request;
-  logic                                   tile_response_r;
+  logic          [      TILE_LATENCY-1:0] tile_response_r;
   logic                                   write_valid;
   logic          [         ROW_WIDTH-1:0] write_row;
   logic          [    COL_WORD_WIDTH-1:0] write_col_word;
@@ -99,6 +99,11 @@ module ngb_formal_gabor
   logic          [       PIXEL_WIDTH-1:0] pixel;
   logic                                   tree_enable;
   logic                                   norm_enable;
+  logic                                   assign_valid;
+  kernel_tag_t                            assign_tag;
+  logic          [        POOL_FILES-1:0] release_files;
+  logic          [  POOL_INDEX_WIDTH-1:0] read_file;
+  logic                                   load_wait;
 
   ngb_gabor #(
       .TREE_PAIRS(TREE_PAIRS)
@@ -111,7 +116,7 @@ module ngb_formal_gabor
       .o_busy               (o_busy),
       .o_tile_valid         (tile_valid),
       .o_tile_request       (tile_request),
-      .i_tile_valid         (tile_response_r),
+      .i_tile_valid         (tile_response_r[TILE_LATENCY-1]),
       .i_tile_data          (i_tile_data),
       .o_fbuf_write_valid   (write_valid),
       .o_fbuf_write_row     (write_row),
@@ -129,6 +134,14 @@ module ngb_formal_gabor
       .i_next_loaded        (i_next_loaded),
       .o_advance            (o_advance),
       .i_coefficients       (i_coefficients),
+      .o_assign_valid       (assign_valid),
+      .o_assign_tag         (assign_tag),
+      .i_assign_ready       (1'b0),
+      .i_assign_file        ('0),
+      .o_release            (release_files),
+      .i_file_valid         ('0),
+      .o_read_file          (read_file),
+      .o_load_wait          (load_wait),
       .o_pixel_valid        (o_pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (i_credit_return),
@@ -142,14 +155,15 @@ module ngb_formal_gabor
   logic unused_signals;
   assign unused_signals = ^{tile_request.col_word, write_col_word, write_data, bmap_request.write,
                             bmap_request.write_data, bmap_request.write_mask, next_kernel,
-                            next_transform, pixel, tree_enable, norm_enable};
+                            next_transform, pixel, tree_enable, norm_enable, assign_valid,
+                            assign_tag, release_files, read_file, load_wait};
 
-  // Answer a tile request one cycle later, as the frame buffer does
+  // Answer a tile request TILE_LATENCY cycles later, as the frame buffer does
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tile_response_r <= 1'b0;
+      tile_response_r <= '0;
     end else begin
-      tile_response_r <= tile_valid;
+      tile_response_r <= TILE_LATENCY'({tile_response_r, tile_valid});
     end
   end
 
@@ -231,7 +245,7 @@ module ngb_formal_gabor
   assign walk_block = block_row_t'(u_gabor.u_prenorm.walk_row_r);
   assign product_valid = u_gabor.u_prenorm.product_valid_r;
   assign difference_valid = u_gabor.u_prenorm.difference_valid_r;
-  assign tile_busy = u_gabor.u_prenorm.request_r || u_gabor.u_prenorm.response_r ||
+  assign tile_busy = u_gabor.u_prenorm.request_r || (u_gabor.u_prenorm.response_r != '0) ||
       u_gabor.u_prenorm.data_active_r;
   assign walking = u_gabor.u_prenorm.walking_r;
   assign prenorm_busy = u_gabor.u_prenorm.busy_r;
