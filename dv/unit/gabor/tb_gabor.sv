@@ -141,6 +141,10 @@ module tb_gabor;
   logic                                                        advance;
   logic signed   [        COEF_COUNT-1:0][     COEF_WIDTH-1:0] coefficients;
   logic signed   [        COEF_COUNT-1:0][     COEF_WIDTH-1:0] bank_coefficients;
+  // The bank runs plain mode only here, so its pool answers are not read
+  logic                                                        bank_assign_ready;
+  logic          [  POOL_INDEX_WIDTH-1:0]                      bank_assign_file;
+  logic          [        POOL_FILES-1:0]                      bank_file_valid;
 
   // Coefficient-file pool of blend mode
   logic                                                        assign_valid;
@@ -209,10 +213,13 @@ module tb_gabor;
       .o_norm_enable        (norm_enable)
   );
 
+  // Run the real bank in plain mode, the behavioural pool below serves blend mode
   ngb_kbank u_kbank (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_start              (start),
+      .i_abort              (abort),
+      .i_blend              (1'b0),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -229,6 +236,13 @@ module tb_gabor;
       .o_next_ready         (next_ready),
       .o_next_loaded        (next_loaded),
       .i_advance            (advance),
+      .i_assign_valid       (1'b0),
+      .i_assign_tag         ('0),
+      .o_assign_ready       (bank_assign_ready),
+      .o_assign_file        (bank_assign_file),
+      .i_release            ('0),
+      .o_file_valid         (bank_file_valid),
+      .i_read_file          ('0),
       .o_coefficients       (bank_coefficients)
   );
 
