@@ -360,8 +360,11 @@ always hold them. Files can be claimed by up to four half blocks at once (one
 still in the tree, the one issuing and two planned), and then the planner waits
 until the oldest releases its files, which it does within ten cycles of its
 last issue. The planner also waits while the bank's loader is busy, and the
-issue point waits while a file of the next half block is not loaded. ``o_load_wait`` is high in every cycle that a foreground half block
-waits at its first step for its plan or its loads.
+issue point waits while a file of the next half block is not loaded.
+``o_load_wait`` is high in every cycle that a foreground half block waits at
+its first step for its plan or its loads and for nothing else, so a cycle
+that also waits for records, normalized rows or write credits is not counted
+in ``LOAD_WAITS``.
 
 Budgets
 -------

@@ -440,7 +440,7 @@ module ngb_engine
       .i_bmap_read_data (bmap_read_data)
   );
 
-  // Tie off the filter side of the pool
+  // Keep the kernels and lend coefficient files to the filter
   ngb_kbank u_kbank (
       .i_clk                (unit_clocks[UNIT_KBANK]),
       .i_rst_n              (i_rst_n),

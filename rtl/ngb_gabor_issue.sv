@@ -224,9 +224,10 @@ module ngb_gabor_issue
       (!need_kernel || (kernel_pending_r && i_next_loaded)) && group_ok;
   assign o_group_take = go && group_first;
 
-  // Count cycles a foreground half block waits for its plan or its loads
-  assign o_load_wait = (state_r == ISSUE_RUN) && !holding && group_first && output_foreground &&
-      !(i_group_valid && group_files_ready);
+  // Count cycles a foreground half block waits for its plan or its loads alone.
+  // A cycle that also waits for records, normalized rows or credits is not a load wait.
+  assign o_load_wait = (state_r == ISSUE_RUN) && !holding && i_strip_ready && credits_ok &&
+      group_first && output_foreground && !(i_group_valid && group_files_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -547,6 +548,12 @@ module ngb_gabor_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    o_blend_pass.valid && o_blend_pass.foreground |-> i_file_valid[o_read_file])
   else $error("ngb_gabor_issue: tree pass reads file %0d before its load", o_read_file);
+
+  // Check a load wait holds the step that would issue otherwise
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   o_load_wait |-> !go && (state_r == ISSUE_RUN) && !holding && !group_ok)
+  else
+    $error("ngb_gabor_issue: load wait counted while the step issues or waits for another cause");
 
   // Check nothing blended and nothing taken in plain mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
