@@ -49,10 +49,7 @@ for transform in range(4, 8):
 
 # Covergroups whose points only tests listed in dv/tb/known_issues.txt can hit, with the reason.
 # An uncovered point of these is reported as pending and does not fail the check.
-PENDING = {
-    "cover_blend": "only the blend tests hit it, and they fail until the RTL has blend mode",
-    "cover_blend_edge": "only the blend tests hit it, and they fail until the RTL has blend mode",
-}
+PENDING = {}
 
 HEADER = "# SystemC::Coverage-3"
 
