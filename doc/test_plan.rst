@@ -86,10 +86,6 @@ The reader prints one line per point and ends with ``N passed, N failed``.
    * - ``HIT WAIVED NAME``
      - a waived point was hit, which fails the check because the waiver is
        wrong
-   * - ``pending NAME: REASON``
-     - the point belongs to a covergroup that only tests listed as known
-       issues can hit, so it does not fail the check. The ``cover_blend``
-       and ``cover_blend_edge`` groups are pending while the blend tests fail
    * - ``cover: FAIL, ...``
      - a file is missing or has a line the reader cannot parse, a
        covergroup of the plan has no data, or there is no covergroup data at

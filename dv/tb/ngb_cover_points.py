@@ -9,9 +9,8 @@ bin are summed over the files. The script prints one line per cover point and
 ends with "N passed, N failed". It exits with status 1 when a point is
 uncovered, a covergroup of the plan has no data, a waived point was hit, no
 covergroup data was found at all, or a file is missing or has a line it
-cannot parse. A point of a covergroup in PENDING that no run hit is reported
-as pending, with the reason, and does not fail the check. With --runs, each
-point also names the runs that hit it (the folder of each file).
+cannot parse. With --runs, each point also names the runs that hit it (the
+folder of each file).
 """
 
 import argparse
@@ -46,13 +45,6 @@ for transform in range(4, 8):
     for action in ("skipped", "loaded"):
         WAIVED["cover_kernel.x_transform_action.transform[%d]_x_%s" % (transform, action)] = \
             "the bin table of the specification uses transforms 0 to 3 only"
-
-# Covergroups whose points only tests listed in dv/tb/known_issues.txt can hit, with the reason.
-# An uncovered point of these is reported as pending and does not fail the check.
-PENDING = {
-    "cover_blend": "only the blend tests hit it, and they fail until the RTL has blend mode",
-    "cover_blend_edge": "only the blend tests hit it, and they fail until the RTL has blend mode",
-}
 
 HEADER = "# SystemC::Coverage-3"
 
@@ -144,7 +136,6 @@ def main(argv=None):
 
     covered = 0
     uncovered = []
-    pending = []
     waived_hit = []
     for name in sorted(counts):
         count = counts[name]
@@ -160,9 +151,6 @@ def main(argv=None):
         elif count > 0:
             covered += 1
             print("covered    %s %d%s" % (name, count, where))
-        elif name.split(".", 1)[0] in PENDING:
-            pending.append(name)
-            print("pending    %s: %s" % (name, PENDING[name.split(".", 1)[0]]))
         else:
             uncovered.append(name)
             print("UNCOVERED  %s" % name)
@@ -173,8 +161,8 @@ def main(argv=None):
     for problem in problems:
         print("cover: FAIL, %s" % problem)
     waived = sum(1 for name in counts if name in WAIVED and counts[name] == 0)
-    print("cover: %d covered, %d uncovered, %d waived, %d waived but hit, %d pending" %
-          (covered, len(uncovered), waived, len(waived_hit), len(pending)))
+    print("cover: %d covered, %d uncovered, %d waived, %d waived but hit" %
+          (covered, len(uncovered), waived, len(waived_hit)))
     if uncovered:
         print("cover: uncovered: %s" % " ".join(uncovered))
     failed = len(uncovered) + len(waived_hit) + len(problems)
