@@ -9,16 +9,9 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-One target is missed: not every unit has a finished layout at 64 MHz, see
-Layouts not finished and Frame buffer fails global route below.
-
-The 20 blend-mode tests of the test plan (``blend_*`` and ``stream_blend_*``)
-fail because the RTL does not have blend mode yet. ``MODE`` reads 0, and the
-first mismatch is the first output pixel whose four blend terms use more than
-one kernel, at column 8 of row 0 on most frames. They are listed in
-``dv/tb/known_issues.txt`` and do not fail ``make test``, but
-``make targets`` fails, because its blend accuracy figures are measured on
-the dumps of the blend twins.
+No test fails. One target is missed: not every unit has a finished layout
+at 64 MHz, see Layouts not finished and Frame buffer fails global route
+below.
 
 Weaknesses
 ----------
@@ -29,13 +22,6 @@ Weaknesses
 
    * - Item
      - What happens
-   * - Blend mode not run by the filter
-     - ``MODE.BLEND`` is stored, shadowed and reaches the kernel bank, whose
-       coefficient-file pool is in place and tested by ``make unit-kbank`` and
-       ``make formal``. The Gabor filter does not drive the pool yet and still
-       uses the plain kernel port, which the bank closes in blend mode. A job
-       started with BLEND set therefore waits in pass 3 for a kernel that is
-       never loaded. Leave BLEND clear. ``LOAD_WAITS`` reads 0.
    * - Orientation near cores and in dry patches
      - Over all synthetic prints 97.2% of contact blocks are within one bin of
        the analytic orientation, meeting the target. Two prints miss it on

@@ -35,6 +35,13 @@ They only count when the build has ``--coverage-user``.
        cycle a Q-channel request is decided, the samples of each gather
        request, and each kernel request of the filter with the time the
        kernel bank takes to make it ready
+   * - Pool monitor
+     - ``dv/tb/ngb_tb_cover_pool.sv``, bound into ``ngb_engine``
+     - the pool ports of ``ngb_kbank`` in blend mode: each assignment with
+       its file and whether the file already held the tag, the number of
+       files with a nonzero count of column steps, which the monitor keeps
+       from the assignments and releases, and the files still loading when
+       an ABORT command is accepted
    * - C model
      - ``ngb_dpi_trace_record`` and ``ngb_dpi_trace_fill_round`` in
        ``dv/model/ngb_model_dpi.c``
@@ -207,7 +214,9 @@ Features, tests and cover points
        ``stream_blend_job_64x64``, ``stream_blend_job_256x400``,
        ``blend_corners``, ``blend_edges``, ``blend_kernels``,
        ``blend_print_*``
-     - ``cover_blend.cp_kernels`` 1 to 4, ``cover_blend.cp_pattern`` all 15
+     - ``cover_pool.cp_file`` 0 to 5, ``cover_pool.cp_action`` reused and
+       loaded, ``cover_pool_state.cp_in_use`` 1 to 4,
+       ``cover_blend.cp_kernels`` 1 to 4, ``cover_blend.cp_pattern`` all 15
        merge patterns, ``cover_blend_edge.cp_outside``, ``cp_background``
    * - Blend mode next to background blocks (Blend mode, Job sequence)
      - ``blend_kernels`` on ``blend_kedges_256x128``, ``blend_job_256x400``,
@@ -222,7 +231,7 @@ Features, tests and cover points
    * - ABORT, SLVERR and reset in a blended pass 3 (Commands, Job sequence)
      - ``blend_abort``, ``blend_slverr``, ``blend_reset``,
        ``blend_load_abort``
-     - ``cover_abort.cp_phase`` pass3
+     - ``cover_abort.cp_phase`` pass3, ``cover_pool_state.cp_abort_loading``
    * - Blend-mode pass 3 cycles and counters (Counters, Blend mode)
      - ``blend_budget_256x400``, ``blend_budget_whorl``
      - none, the tests compare the counters with the formula
@@ -305,6 +314,14 @@ Cover points
    * - ``cover_blend_edge.cp_load_waits``
      - an APB read of ``LOAD_WAITS`` after a blend job's START returns a
        nonzero count
+   * - ``cover_pool.cp_file``, ``cp_action``
+     - the kernel bank takes an assignment to that file, reused when the
+       file already held the tag since the job's START, loaded otherwise
+   * - ``cover_pool_state.cp_in_use``
+     - that many files have a nonzero count in a blend-mode cycle
+   * - ``cover_pool_state.cp_abort_loading``
+     - an ABORT command is accepted while a file that was given a tag has
+       not yet raised its valid bit
 
 The engine monitor also prints a line ``cover monitor: ...`` when a request
 is accepted with activity in its decision cycle, when one is denied with none,

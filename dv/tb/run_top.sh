@@ -56,7 +56,7 @@ opt_slow=-O0
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv
   dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_cover.sv
-  dv/tb/ngb_tb_cover_bind.sv dv/tb/tb_top.sv)
+  dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
