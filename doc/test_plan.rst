@@ -566,22 +566,27 @@ Every blend test compares each output byte and block record with the C model
 in blend mode, under the write model that flags a byte written twice or
 outside the image and map, and reads ``MODE`` back after each job. The frames
 ``blend_*`` come from ``dv/tb/ngb_directed_cases.py``, and its ``--report``
-option prints what each frame gives blend mode to do.
+option prints what each frame gives blend mode to do. The last column is the
+run time of each run, two runs at a time beside other builds on an 8-core
+machine. The 20 runs took 228 s together.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 28 60 12
 
    * - Blend test
      - What it checks
+     - Seconds
    * - ``blend_job_64x64``, ``blend_job_80x80``, ``blend_job_256x400``,
        ``stream_blend_job_64x64``, ``stream_blend_job_256x400``
      - one blend job on ``mixed_*`` with backpressure level 1
+     - 1, 1, 8, 2 and 11
    * - ``blend_corners``, ``blend_edges``
      - blend jobs on ``corners_64x64`` and ``corners_128x112`` (foreground
        up to the frame corners), and on ``edges_checker_64x64`` and
        ``cover_edges_64x64`` (blocks beside bin edges) with the write channel
        always ready
+     - 3 and 3
    * - ``blend_kernels``
      - ``blend_kedges_256x128`` with the write channel always ready and with
        backpressure level 2. Its blocks have random frequency bins and a
@@ -590,6 +595,7 @@ option prints what each frame gives blend mode to do.
        occur. Then ``blend_aba_256x64`` (bins A, B, A along every block row)
        and ``blend_transform_256x64`` (neighbours of bins 1 and 15, or 3 and
        5, whose kernels differ only in transform)
+     - 15
    * - ``blend_abort``, ``blend_reset``
      - ABORT at 0, 17, 300 and 2,500 cycles into pass 3, 2 cycles after its
        first write burst and at half of it, or a reset with random inputs at
@@ -597,22 +603,27 @@ option prints what each frame gives blend mode to do.
        followed by a clean blend job. The written bytes must match the model
        and be written once, ABORTED must be set with an empty error log,
        and after a reset ``MODE`` must read 0
+     - 44 and 35
    * - ``blend_slverr``
      - SLVERR on one image beat of a blend job. The job must end with ERROR,
        cause WRITE at the burst address, every written byte correct and
        written once, then a clean blend job
+     - 2
    * - ``blend_load_abort``
      - ABORT 0, 3, 8, 16, 40 and 150 cycles into pass 3, while the first
        coefficient files load, each followed by a blend job whose first
        kernel is the same
+     - 11
    * - ``blend_modes``
      - ``MODE`` reads 1 after a write of all ones. Plain, blend, plain and
        blend jobs back to back on ``blend_aba_256x64`` with the same
        kernels, then a blend and a plain job with ``MODE`` flipped after
        START, which must keep the mode of the shadow copy
+     - 18
    * - ``blend_reload``
      - blend job, kernel reload with every coefficient negated, blend job
        with the same first kernel, reload of the first set, blend job
+     - 14
    * - ``blend_budget_256x400``, ``blend_budget_whorl``
      - a plain then a blend job on ``allfg_256x400`` or ``whorl_256x400``
        with the write channel always ready. The blend pass-3 count must be
@@ -621,11 +632,62 @@ option prints what each frame gives blend mode to do.
        2W + 28 per strip. The log line ``blend budget NAME: ...`` gives the
        pass-3 counts, the job time without the fill, ``LOAD_WAITS`` and the
        tree and normalization enables of both modes
+     - 9 and 13
    * - ``blend_print_whorl_256x400``, ``blend_print_loop_256x400``,
        ``blend_print_delta_256x400``, ``blend_print_split_256x400``
      - a blend job on the print with backpressure level 2, whose image and
        map dumps ``dv/py/ngb_target_suite.py`` judges against SciPy's float
        blend (at most 4 LSB, mean at most 0.5 LSB over foreground pixels)
+     - 11, 11, 9 and 7
+
+The blend figures below were read from one run of each test, with the
+write channel always ready in the budget tests. The blend formula is the sum
+over the strips of 28 + 2K(c) for every column, plus the plain pass-3 count
+minus 2W + 28 per strip (663 cycles on both prints). The accuracy figures are
+from ``dv/py/ngb_target_suite.py`` on the dumps of the four blend twins, run
+as the two steps of ``make targets`` with two runs at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - ``allfg_256x400``
+     - ``whorl_256x400``
+     - Test
+   * - Blend pass 3 against the formula, limit 2%
+     - 111,481 against 111,479
+     - 310,265 against 310,263
+     - ``make top-blend_budget_256x400``, ``make top-blend_budget_whorl``
+   * - Plain pass 3
+     - 108,663
+     - 108,663
+     - the same
+   * - Job minus fill, blend and plain
+     - 190,829 and 188,011
+     - 389,137 and 187,535
+     - the same
+   * - ``LOAD_WAITS`` in blend mode
+     - 0
+     - 0
+     - the same
+   * - Tree enable, blend and plain, share of pass 3
+     - 95.1% and 95.0%
+     - 98.2% and 95.0%
+     - the same
+   * - Normalization enable, blend and plain, share of pass 3
+     - 12.2% and 12.5%
+     - 4.4% and 12.5%
+     - the same
+
+``LOAD_WAITS`` was 24 in the blend jobs on ``mixed_256x400``
+(``blend_job_256x400``, ``stream_blend_job_256x400``) and ``split_256x400``
+(``blend_print_split_256x400``), and 0 in every other blend job. Against
+SciPy's float blend with unquantized kernels and the RTL's maps, the blend
+twins of ``whorl_256x400``, ``loop_256x400``, ``delta_256x400`` and
+``split_256x400`` have a largest error of 1 LSB and a mean of 0.051 LSB over
+369,664 foreground pixels, against limits of 4 LSB and 0.5 LSB, and every
+background byte is ``FILL_VALUE``.
 
 Unreachable points
 ------------------
