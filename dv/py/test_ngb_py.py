@@ -204,6 +204,24 @@ def check_blend(run):
         run.check("blend accuracy fails on %s" % what, report.failures == 1)
 
 
+def check_blend_frames(run):
+    """Regenerate the blend frames of the top-level tests and check what they hit."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb"))
+    import ngb_directed_cases  # pylint: disable=import-outside-toplevel
+
+    case_dir = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+    for name in sorted(ngb_directed_cases.BLEND_SPECS):
+        function, width, height, seed, _ = ngb_directed_cases.CASES[name]
+        pixels = function(width, height, seed)
+        with open(os.path.join(case_dir, name + ".frame.hex")) as handle:
+            words = np.array([int(w, 16) for w in handle.read().split()], dtype="<u8")
+        committed = words.view(np.uint8).reshape(height, width)
+        run.check("%s matches its generator" % name, np.array_equal(pixels, committed))
+    status = ngb_directed_cases.report(case_dir, sorted(ngb_directed_cases.BLEND_SPECS)
+                                       + list(ngb_directed_cases.BLEND_REPORT_CASES))
+    run.check("blend frames hit every merge pattern, edge and kernel case", status == 0)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Self checks of the Python references and cases.")
     parser.add_argument("--full", action="store_true",
@@ -224,6 +242,8 @@ def main(argv=None):
     check_targets_script(run)
     print("checking blend mode", flush=True)
     check_blend(run)
+    print("checking the blend frames of the top-level tests", flush=True)
+    check_blend_frames(run)
     print("%d passed, %d failed" % (run.passed, run.failed))
     return 1 if run.failed else 0
 

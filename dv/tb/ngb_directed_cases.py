@@ -397,8 +397,7 @@ def report(case_dir, names):
                       ("neighbours that differ only in transform", totals["transform pairs"] > 0)):
         print("report: %s: %s" % (what, "PASS" if met else "FAIL"))
         failed += not met
-    print("%d passed, %d failed" % (5 - failed, failed))
-    return 1 if failed else 0
+    return failed
 
 
 def main(argv=None):
@@ -410,7 +409,9 @@ def main(argv=None):
     parser.add_argument("names", nargs="*", help="cases to write, all when empty")
     args = parser.parse_args(argv)
     if args.report:
-        return report(args.out, args.names or sorted(BLEND_SPECS) + list(BLEND_REPORT_CASES))
+        failed = report(args.out, args.names or sorted(BLEND_SPECS) + list(BLEND_REPORT_CASES))
+        print("%d passed, %d failed" % (5 - failed, failed))
+        return 1 if failed else 0
     os.makedirs(args.out, exist_ok=True)
     for name in args.names or sorted(CASES):
         if name not in CASES:
