@@ -9,8 +9,9 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-One target is missed: not every unit has a finished layout at 64 MHz, see
-Layouts not finished and Frame buffer fails global route below.
+No test fails. One target is missed: not every unit has a finished layout
+at 64 MHz, see Layouts not finished and Frame buffer fails global route
+below.
 
 Weaknesses
 ----------
