@@ -171,3 +171,46 @@ two were fixed in the RTL, and their tests fail on the design as it was.
        checks every cycle that no port accepts or starts a transfer, and then
        uses every slave port in the first cycle after reset.
      - ``top/reset_ports``, ``top/stream_reset_ports``
+
+Blend mode
+----------
+
+The plan for per-pixel kernel blending was reviewed the same way, by working
+cases through it. These cases held for the plan and were fixed in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A strip whose bins run A, B, A along a block row reuses A's
+       coefficient file at the third column. The load for the fourth column
+       goes into a file that the first column has left, which is A's, and
+       the half-blocks after it read the wrong kernel.
+     - high
+     - Each file counts the column steps that name it, from assignment until
+       the step's last tree pass leaves the multiplier, and the loader
+       writes only a file whose count is zero.
+     - ``top/blend_kernels`` (``blend_aba_256x64``), ``top/blend_modes``,
+       ``top/blend_reload``
+   * - A foreground block with two kernels at its last column step, then a
+       background block. The fill bytes pass a bypass delayed only by the
+       tree and overtake the blended bytes, which also pass the weight stage.
+     - high
+     - In blend mode the fill bypass and the foreground bit are delayed by
+       the whole tree, weight and accumulator latency.
+     - ``top/blend_kernels`` (``blend_kedges_256x128``, steps before a
+       background block with 1, 2 and 3 kernels), ``top/blend_job_256x400``,
+       ``top/blend_print_split_256x400``, each under the write model that
+       flags a byte written twice or out of place
+   * - Pool tags kept across jobs. After a kernel reload, after a plain job
+       that rewrites pool files, or after an abort during a load, a blend job
+       finds a stale tag and filters with old coefficients.
+     - medium
+     - Every tag has a valid bit, cleared at each job start in both modes
+       and by every kernel-SRAM write, and set only when its file's load is
+       complete.
+     - ``top/blend_reload``, ``top/blend_modes``, ``top/blend_load_abort``
