@@ -16,6 +16,7 @@ UNIT_TESTS += sram_sp_macro
 UNIT_TESTS += sync
 UNIT_TESTS += kbank
 UNIT_TESTS += gabor
+UNIT_TESTS += gabor_blend
 UNIT_TESTS += fill_axi
 UNIT_TESTS += fill_stream
 UNIT_TESTS += wdma
@@ -198,9 +199,9 @@ pnr-%:
 	  $(PNR_VARIABLES_$*) > build/pnr/$*/flow.log 2>&1 || { echo "pnr: $*: flow FAILED"; false; }
 	@python3 syn/flow_report.py pnr build/pnr/$* --top $*
 
-# Run the print tests, then measure the accuracy targets on their dumps
+# Run the print tests and their blend-mode twins, then measure the accuracy targets on their dumps
 targets:
-	@bash dv/tb/run_top.sh -j $$(nproc) $$(bash dv/tb/run_top.sh --list | grep '^print_')
+	@bash dv/tb/run_top.sh -j $$(nproc) $$(bash dv/tb/run_top.sh --list | grep '^print_\|^blend_print_')
 	@python3 dv/py/ngb_target_suite.py
 
 # Synthesize both builds with the flow, check reset from X, run job_64x64 on the netlist.

@@ -38,7 +38,8 @@ synchronizer of the Q-channel request, one clock gate per unit and the units.
    * - ``ngb_freq``
      - pass 2 signatures, peak rule and fill-in
    * - ``ngb_kbank``
-     - kernel SRAM, dihedral loader, active and shadow coefficient files
+     - kernel SRAM, dihedral loader, six coefficient files (active and shadow
+       in plain mode, a pool in blend mode)
    * - ``ngb_gabor``
      - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes
    * - ``ngb_wdma``
@@ -198,6 +199,22 @@ the active ones and the active tag is valid. Gabor pulses ``o_advance`` when
 the first output of the block reaches the multipliers, and the files swap. The
 loader never writes the active file.
 
+Coefficient-file pool. In blend mode the kernel bank keeps its six coefficient
+files as a pool. Each file has a tag (kernel and transform), a valid bit and a
+count of the column-step groups that name it. Gabor assigns each distinct tag
+of a group once before the group issues and releases it once when the group's
+last tree pass has left the multipliers. A tag that is valid or being loaded
+is taken at once. A new tag is taken when the loader is free and some file has
+a zero count, preferring an invalid file, and its load starts. The loader
+writes only that file, and its valid bit rises when the load completes. Gabor
+reads a file only after its valid bit rose, and names it one cycle ahead
+because the file select is registered in front of the multipliers. Every
+valid bit clears at a start and at every kernel-SRAM write, and the counts
+clear at a start. An abort drops the running load, so its file stays invalid,
+and clears the counts with the flushed filter. In plain mode the same loader
+fills files 0 and 1 as active and shadow, and the registered select keeps the
+cycle timing of the swap.
+
 Output bytes. Gabor sends one byte per cycle at most, for each strip the bytes
 of rows ``2s`` and ``2s + 1`` column by column. It issues a column only when
 its credit counter allows. The counter starts at 512 bytes, each column costs
@@ -287,6 +304,68 @@ builds pairs 0 to ``PAIRS - 1`` and the centre only, with the same 5 stages,
 so that a layout trial can build a smaller tree from the same RTL. Such a
 tree does not compute the filter of the specification.
 
+Blend mode in pass 3
+--------------------
+
+With ``MODE.BLEND`` set, the strips run the same window and tree as in plain
+mode, but each column step holds the window for two cycles per distinct kernel
+of its half block and runs the tree once per kernel and row. Three parts of
+``ngb_gabor`` carry the mode, and with the bit clear none of them takes part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job in blend mode
+   * - ``ngb_gabor_records``
+     - fetches for each strip the records of its own block row and of the
+       neighbouring block row on the strip's side, and looks up the own,
+       horizontal, vertical and diagonal blocks of a half block
+   * - ``ngb_gabor_plan``
+     - walks the half blocks in issue order, merges equal kernels into one to
+       four kernels with the blocks that share each, claims one pool file per
+       kernel from ``ngb_kbank`` and queues the plan, at most two half blocks
+       ahead of the issue point
+   * - ``ngb_gabor_issue``
+     - takes a half block's plan at its first column step once every file of
+       the plan is loaded, issues ``2K`` passes per step, names the file of
+       each pass one cycle before the multipliers read it, and releases the
+       files once the half block's last pass has left the multipliers
+   * - ``ngb_gabor_blend``
+     - computes the merged weight of each pass from ``u``, ``v`` and the
+       blocks that share the kernel, multiplies it with the tree's ``acc``,
+       sums the kernels of each row in one of two accumulators, and rounds,
+       offsets and saturates the sum
+
+The passes of a step run kernel by kernel, row ``r`` then row ``r + 1``, so the
+two bytes of a step leave the weight stage in consecutive cycles in row order.
+A background step and a lead-in step keep their two cycles, and a strip takes
+``28 + sum of 2K(c)`` cycles over its columns plus any wait for a load. Every
+output of a blended job goes through the weight stage, foreground or not, so
+a fill byte has the same latency as a blended byte and never overtakes one.
+The weight stage adds three cycles after the tree's accumulator, the product,
+the sum and the output byte, for eight cycles from the last pass of a step to
+its byte.
+
+Half blocks. Output rows ``r`` and ``r + 1`` of a strip lie in one half of a
+block row, and the eight columns of one half of a block share their four
+blocks, so a plan covers eight column steps. A neighbour outside the frame or
+in the background takes the own block's kernel, and a background half block
+has a plan of one pass per row that gives the fill value.
+
+Files. A plan claims each distinct kernel once, and the bank counts the claims
+of each file. Any three consecutive half blocks span at most three block
+columns of two block rows, so they use at most six kernels and the six files
+always hold them. Files can be claimed by up to four half blocks at once (one
+still in the tree, the one issuing and two planned), and then the planner waits
+until the oldest releases its files, which it does within ten cycles of its
+last issue. The planner also waits while the bank's loader is busy, and the
+issue point waits while a file of the next half block is not loaded.
+``o_load_wait`` is high in every cycle that a foreground half block waits at
+its first step for its plan or its loads and for nothing else, so a cycle
+that also waits for records, normalized rows or write credits is not counted
+in ``LOAD_WAITS``.
+
 Budgets
 -------
 
@@ -305,7 +384,7 @@ Budgets
      - about 500
    * - pass 3
      - about 19 cycles per normalized tile of block row 0, then 2W + 28 per
-       strip
+       strip, or 28 + sum of 2K(c) per strip in blend mode
    * - drain
      - map writes and the last responses, about 500
 

@@ -168,6 +168,16 @@ module ngb_engine
   logic                                                         tree_enable;
   logic                                                         norm_enable;
 
+  // Coefficient-file pool, blend mode
+  logic                                                         pool_assign_valid;
+  kernel_tag_t                                                  pool_assign_tag;
+  logic                                                         pool_assign_ready;
+  logic           [  POOL_INDEX_WIDTH-1:0]                      pool_assign_file;
+  logic           [        POOL_FILES-1:0]                      pool_release;
+  logic           [        POOL_FILES-1:0]                      pool_file_valid;
+  logic           [  POOL_INDEX_WIDTH-1:0]                      pool_read_file;
+  logic                                                         load_wait;
+
   // Synchronize power request
   ngb_sync #(
       .WIDTH      (1),
@@ -229,6 +239,7 @@ module ngb_engine
       .i_unit_enables       (unit_enables),
       .i_tree_enable        (tree_enable),
       .i_norm_enable        (norm_enable),
+      .i_load_wait          (load_wait),
       .o_window_valid       (window_valid),
       .o_window_write       (window_write),
       .o_window_address     (window_address),
@@ -429,10 +440,13 @@ module ngb_engine
       .i_bmap_read_data (bmap_read_data)
   );
 
+  // Keep the kernels and lend coefficient files to the filter
   ngb_kbank u_kbank (
       .i_clk                (unit_clocks[UNIT_KBANK]),
       .i_rst_n              (i_rst_n),
       .i_start              (kbank_start),
+      .i_abort              (unit_abort),
+      .i_blend              (config_shadow.blend),
       .i_load_valid         (i_kernel_write_valid),
       .i_load_address       (i_kernel_write_address),
       .i_load_data          (i_kernel_write_data),
@@ -449,6 +463,13 @@ module ngb_engine
       .o_next_ready         (next_ready),
       .o_next_loaded        (next_loaded),
       .i_advance            (advance),
+      .i_assign_valid       (pool_assign_valid),
+      .i_assign_tag         (pool_assign_tag),
+      .o_assign_ready       (pool_assign_ready),
+      .o_assign_file        (pool_assign_file),
+      .i_release            (pool_release),
+      .o_file_valid         (pool_file_valid),
+      .i_read_file          (pool_read_file),
       .o_coefficients       (coefficients)
   );
 
@@ -479,6 +500,14 @@ module ngb_engine
       .i_next_loaded        (next_loaded),
       .o_advance            (advance),
       .i_coefficients       (coefficients),
+      .o_assign_valid       (pool_assign_valid),
+      .o_assign_tag         (pool_assign_tag),
+      .i_assign_ready       (pool_assign_ready),
+      .i_assign_file        (pool_assign_file),
+      .o_release            (pool_release),
+      .i_file_valid         (pool_file_valid),
+      .o_read_file          (pool_read_file),
+      .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (credit_return),
