@@ -211,7 +211,8 @@ cases through it. These cases held for the plan and were fixed in it.
        the step's last tree pass leaves the multiplier, and the loader
        writes only a file whose count is zero.
      - ``top/blend_kernels`` (``blend_aba_256x64``), ``top/blend_modes``,
-       ``top/blend_reload``
+       ``top/blend_reload``, ``unit/kbank`` (bins A, B, A), the kernel-bank
+       proof of ``make formal``
    * - A foreground block with two kernels at its last column step, then a
        background block. The fill bytes pass a bypass delayed only by the
        tree and overtake the blended bytes, which also pass the weight stage.
