@@ -43,7 +43,8 @@ UNITS = {
     "gabor": (["rtl/ngb_gabor.sv", "rtl/ngb_gabor_issue.sv", "rtl/ngb_gabor_prenorm.sv",
                "rtl/ngb_gabor_column.sv",
                "rtl/ngb_gabor_window.sv", "rtl/ngb_gabor_records.sv",
-               "rtl/ngb_gabor_tree.sv", "rtl/ngb_gabor_add_level.sv"], "gabor"),
+               "rtl/ngb_gabor_tree.sv", "rtl/ngb_gabor_add_level.sv",
+               "rtl/ngb_gabor_plan.sv", "rtl/ngb_gabor_blend.sv"], "gabor"),
 }
 
 # Fault operators, in a fixed order
@@ -104,6 +105,18 @@ def eligible_lines(path):
             if any(_find(code, old) >= 0 for old, _ in OPERATORS):
                 lines.append((number, text.rstrip("\n")))
     return lines
+
+
+def added_lines(path, revision):
+    """Return the numbers of the lines of path that are new since revision."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first = int(hunk.group(1))
+        count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+        numbers.update(range(first, first + count))
+    return numbers
 
 
 def line_kind(code):
@@ -236,7 +249,10 @@ def draw(arguments):
         wanted["data"] = needed - wanted["control"]
         candidates = {"control": [], "data": []}
         for path in files:
+            new = added_lines(path, arguments.new_since) if arguments.new_since else None
             for number, text in eligible_lines(path):
+                if new is not None and number not in new:
+                    continue
                 kind = line_kind(text.split("//")[0])
                 candidates[kind].append(f"{path}:{number}")
         for kind in ("control", "data"):
@@ -373,6 +389,8 @@ def main():
     draw_parser = commands.add_parser("draw", help="add rows up to each unit's share")
     draw_parser.add_argument("--seed", default="ngb")
     draw_parser.add_argument("--share", type=int, required=True)
+    draw_parser.add_argument("--new-since", metavar="REVISION",
+                             help="draw only from lines added since this git revision")
     draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     run_parser = commands.add_parser("run", help="run the table, or only the given ids")
     run_parser.add_argument("--jobs", type=int, default=2)
