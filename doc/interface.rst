@@ -686,8 +686,10 @@ after the job. They count cycles while ``STATUS.BUSY`` is high.
      - in the drain phase (including an abort drain)
    * - 0x0A0
      - in pass 3 in which a strip waits at the filter's issue point because a
-       coefficient load it needs is not done (``LOAD_WAITS``), always 0 in
-       plain mode
+       coefficient load it needs is not done, or has not yet been given a
+       file because the loader is busy (``LOAD_WAITS``). A cycle in which the
+       strip also waits for write space or block records is not counted.
+       Always 0 in plain mode
    * - 0x0C0 + 4u
      - with the clock enable of unit u high: 0 fill, 1 frame buffer,
        2 grad, 3 orient, 4 segm, 5 freq, 6 kernel bank, 7 gabor, 8 write DMA,
