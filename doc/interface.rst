@@ -686,8 +686,8 @@ after the job. They count cycles while ``STATUS.BUSY`` is high.
      - in the drain phase (including an abort drain)
    * - 0x0A0
      - in pass 3 in which a strip waits at the filter's issue point because a
-       coefficient load it needs is not done, or has not yet been given a
-       file because the loader is busy (``LOAD_WAITS``). A cycle in which the
+       coefficient file it needs is not yet assigned or not yet loaded
+       (``LOAD_WAITS``). A cycle in which the
        strip also waits for write space or block records is not counted.
        Always 0 in plain mode
    * - 0x0C0 + 4u
