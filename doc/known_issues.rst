@@ -130,6 +130,62 @@ Weaknesses
        master, the stream capture and the write master today, and a unit
        that reports an error later would move the boundary.
 
+Blend mode
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - What happens
+   * - Blend mode has no layout
+     - Blend mode changes ``ngb_kbank`` and ``ngb_gabor``, and neither has
+       been laid out since. ``ngb_kbank`` grew from 10,570 to 40,021 cells in
+       ``make synth-ngb_kbank``, past the 40,000-cell line of a whole-unit
+       layout. Blend mode is therefore not in the feature list of the README.
+   * - Proofs of blend mode
+     - The Gabor proofs of ``make formal`` run in plain mode with the
+       coefficient-file pool tied off. The strip order in blend mode and the
+       rule that each tree pass reads the file its column step was given are
+       checked by concurrent assertions in simulation only. The kernel-bank
+       proof covers the bank's side of the pool, holds over two steps at a
+       time, abstracts the kernel SRAM, and assumes that the mode bit changes
+       only with a start or an abort.
+   * - Loads that miss their window
+     - A blend job on ``mixed_256x400`` or ``split_256x400`` waits 24 cycles
+       in ``LOAD_WAITS``, and the Gabor unit test sees 30 to 36 on its
+       staircase and random masks. The planner looks two half-blocks ahead
+       and the loader takes one kernel at a time. No figure is held for these
+       waits. They are reported by the blend tests.
+   * - Four kernels before a background block
+     - A column step just before a background block names that block as its
+       horizontal term, which takes the own kernel, so such a step has at
+       most three distinct kernels. The cover point for four kernels there is
+       waived with this reason, and a four-kernel step half a block before the
+       edge is covered instead.
+   * - Seeds and timing of the blend tests
+     - Most blend tests run one seed, and seeds 2 to 4 were tried by hand on
+       five of them. An ABORT during a coefficient load is hit once, in
+       ``top/blend_load_abort``, and depends on its timing. The frame
+       ``blend_kedges_256x128`` lands 19 of its 69 blocks in the frequency
+       bins it was drawn for. It still hits every merge pattern and one to
+       three kernels at a background edge, which its report checks.
+   * - Weight-stage clock gates not counted
+     - The weight stage has clock gates of its own, which no counter of
+       ``ENABLES`` counts. In blend mode the tree enable is high for 2K
+       cycles of each foreground column step.
+   * - Kernel-SRAM write during a load
+     - The kernel bank asserts in simulation that no kernel-SRAM write comes
+       during a coefficient load and does not handle one. The register block
+       refuses kernel loads and window accesses during a job, so none can
+       occur.
+   * - Relaxed record check
+     - A block-map read granted in the cycle of an ABORT returns one cycle
+       later, after the record fetch of ``ngb_gabor`` has gone idle. The
+       check that no record arrives without a request now allows that one
+       cycle. The returned record is dropped.
+
 Timing and layout
 -----------------
 
