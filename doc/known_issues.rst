@@ -88,7 +88,7 @@ Weaknesses
        ``dv/mutants/eqy/run_eqy.sh 32``.
    * - Gate-level runs
      - ``make gates GATES_FLAGS=--from-synth`` passed on the netlists of
-       ``make synth`` from the sources of commit ``9e7d2c4``. ``make gates``
+       ``make synth`` from the sources of commit ``607557a``. ``make gates``
        with its own synthesis last ran from start to end on the sources of
        ``e4e5a94``. The Verilator step needs about 8 to 11 GB of memory. The
        runs check the synthesis netlist with zero delay, not a routed

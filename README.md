@@ -7,9 +7,9 @@ segments the print from the background, and filters every foreground pixel
 with one of 128 Gabor kernels (15 x 15) chosen by its block. It writes the
 enhanced image and a 32-bit record per block over AXI4.
 
-This is release 1.0. Not every unit has a finished layout at 64 MHz yet.
-`doc/known_issues.rst` lists these misses with the other known weaknesses,
-and no known issue corrupts data or hangs the block.
+Not every unit has a finished layout at 64 MHz yet. `doc/known_issues.rst`
+lists these misses with the other known weaknesses, and no known issue
+corrupts data or hangs the block.
 
 ```
             APB4 ──► ngb_csr ◄──► ngb_ctl (sequencer, abort, clock enables, Q-channel)
@@ -35,6 +35,9 @@ and no known issue corrupts data or hangs the block.
   doubled-angle field and a serial CORDIC into 16 orientation bins.
 - Segmentation by variance and coherence with a 3 x 3 close and open, and a
   per-block gain from a reciprocal square-root table and one Newton step.
+- Frame buffer of 16 SRAM banks whose tile port registers the bank words and
+  turns them into row order with a rotator of four 2:1 levels, two cycles
+  from request to tile.
 - Pass 2 ridge frequency from a 32-point signature sampled along the ridge
   normal through a 4-sample gather port, with neighbour fill-in.
 - Pass 3 normalization with 8 multipliers, which writes each normalized pixel
@@ -48,7 +51,14 @@ and no known issue corrupts data or hangs the block.
   DECERR.
 - AMBA LPI Q-channel for power-down between captures.
 
-The register header for software is `sw/ngb_regs.h`. The ports, registers and
+The register header for software is `sw/ngb_regs.h`.
+
+The RTL also has a blend mode, selected per job by `MODE.BLEND`, in which every
+foreground pixel mixes the kernels of the four blocks around it with bilinear
+weights, so the filter no longer changes abruptly at block edges. It passes
+its bit-exact tests in both builds, and its figures are in the results below.
+It is not yet a feature of a release, because the kernel bank and the Gabor
+filter have not been laid out since it was added. The ports, registers and
 the algorithm are specified in `doc/interface.rst`, and `doc/design.rst`
 describes how the units work together.
 
@@ -101,7 +111,7 @@ checks in Icarus that each netlist leaves reset from X with every control
 output known, and runs `job_64x64` on the `ngb_top_mem` netlist in Verilator
 (see `dv/gates/README.rst`). After `make synth`,
 `make gates GATES_FLAGS=--from-synth` takes its netlists instead of
-synthesizing again, and it passed in 34 minutes on the netlists of the
+synthesizing again, and it passed in 21.5 minutes on the netlists of the
 results below.
 
 ## Measured results
@@ -112,21 +122,27 @@ above, on the committed design.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Job start to last write response, 256 x 400 all foreground, fill excluded | at most 210,000 cycles | 187,978 cycles | `make test` (`top/budget_256x400`) |
-| Pass 1, pass 2, pass 3 of that job | about 25,600, 51,200, 108,000 | 25,612, 51,796, 108,631 | `make test` (`top/budget_256x400`) |
+| Job start to last write response, 256 x 400 all foreground, fill excluded | at most 210,000 cycles | 188,011 cycles | `make test` (`top/budget_256x400`) |
+| Pass 1, pass 2, pass 3 of that job | about 25,600, 51,200, 108,000 | 25,613, 51,796, 108,663 | `make test` (`top/budget_256x400`) |
 | Adder-tree clock enable, 40% background print (one region) | at most 65% of pass 3 | 57.6% | `make test` (`top/gating_partial`) |
 | Normalization clock enable, same print | at most 65% of pass 3 | 8.3% | `make test` (`top/gating_partial`) |
 | Tree and normalization enables, 39% background print split by a gap | at most 65% of pass 3 | 59.1% and 8.7% | `make test` (`top/gating_split`) |
 | Coherent foreground blocks in the same or an adjacent bin as the double-precision NumPy version, 23 synthetic prints | at least 98% | 100.00% | `make test` (accuracy targets) |
 | Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 97.18% | `make test` (accuracy targets) |
 | Filter error against `scipy.ndimage.correlate` with unquantized kernels, foreground pixels | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.060 LSB | `make test` (accuracy targets) |
-| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,595 lines) and 100.0% (1,034 branches) | `make coverage` |
-| Cover points of the test plan | every point | 244 covered, 13 waived with reasons | `make coverage` |
-| Mutants killed or waived | every row, at most 2 waivers | 29 killed, 1 waived with an eqy proof | `make mutants` |
+| Blend mode, pass 3 of the 256 x 400 all-foreground print against 28 + the sum of 2K over the column steps of each strip, from the written map | within 2% | 111,481 against 111,479, plain mode 108,663 | `make test` (`top/blend_budget_256x400`) |
+| Blend mode, pass 3 of the 256 x 400 whorl print, same formula | within 2% | 310,265 against 310,263, plain mode 108,663 | `make test` (`top/blend_budget_whorl`) |
+| Blend mode, job minus fill of those two prints | none, reported | 190,829 and 389,137 cycles, plain mode 188,011 and 187,535 | `make test` (`top/blend_budget_256x400`, `top/blend_budget_whorl`) |
+| Blend mode, `LOAD_WAITS` | none, reported | 0 on both prints above, 24 on `mixed_256x400` and on `split_256x400` | `make test` (`top/blend_budget_*`, `top/blend_job_256x400`, `top/blend_print_split_256x400`) |
+| Blend mode, tree and normalization enables of those two prints | none, reported | 95.1% and 12.2%, 98.2% and 4.4% of pass 3 | `make test` (`top/blend_budget_256x400`, `top/blend_budget_whorl`) |
+| Blend-mode filter error against `scipy.ndimage.correlate` with unquantized kernels blended with the same weights, foreground pixels of 4 prints | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.051 LSB | `make test` (accuracy targets) |
+| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,908 lines) and 100.0% (1,180 branches) | `make coverage` |
+| Cover points of the test plan | every point | 283 covered, 14 waived with reasons | `make coverage` |
+| Mutants killed or waived | every row, at most 2 waivers | 36 killed, 1 waived with an eqy proof | `make mutants` |
 | Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 6 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream` and `ngb_freq_walk`. Nine others have had two runs each without a finished layout, and `ngb_freq_sequencer` has had no run. All ten are listed in `doc/known_issues.rst`, the Gabor filter and the frame buffer among them | `make pnr-<unit>` |
-| Setup slack at 64 MHz before placement, slow corner | none, layout carries the slack target | +4.150 ns (`ngb_top_mem`), +3.170 ns (`ngb_top_stream`) | `make synth` |
-| Cells and flops, SRAM macros excluded | none | 393,505 and 29,885 (`ngb_top_mem`), 393,132 and 29,455 (`ngb_top_stream`) | `make synth` |
-| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above | `make gates GATES_FLAGS=--from-synth` |
+| Setup slack at 64 MHz before placement, slow corner, sources of `607557a` | none, layout carries the slack target | +4.140 ns (`ngb_top_mem`), +3.160 ns (`ngb_top_stream`) | `make synth` |
+| Cells and flops, SRAM macros excluded, sources of `607557a` | none | 437,136 and 37,545 (`ngb_top_mem`), 436,472 and 37,115 (`ngb_top_stream`) | `make synth` |
+| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above, `job_64x64` in 10,522 cycles as on the RTL | `make gates GATES_FLAGS=--from-synth` |
 
 Pass 3 stays 631 cycles over the customer's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
