@@ -214,28 +214,30 @@ Timing and layout
        netlist. The orientation copies were checked against the old read by
        comparing the unit test's trace cycle by cycle, not by a proof.
    * - Layouts not finished
-     - Six of the 16 flow tops of ``make pnr`` have a finished
-       layout with every net routed, no router DRC violation and positive
-       setup and hold slack at both corners: ``ngb_ctl``, ``ngb_csr``, ``ngb_bmap``, ``ngb_fill_axi``, ``ngb_fill_stream`` and ``ngb_freq_walk``. The other
-       nine, ``ngb_grad``, ``ngb_orient``, ``ngb_gabor`` at reduced size, ``ngb_fbuf``, ``ngb_segm``, ``ngb_kbank``, ``ngb_wdma``, ``ngb_freq_peaks`` and ``ngb_freq_fill``, have each had two runs, and neither
-       finished in the time the machine had for it. ``syn/README.rst`` gives
-       the stage each run reached and the setup slack that the flow
-       estimated after global route, which is positive for every unit that
-       got that far (+0.31 ns for ``ngb_freq_fill`` is the smallest). These
-       units have no sign-off slack, hold or DRC figure. Each run spends 15
-       to 40 minutes of one core on pin access, twice, and detailed route of
-       a unit near 30,000 cells takes 30 to 60 minutes per iteration here,
-       so such a unit needs an otherwise idle machine for about four hours.
-       ``ngb_freq`` is laid out as its four parts. The fourth,
-       ``ngb_freq_sequencer`` of 530 cells in
-       ``make synth-ngb_freq_sequencer``, has had no layout run yet.
+     - Ten of the 16 flow tops of ``make pnr`` have a finished layout with
+       every net routed, no router DRC violation and positive setup and hold
+       slack at both corners: ``ngb_ctl``, ``ngb_csr``, ``ngb_bmap``,
+       ``ngb_fill_axi``, ``ngb_fill_stream``, ``ngb_freq_walk``,
+       ``ngb_freq_sequencer``, ``ngb_freq_peaks``, ``ngb_segm`` and
+       ``ngb_wdma``. ``ngb_grad``, ``ngb_orient`` and ``ngb_freq_fill`` have
+       had two runs each, both on a machine loaded with other layouts, and
+       have had no run on a quieter machine yet. ``ngb_kbank`` and
+       ``ngb_gabor`` have had no run since blend mode changed them.
+       ``syn/README.rst`` gives the stage each earlier run reached and the
+       setup slack that the flow estimated after global route, which is
+       positive for every unit that got that far (+0.31 ns for
+       ``ngb_freq_fill`` is the smallest). These units have no sign-off
+       slack, hold or DRC figure. Each run spends 15 to 40 minutes of one
+       core on pin access, twice or more, and detailed route of a unit near
+       30,000 cells takes 15 to 60 minutes per iteration here.
    * - Gabor filter laid out only at reduced size
      - The Gabor filter is past 40,000 cells, so its layout sets
        ``TREE_PAIRS`` to 8 and the tree has 9 of its 113 multiply terms. The
-       run on the committed RTL reached 60% of the first detailed-route
-       iteration after 2 h 13 min, with +1.71 ns setup slack estimated after
-       global route, and was stopped to leave the cores to smaller units. No
-       Gabor layout has finished. ``make synth`` gives the full-size cells,
+       second run, on the RTL before the registered tile port and blend mode,
+       reached 60% of the first detailed-route iteration after 2 h 13 min,
+       with +1.71 ns setup slack estimated after global route, and was
+       stopped to leave the cores to smaller units. No Gabor layout has
+       finished. ``make synth`` gives the full-size cells,
        flops and slack.
    * - CI time under load
      - The last ``.ci/run`` took 3,798 s, past the half-hour aim, while seven
