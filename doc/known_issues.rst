@@ -10,7 +10,7 @@ Missed targets and failing tests
 --------------------------------
 
 No test fails. One target is missed: not every unit has a finished layout
-at 64 MHz, see Layouts not finished and Frame buffer fails global route
+at 64 MHz, see Layouts not finished and Frame buffer layout not finished
 below.
 
 Weaknesses
@@ -239,11 +239,11 @@ Timing and layout
        stopped to leave the cores to smaller units. No Gabor layout has
        finished. ``make synth`` gives the full-size cells,
        flops and slack.
-   * - CI time under load
-     - The last ``.ci/run`` took 3,798 s, past the half-hour aim, while seven
-       to ten layouts ran on the same 8 cores. Its proofs run with a time
-       limit of 990 s, and three of them take about 300 s on a loaded
-       machine.
+   * - CI time not measured alone
+     - The last ``.ci/run`` took 882 s with one layout beside it. No run on
+       an otherwise idle machine or on 2 cores was measured. Its proofs run
+       with a time limit of 990 s, and three of them took about 300 s on a
+       machine loaded with layouts.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
@@ -257,21 +257,19 @@ Timing and layout
        flow marks as deprecated), 9,624, 2,520 and 9,299 of them, and let
        placement and timing repair buffer again. The other units keep the
        mapping buffers.
-   * - Frame buffer fails global route
-     - The tile port of ``ngb_fbuf`` was a full crossbar: each of the 16 lanes
-       took its 64 bits from any of the 16 banks, 1,024 outputs that each
-       selected among 16 macro outputs. Placement packed these multiplexers
-       into one region and global route could not fit their wires there. Two
-       floorplans were run. Four rows of four macros on a 3.42 mm square die
-       left 30,487 overflow after 25 of the 30 overflow iterations. Two rows
-       of eight around one 454 um channel, with the pins at the channel ends
-       (``syn/fbuf_macros.tcl``, ``syn/fbuf_pins.tcl``), left 33,608 overflow
-       after 5 iterations, nearly all in 1,000 um of the channel's middle,
-       and was stopped at iteration 7. The tile port now registers the bank
-       words and turns them with a rotator of four 2:1 levels and a separate
-       edge step, as the design guide describes, and the gather port moves
-       8-bit pixels instead of 64-bit words. No layout of this version has
-       been run, so the frame buffer still has no layout.
+   * - Frame buffer layout not finished
+     - The tile port of ``ngb_fbuf`` was a full crossbar, and global route
+       overflowed by about 33,600 on two floorplans. With the registered tile
+       port and its rotator of four 2:1 levels, global route on the floorplan
+       of two rows of eight macros around one channel (``syn/fbuf_macros.tcl``,
+       ``syn/fbuf_pins.tcl``) converged, from 938 overflow after 5 iterations
+       to none after 20. Detailed route then reached 0 violations four times.
+       Each time the flow's antenna check after detailed route found faults
+       (423, 57, 8 and 2, despite the repair with margin after global route),
+       placed diodes and ran detailed route again with its pin access. The
+       fifth detailed route was at 90 violations when the run was stopped,
+       after 2 h 50 min, so the frame buffer has no sign-off figure yet. Its
+       setup slack estimated after global route was +0.017 ns.
    * - Macros placed by script
      - The flow's macro placer had not placed the 16 frame-buffer macros after
        15 minutes, nor the 2 kernel-bank macros after 10 minutes, on a

@@ -89,20 +89,20 @@ fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
 A whole `.ci/run` on a fresh clone of the committed design, with an empty HOME
-and an empty compiler cache, took 3,798 s on this 8-core machine while seven
-to ten unit layouts ran beside it at a load average between 13 and 26. That is
-past the half-hour aim. Two earlier runs of fewer tests took 1,439 s beside
-up to five layouts and 721 s beside lighter work. Neither a run on an idle
-machine nor one with 2 cores was measured.
+and an empty compiler cache, took 882 s on this 8-core machine, within the
+half-hour aim. One layout, the frame buffer's last detailed route on 3
+threads, ran beside it, so a run on an otherwise idle machine was not
+measured, and neither was a run with 2 cores. Earlier runs of fewer tests took
+3,798 s beside seven to ten layouts and 721 s beside lighter work.
 
 | Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 60 s | pass |
-| `make elab` | 149 s | pass |
-| `make test` | 3,785 s | pass, 102 top-level runs among them |
-| `make coverage` | 8 s | pass |
-| `make formal` | 923 s | pass |
-| `make mutants` | 3,638 s | pass |
+| `make lint` | 13 s | pass |
+| `make elab` | 16 s | pass |
+| `make test` | 869 s | pass, 144 tests, 122 top-level runs among them |
+| `make coverage` | 6 s | pass |
+| `make formal` | 189 s | pass |
+| `make mutants` | 709 s | pass |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
@@ -139,23 +139,18 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,908 lines) and 100.0% (1,180 branches) | `make coverage` |
 | Cover points of the test plan | every point | 283 covered, 14 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 36 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 6 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream` and `ngb_freq_walk`. Nine others have had two runs each without a finished layout, and `ngb_freq_sequencer` has had no run. All ten are listed in `doc/known_issues.rst`, the Gabor filter and the frame buffer among them | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 10 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm` and `ngb_wdma`. The frame buffer routes globally and its detailed route reached 0 violations four times, each followed by antenna repair and another detailed route, and had not finished. `ngb_grad`, `ngb_orient`, `ngb_freq_fill`, `ngb_kbank` and `ngb_gabor` have no finished layout. All six are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner, sources of `607557a` | none, layout carries the slack target | +4.140 ns (`ngb_top_mem`), +3.160 ns (`ngb_top_stream`) | `make synth` |
 | Cells and flops, SRAM macros excluded, sources of `607557a` | none | 437,136 and 37,545 (`ngb_top_mem`), 436,472 and 37,115 (`ngb_top_stream`) | `make synth` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above, `job_64x64` in 10,522 cycles as on the RTL | `make gates GATES_FLAGS=--from-synth` |
 
-Pass 3 stays 631 cycles over the customer's figure of about 108,000, within
+Pass 3 stays 663 cycles over the customer's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
-normalized before the first strip. Six of the 16 unit layouts of
-`make pnr` have finished. Nine others stopped in global or detailed route on
-both of their runs, and `syn/README.rst` gives the stage each reached. The
-frequency unit's sequencer, `ngb_freq_sequencer`, has not been laid out. The
-frame buffer fails global route because its tile crossbar concentrates its
-wires. The `make synth` and `make gates` figures are of the RTL before two
-later changes, the stream capture's ready change and the move of the
-frequency unit's sequencer into a module of its own, and were not measured
-again. Two prints miss the analytic orientation figure on their own.
-These and the other known weaknesses are
+normalized before the first strip, one cycle more per tile since the tile
+port takes two cycles. Ten of the 16 unit layouts of
+`make pnr` have finished, and `syn/README.rst` gives the figures of each and
+the stage that each of the others reached. Two prints miss the analytic
+orientation figure on their own. These and the other known weaknesses are
 listed in `doc/known_issues.rst`.
 
 ## Layout of the repository
