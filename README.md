@@ -51,16 +51,16 @@ corrupts data or hangs the block.
   DECERR.
 - AMBA LPI Q-channel for power-down between captures.
 
-The register header for software is `sw/ngb_regs.h`.
+The register header for software is `sw/ngb_regs.h`. The ports, registers and
+the algorithm are specified in `doc/interface.rst`, and `doc/design.rst`
+describes how the units work together.
 
 The RTL also has a blend mode, selected per job by `MODE.BLEND`, in which every
 foreground pixel mixes the kernels of the four blocks around it with bilinear
 weights, so the filter no longer changes abruptly at block edges. It passes
 its bit-exact tests in both builds, and its figures are in the results below.
 It is not yet a feature of a release, because the kernel bank and the Gabor
-filter have not been laid out since it was added. The ports, registers and
-the algorithm are specified in `doc/interface.rst`, and `doc/design.rst`
-describes how the units work together.
+filter have not been laid out since it was added.
 
 ## Running
 
@@ -147,9 +147,9 @@ above, on the committed design.
 Pass 3 stays 663 cycles over the customer's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
 normalized before the first strip, one cycle more per tile since the tile
-port takes two cycles. Ten of the 16 unit layouts of
-`make pnr` have finished, and `syn/README.rst` gives the figures of each and
-the stage that each of the others reached. Two prints miss the analytic
+port takes two cycles. Ten of the 16 unit layouts of `make pnr` have
+finished, and `syn/README.rst` gives the figures of each and the stage that
+each of the others reached. Two prints miss the analytic
 orientation figure on their own. These and the other known weaknesses are
 listed in `doc/known_issues.rst`.
 
