@@ -305,28 +305,9 @@ package ngb_tb_blend_tests_pkg;
 
     // SLVERR on an image write of a blend job, then a clean blend job
     task automatic test_blend_write_error();
-      ngb_case frame_case = env.load_case("mixed_64x64");
+      ngb_case  frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = blend_job(frame_case);
-      string what = "SLVERR in blended pass 3";
-      env.bring_up(job);
-      env.backpressure(1);
-      env.writer.latency_min = 10;
-      env.writer.latency_max = 40;
-      env.writer.error_ranges.push_back(beat_error(job.image_base + 64 * 30 + 8, AXI_RESP_SLVERR));
-      env.prepare_job(frame_case, job);
-      env.run_job(job, IRQ_ERROR, what);
-      if (env.writer.error_responses == 0) log.fail($sformatf("%s: never injected", what));
-      env.expect_error(CAUSE_WRITE, env.writer.first_error_address, what);
-      env.check_partial(job, what);
-      env.expect_read(REG_STATUS, 0, {what, ": STATUS"}, STATUS_BUSY);
-      log.note($sformatf(
-               "%s: %0d bytes written, %0d error responses",
-               what,
-               env.writer.written_bytes(),
-               env.writer.error_responses
-               ));
-      env.write(REG_ERR_CAUSE, 0);
-      env.writer.error_ranges.delete();
+      inject_write_error(frame_case, job, AXI_RESP_SLVERR, "SLVERR in blended pass 3");
       mode_job(frame_case, job, "job after the write error");
     endtask
 

@@ -570,6 +570,13 @@ package ngb_tb_tests_pkg;
       ngb_case frame_case = env.load_case("stripes_030_64x64");
       ngb_job_t job = env.default_job(64, 64);
       string what = resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR";
+      inject_write_error(frame_case, job, resp, what);
+      env.job_on_case(frame_case, job, "job after the write error");
+    endtask
+
+    // Fail one image beat of a job and check the error, the partial image and the cleared log
+    task automatic inject_write_error(ngb_case frame_case, ngb_job_t job, bit [1:0] resp,
+                                      string what);
       env.bring_up(job);
       env.backpressure(1);
       env.writer.latency_min = 10;
@@ -580,6 +587,7 @@ package ngb_tb_tests_pkg;
       if (env.writer.error_responses == 0) log.fail($sformatf("%s: never injected", what));
       env.expect_error(CAUSE_WRITE, env.writer.first_error_address, what);
       env.check_partial(job, what);
+      env.expect_read(REG_STATUS, 0, {what, ": STATUS"}, STATUS_BUSY);
       log.note($sformatf(
                "%s: %0d bytes written, %0d error responses",
                what,
@@ -588,7 +596,6 @@ package ngb_tb_tests_pkg;
                ));
       env.write(REG_ERR_CAUSE, 0);
       env.writer.error_ranges.delete();
-      env.job_on_case(frame_case, job, "job after the write error");
     endtask
 
     //-------------------------------------------------------------------------
