@@ -136,7 +136,9 @@ fi
 runs=()
 for name in "${names[@]}"; do
   base=${name%@*}
-  if ! printf '%s\n' "${all_tests[@]}" | grep -qx "$base"; then
+  # Read the list from a string, not a pipe: with pipefail, grep -q leaving early
+  # can kill printf with SIGPIPE and fail the check for a known name
+  if ! grep -qx "$base" <<<"$(printf '%s\n' "${all_tests[@]}")"; then
     echo "top $name: FAIL, unknown test"
     exit 1
   fi
