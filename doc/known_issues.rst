@@ -247,11 +247,10 @@ Timing and layout
        stopped to leave the cores to smaller units. No Gabor layout has
        finished. ``make synth`` gives the full-size cells,
        flops and slack.
-   * - CI time not measured alone
-     - The last ``.ci/run`` took 882 s with one layout beside it. No run on
-       an otherwise idle machine or on 2 cores was measured. Its proofs run
-       with a time limit of 990 s, and three of them took about 300 s on a
-       machine loaded with layouts.
+   * - CI time on 2 cores
+     - The last ``.ci/run`` took 830 s on 8 cores with no layout running. No
+       run on 2 cores was measured. Its proofs run with a time limit of 990 s,
+       and three of them took about 300 s on a machine loaded with layouts.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is

@@ -89,20 +89,17 @@ fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
 A whole `.ci/run` on a fresh clone of the committed design, with an empty HOME
-and an empty compiler cache, took 882 s on this 8-core machine, within the
-half-hour aim. One layout, the frame buffer's last detailed route on 3
-threads, ran beside it, so a run on an otherwise idle machine was not
-measured, and neither was a run with 2 cores. Earlier runs of fewer tests took
-3,798 s beside seven to ten layouts and 721 s beside lighter work.
+and an empty compiler cache and no layout running, took 830 s on this 8-core
+machine, within the half-hour aim. A run with 2 cores was not measured.
 
 | Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 13 s | pass |
-| `make elab` | 16 s | pass |
-| `make test` | 869 s | pass, 144 tests, 122 top-level runs among them |
-| `make coverage` | 6 s | pass |
-| `make formal` | 189 s | pass |
-| `make mutants` | 709 s | pass |
+| `make lint` | 18 s | pass |
+| `make elab` | 25 s | pass |
+| `make test` | 819 s | pass, 144 tests, 122 top-level runs among them |
+| `make coverage` | 8 s | pass |
+| `make formal` | 244 s | pass |
+| `make mutants` | 678 s | pass |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
