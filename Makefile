@@ -175,6 +175,9 @@ PNR_VARIABLES_ngb_freq_fill := REMOVE_ABC_BUFFERS=1
 # Spread the units whose detailed route did not converge at the default density
 PNR_VARIABLES_ngb_segm := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_freq_peaks += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
+PNR_VARIABLES_ngb_orient += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
+PNR_VARIABLES_ngb_grad := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
+PNR_VARIABLES_ngb_freq_fill += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 # Lay out the Gabor filter with 8 of the tree's 113 coefficient pairs
 PNR_VARIABLES_ngb_gabor := NGB_TOP_PARAMS='TREE_PAIRS 8'
 # Give the smallest unit the 100 um core that the power ring needs
