@@ -124,14 +124,6 @@ Weaknesses
      - The start command and the kernel-bank clock enable of a window access
        are combinational from the APB inputs, and PREADY of a window access is
        combinational from the kernel bank.
-   * - ``grep -q`` at the end of a pipe in the test scripts
-     - Under ``pipefail``, ``grep -q`` can leave before the command feeding it
-       has written everything, which then dies of SIGPIPE and fails the pipe.
-       This failed a known top-level test name once in ``dv/tb/run_top.sh``,
-       which now checks names without a pipe. ``dv/run_tests.sh`` still
-       pipes the coverage data list into ``grep -q '^missing '``, where the
-       same race would skip a rerun of a suite with missing data, and
-       ``make coverage`` would then fail on that data.
    * - Unit error timing against ABORT
      - ERROR on the same edge as an ABORT relies on every unit error pulse
        trailing its port event by exactly one cycle. This holds for the read

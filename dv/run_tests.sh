@@ -156,7 +156,7 @@ is_stale() {
   local suite=$1
   if [ "$(stamp_of "$suite")" != "$(cat "$coverage_dir/$suite.stamp" 2>/dev/null)" ]; then
     echo "coverage: $suite suite is older than its sources, running it"
-  elif "${suite}_data" | grep -q '^missing '; then
+  elif grep -q '^missing ' <<<"$("${suite}_data")"; then
     echo "coverage: $suite suite left no data for some runs, running it"
   else
     echo "coverage: $suite suite data is up to date"
