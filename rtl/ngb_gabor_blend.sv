@@ -3,29 +3,27 @@ module ngb_gabor_blend
   import ngb_pkg::*;
   import ngb_gabor_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_flush,
-    input  logic        [            4:0] i_output_shift,
-    input  logic        [PIXEL_WIDTH-1:0] i_output_offset,
-    input  logic        [PIXEL_WIDTH-1:0] i_fill_value,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_flush,
+    input  logic        [OUTPUT_SHIFT_WIDTH-1:0] i_output_shift,
+    input  logic        [       PIXEL_WIDTH-1:0] i_output_offset,
+    input  logic        [       PIXEL_WIDTH-1:0] i_fill_value,
     // Tree pass entering the tree
-    input  blend_pass_t                   i_pass,
+    input  blend_pass_t                          i_pass,
     // Tree result of that pass, TREE_STAGES cycles later
-    input  logic signed [  ACC_WIDTH-1:0] i_acc,
+    input  logic signed [         ACC_WIDTH-1:0] i_acc,
     // Output bytes
-    output logic                          o_pixel_valid,
-    output logic        [PIXEL_WIDTH-1:0] o_pixel,
-    output logic                          o_pixel_last,
-    output logic                          o_enable,
-    output logic                          o_empty
+    output logic                                 o_pixel_valid,
+    output logic        [       PIXEL_WIDTH-1:0] o_pixel,
+    output logic                                 o_pixel_last,
+    output logic                                 o_enable,
+    output logic                                 o_empty
 );
 
   localparam int WEIGHT_STAGES = 2;
   localparam int SPAN = 2 * BLOCK_SIZE;
   localparam int HALF_WIDTH = DISTANCE_WIDTH + 2;
-  localparam int ROUND_WIDTH = 48;
-  localparam int PIXEL_MAX = 2 ** PIXEL_WIDTH - 1;
   localparam int ROWS = 2;
 
   // Pass descriptors, one per tree stage
@@ -167,22 +165,11 @@ module ngb_gabor_blend
 
   // Round, shift by the output shift and the weight scale, add offset, saturate
   assign total = accumulator_r[sum_pass_r.second];
-
-  always_comb begin
-    logic signed [ROUND_WIDTH-1:0] rounded;
-    logic signed [ROUND_WIDTH-1:0] shifted;
-    logic        [            5:0] amount;
-    amount  = 6'(i_output_shift) + 6'(WEIGHT_SHIFT);
-    rounded = ROUND_WIDTH'(total) + (ROUND_WIDTH'(1) <<< (amount - 1'b1));
-    shifted = (rounded >>> amount) + $signed(ROUND_WIDTH'(i_output_offset));
-    if (shifted < 0) begin
-      pixel_filtered = '0;
-    end else if (shifted > ROUND_WIDTH'(PIXEL_MAX)) begin
-      pixel_filtered = PIXEL_WIDTH'(PIXEL_MAX);
-    end else begin
-      pixel_filtered = PIXEL_WIDTH'(shifted);
-    end
-  end
+  assign pixel_filtered = output_byte(
+      OUTPUT_ROUND_WIDTH'(total),
+      OUTPUT_AMOUNT_WIDTH'(i_output_shift) + OUTPUT_AMOUNT_WIDTH'(WEIGHT_SHIFT),
+      i_output_offset
+  );
 
   // Emit each row once its last kernel is summed, fill for background
   always_ff @(posedge i_clk) begin

@@ -34,10 +34,18 @@ package ngb_gabor_pkg;
   localparam int BLEND_COUNT_WIDTH = $clog2(BLEND_KERNELS + 1);
   localparam int PLAN_GROUPS = 2;
   localparam int GROUP_STEPS = BLOCK_SIZE / 2;
+  localparam int GROUP_SHIFT = $clog2(GROUP_STEPS);
   localparam int DISTANCE_WIDTH = BLOCK_SHIFT;
   localparam int WEIGHT_SHIFT = 10;
   localparam int WEIGHT_WIDTH = WEIGHT_SHIFT + 1;
   localparam int BLEND_SUM_WIDTH = ACC_WIDTH + WEIGHT_WIDTH;
+
+  // Output bytes. The blend stage shifts by up to 41 bits, and its rounding
+  // bit 40 lies above the blended sum, so the sum is widened by the shift.
+  localparam int OUTPUT_SHIFT_WIDTH = 5;
+  localparam int OUTPUT_AMOUNT_WIDTH = OUTPUT_SHIFT_WIDTH + 1;
+  localparam int OUTPUT_ROUND_WIDTH = BLEND_SUM_WIDTH + OUTPUT_AMOUNT_WIDTH;
+  localparam int PIXEL_MAX = 2 ** PIXEL_WIDTH - 1;
 
   // Copies of the row select, one for each group of tree terms
   localparam int SECOND_GROUP_TERMS = 3;
@@ -113,5 +121,27 @@ package ngb_gabor_pkg;
     logic advance;
     logic strip_last;
   } step_event_t;
+
+  // Round, shift, add offset and saturate. A shift of 0 adds no rounding bit.
+  function automatic logic [PIXEL_WIDTH-1:0] output_byte(
+      input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
+      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount, input logic [PIXEL_WIDTH-1:0] offset);
+    logic signed [OUTPUT_ROUND_WIDTH-1:0] rounded;
+    logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
+    logic        [       PIXEL_WIDTH-1:0] result;
+    rounded = value;
+    if (amount != '0) begin
+      rounded = rounded + (OUTPUT_ROUND_WIDTH'(1) <<< (amount - 1'b1));
+    end
+    shifted = (rounded >>> amount) + $signed(OUTPUT_ROUND_WIDTH'(offset));
+    if (shifted < 0) begin
+      result = '0;
+    end else if (shifted > OUTPUT_ROUND_WIDTH'(PIXEL_MAX)) begin
+      result = PIXEL_WIDTH'(PIXEL_MAX);
+    end else begin
+      result = PIXEL_WIDTH'(shifted);
+    end
+    return result;
+  endfunction
 
 endpackage

@@ -6,33 +6,33 @@ module ngb_gabor_tree
     // Symmetric pairs built, from pair 0, for a reduced layout trial
     parameter int PAIRS = FULL_PAIRS
 ) (
-    input  logic                                                             i_clk,
-    input  logic                                                             i_rst_n,
-    input  logic                                                             i_flush,
-    input  logic        [              4:0]                                  i_output_shift,
-    input  logic        [  PIXEL_WIDTH-1:0]                                  i_output_offset,
-    input  logic        [  PIXEL_WIDTH-1:0]                                  i_fill_value,
+    input  logic                                                                  i_clk,
+    input  logic                                                                  i_rst_n,
+    input  logic                                                                  i_flush,
+    input  logic        [OUTPUT_SHIFT_WIDTH-1:0]                                  i_output_shift,
+    input  logic        [       PIXEL_WIDTH-1:0]                                  i_output_offset,
+    input  logic        [       PIXEL_WIDTH-1:0]                                  i_fill_value,
     // Output entering the tree
-    input  logic                                                             i_valid,
-    input  logic                                                             i_foreground,
+    input  logic                                                                  i_valid,
+    input  logic                                                                  i_foreground,
     // Row select, one copy per group of terms, and a reduced tree leaves
     // the copies of the missing pairs unused
     // verilator lint_off UNUSEDSIGNAL
-    input  logic        [SECOND_COPIES-1:0]                                  i_second,
+    input  logic        [     SECOND_COPIES-1:0]                                  i_second,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                                             i_last,
-    input  logic signed [  WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] i_window,
+    input  logic                                                                  i_last,
+    input  logic signed [       WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] i_window,
     // A reduced tree leaves the coefficients of the missing pairs unused
     // verilator lint_off UNUSEDSIGNAL
-    input  logic signed [   COEF_COUNT-1:0][ COEF_WIDTH-1:0]                 i_coefficients,
+    input  logic signed [        COEF_COUNT-1:0][ COEF_WIDTH-1:0]                 i_coefficients,
     // verilator lint_on UNUSEDSIGNAL
     // Output bytes
-    output logic                                                             o_pixel_valid,
-    output logic        [  PIXEL_WIDTH-1:0]                                  o_pixel,
-    output logic                                                             o_pixel_last,
-    output logic signed [    ACC_WIDTH-1:0]                                  o_acc,
-    output logic                                                             o_enable,
-    output logic                                                             o_empty
+    output logic                                                                  o_pixel_valid,
+    output logic        [       PIXEL_WIDTH-1:0]                                  o_pixel,
+    output logic                                                                  o_pixel_last,
+    output logic signed [         ACC_WIDTH-1:0]                                  o_acc,
+    output logic                                                                  o_enable,
+    output logic                                                                  o_empty
 );
 
   localparam int CENTER = COEF_COUNT - 1;
@@ -48,8 +48,6 @@ module ngb_gabor_tree
   localparam int WIDTH_2 = WIDTH_1 + 2;
   localparam int WIDTH_3 = WIDTH_2 + 2;
   localparam int WIDTH_4 = WIDTH_3 + 2;
-  localparam int ROUND_WIDTH = 34;
-  localparam int PIXEL_MAX = 2 ** PIXEL_WIDTH - 1;
 
   // Stage enables, gated clocks and travelling bits
   logic        [TREE_STAGES-1:0]                    stage_enable;
@@ -228,22 +226,9 @@ module ngb_gabor_tree
   end
 
   // Round, shift, add offset and saturate
-  always_comb begin
-    logic signed [ROUND_WIDTH-1:0] rounded;
-    logic signed [ROUND_WIDTH-1:0] shifted;
-    rounded = ROUND_WIDTH'(acc_r);
-    if (i_output_shift != '0) begin
-      rounded = rounded + (ROUND_WIDTH'(1) <<< (i_output_shift - 1'b1));
-    end
-    shifted = (rounded >>> i_output_shift) + $signed(ROUND_WIDTH'(i_output_offset));
-    if (shifted < 0) begin
-      pixel_filtered = '0;
-    end else if (shifted > ROUND_WIDTH'(PIXEL_MAX)) begin
-      pixel_filtered = PIXEL_WIDTH'(PIXEL_MAX);
-    end else begin
-      pixel_filtered = PIXEL_WIDTH'(shifted);
-    end
-  end
+  assign pixel_filtered = output_byte(
+      OUTPUT_ROUND_WIDTH'(acc_r), OUTPUT_AMOUNT_WIDTH'(i_output_shift), i_output_offset
+  );
 
   // Take the fill value for background outputs
   always_ff @(posedge i_clk) begin
