@@ -306,9 +306,12 @@ module ngb_gabor_issue
     end
   end
 
-  // Hold the half block of the running steps
+  // Hold the half block of the running steps. The reset keeps the file select
+  // inside the pool before the first half block is taken.
   always_ff @(posedge i_clk) begin
-    if (o_group_take) begin
+    if (!i_rst_n) begin
+      group_r <= '0;
+    end else if (o_group_take) begin
       group_r <= i_group;
     end
   end

@@ -266,6 +266,7 @@ module tb_gabor;
   int                                              pool_loads;
   int                                              pool_errors;
   int                                              load_wait_cycles;
+  int                                              read_outside_cycles;
   int                                              pool_pick;
   logic signed    [COEF_COUNT-1:0][COEF_WIDTH-1:0] pool_coefficients;
 
@@ -359,6 +360,10 @@ module tb_gabor;
       end
     end
     if (load_wait && counting) load_wait_cycles++;
+    // Count cycles whose file select names no pool file, which the bank must never see
+    if (rst_n && counting && job_config.blend && read_file >= POOL_INDEX_WIDTH'(POOL_FILES)) begin
+      read_outside_cycles++;
+    end
 
     // Give the named file one cycle later, scrambled unless a tree pass reads it
     for (int index = 0; index < COEF_COUNT; index++) begin
@@ -969,6 +974,7 @@ module tb_gabor;
     gate_edges = '{default: 0};
     gate_enables = '{default: 0};
     load_wait_cycles = 0;
+    read_outside_cycles = 0;
     pool_loads = 0;
     pool_errors = 0;
     clear_order_checks(job);
@@ -1079,6 +1085,8 @@ module tb_gabor;
         $display("  %s: %0d file counts left, %0d release errors", job.name, held, pool_errors);
         ok = 1'b0;
       end
+      $display("  %s: file select outside the pool in %0d cycles", job.name, read_outside_cycles);
+      if (read_outside_cycles != 0) ok = 1'b0;
       check_blend_timing(job, pass_cycles, ok);
     end
 
