@@ -181,13 +181,13 @@ module ngb_gabor_issue
        (step_r < width_steps + STEP_WIDTH'(LEAD_STEPS)) &&
        (step_r[PIXEL_INDEX_WIDTH-1:0] == PIXEL_INDEX_WIDTH'(LEAD_STEPS)));
   assign has_output = (step_r >= STEP_WIDTH'(FIRST_OUTPUT_STEP));
-  assign block_first = (output_column[BLOCK_COL_WIDTH-1:0] == '0);
+  assign block_first = (output_column[BLOCK_SHIFT-1:0] == '0);
 
   // Look up the blocks this step reaches
   assign o_issue_strip = strip_r;
-  assign o_lookup_block[LOOKUP_LOW] = reach_low[COL_WIDTH-1:BLOCK_COL_WIDTH];
-  assign o_lookup_block[LOOKUP_HIGH] = reach_high[COL_WIDTH-1:BLOCK_COL_WIDTH];
-  assign o_lookup_block[LOOKUP_OUTPUT] = output_column[COL_WIDTH-1:BLOCK_COL_WIDTH];
+  assign o_lookup_block[LOOKUP_LOW] = reach_low[COL_WIDTH-1:BLOCK_SHIFT];
+  assign o_lookup_block[LOOKUP_HIGH] = reach_high[COL_WIDTH-1:BLOCK_SHIFT];
+  assign o_lookup_block[LOOKUP_OUTPUT] = output_column[COL_WIDTH-1:BLOCK_SHIFT];
   assign needed = i_lookup_foreground[LOOKUP_LOW] || i_lookup_foreground[LOOKUP_HIGH];
   assign output_foreground = has_output && i_lookup_foreground[LOOKUP_OUTPUT];
   assign need_kernel = !i_blend && output_foreground && block_first;
@@ -197,9 +197,9 @@ module ngb_gabor_issue
   assign first_row = $signed({1'b0, row}) - TILE_ROW_WIDTH'(KERNEL_RADIUS);
 
   // Take a planned half block at its first step, once its files are loaded
-  assign group_first = i_blend && has_output && (output_column[PIXEL_INDEX_WIDTH-1:0] == '0);
+  assign group_first = i_blend && has_output && (output_column[GROUP_SHIFT-1:0] == '0);
   assign group_end = i_blend && has_output &&
-      (output_column[PIXEL_INDEX_WIDTH-1:0] == PIXEL_INDEX_WIDTH'(GROUP_STEPS - 1));
+      (output_column[GROUP_SHIFT-1:0] == GROUP_SHIFT'(GROUP_STEPS - 1));
   assign step_group = group_first ? i_group : group_r;
 
   always_comb begin

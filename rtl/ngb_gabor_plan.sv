@@ -76,7 +76,7 @@ module ngb_gabor_plan
   logic        [        PLAN_BITS-1:0] fifo_head;
 
   assign strips = i_height[SIZE_WIDTH-1:1];
-  assign groups = GROUP_WIDTH'(i_width[SIZE_WIDTH-1:BLOCK_SHIFT-1]);
+  assign groups = GROUP_WIDTH'(i_width[SIZE_WIDTH-1:GROUP_SHIFT]);
   assign group_last = (group_r == groups - 1'b1);
   assign strip_last = (strip_r == strips - 1'b1);
   assign right_half = group_r[0];

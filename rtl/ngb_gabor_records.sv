@@ -41,6 +41,12 @@ module ngb_gabor_records
 );
 
   localparam int BUFFERS = 2;
+  localparam int ORIENT_BINS = 2 ** ORIENT_BIN_WIDTH;
+  localparam int ORIENT_COUNT_WIDTH = ORIENT_BIN_WIDTH + 1;
+  localparam int ORIENT_QUARTER = ORIENT_BINS / 4;
+  localparam int ORIENT_HALF = ORIENT_BINS / 2;
+  localparam int ORIENT_THREE_QUARTERS = 3 * ORIENT_BINS / 4;
+  localparam int CANONICAL_WIDTH = KERNEL_INDEX_WIDTH - FREQ_BIN_WIDTH;
 
   typedef enum logic [1:0] {
     FETCH_IDLE,
@@ -54,18 +60,21 @@ module ngb_gabor_records
                                               input logic [FREQ_BIN_WIDTH-1:0] frequency);
     block_kernel_t choice;
     choice.foreground = foreground;
-    if (orientation <= 4'd4) begin
-      choice.kernel    = {orientation[2:0], frequency};
-      choice.transform = 3'd0;
-    end else if (orientation <= 4'd8) begin
-      choice.kernel    = {3'(4'd8 - orientation), frequency};
-      choice.transform = 3'd1;
-    end else if (orientation <= 4'd12) begin
-      choice.kernel    = {3'(orientation - 4'd8), frequency};
-      choice.transform = 3'd2;
+    if (orientation <= ORIENT_BIN_WIDTH'(ORIENT_QUARTER)) begin
+      choice.kernel    = {CANONICAL_WIDTH'(orientation), frequency};
+      choice.transform = TRANSFORM_WIDTH'(0);
+    end else if (orientation <= ORIENT_BIN_WIDTH'(ORIENT_HALF)) begin
+      choice.kernel = {CANONICAL_WIDTH'(ORIENT_BIN_WIDTH'(ORIENT_HALF) - orientation), frequency};
+      choice.transform = TRANSFORM_WIDTH'(1);
+    end else if (orientation <= ORIENT_BIN_WIDTH'(ORIENT_THREE_QUARTERS)) begin
+      choice.kernel = {CANONICAL_WIDTH'(orientation - ORIENT_BIN_WIDTH'(ORIENT_HALF)), frequency};
+      choice.transform = TRANSFORM_WIDTH'(2);
     end else begin
-      choice.kernel    = {3'(5'd16 - 5'(orientation)), frequency};
-      choice.transform = 3'd3;
+      choice.kernel = {
+        CANONICAL_WIDTH'(ORIENT_COUNT_WIDTH'(ORIENT_BINS) - ORIENT_COUNT_WIDTH'(orientation)),
+        frequency
+      };
+      choice.transform = TRANSFORM_WIDTH'(3);
     end
     return choice;
   endfunction
@@ -113,16 +122,16 @@ module ngb_gabor_records
   logic                                  walk_step;
   block_kernel_t                         walk_choice;
 
-  assign blocks_wide = i_width[SIZE_WIDTH-1:BLOCK_COL_WIDTH];
+  assign blocks_wide = i_width[SIZE_WIDTH-1:BLOCK_SHIFT];
   assign strips = i_height[SIZE_WIDTH-1:1];
 
   // Find the block row of the strip being fetched
   assign fetch_row = {fetched_r, 1'b0};
-  assign row_output = BLOCK_ROW_WIDTH'(fetch_row >> BLOCK_COL_WIDTH);
+  assign row_output = BLOCK_ROW_WIDTH'(fetch_row >> BLOCK_SHIFT);
 
   // Find the neighbouring block row on the strip's side, blend mode
-  assign blocks_high = (BLOCK_ROW_WIDTH + 1)'(i_height[SIZE_WIDTH-1:BLOCK_COL_WIDTH]);
-  assign neighbour_below = fetch_row[BLOCK_COL_WIDTH-1];
+  assign blocks_high = (BLOCK_ROW_WIDTH + 1)'(i_height[SIZE_WIDTH-1:BLOCK_SHIFT]);
+  assign neighbour_below = fetch_row[BLOCK_SHIFT-1];
   assign neighbour_row = neighbour_below ? row_output + 1'b1 : row_output - 1'b1;
   assign neighbour_inside = i_blend && (neighbour_below ?
       ({1'b0, row_output} + 1'b1 < blocks_high) : (row_output != '0));

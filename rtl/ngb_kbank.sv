@@ -16,7 +16,7 @@ module ngb_kbank
     input  logic                                                 i_window_write,
     input  logic        [ WINDOW_WORD_WIDTH-1:0]                 i_window_address,
     input  logic        [    APB_DATA_WIDTH-1:0]                 i_window_write_data,
-    input  logic        [                   3:0]                 i_window_write_strobe,
+    input  logic        [  APB_DATA_WIDTH/8-1:0]                 i_window_write_strobe,
     output logic                                                 o_window_done,
     output logic        [    APB_DATA_WIDTH-1:0]                 o_window_read_data,
     // Kernel selection from the filter, plain mode
@@ -39,9 +39,12 @@ module ngb_kbank
 
   localparam int WINDOW_LANES = KSRAM_DATA_WIDTH / APB_DATA_WIDTH;
   localparam int LANE_INDEX_WIDTH = $clog2(WINDOW_LANES);
-  localparam int STROBE_WIDTH = APB_DATA_WIDTH / 8;
+  localparam int BYTE_WIDTH = 8;
+  localparam int STROBE_WIDTH = APB_DATA_WIDTH / BYTE_WIDTH;
   localparam int WORD_INDEX_WIDTH = $clog2(KERNEL_WORDS + 1);
   localparam int TRANSFORM_COUNT = 2 ** TRANSFORM_WIDTH;
+  // Counts reach seven. At most four half blocks name one file at a time, two
+  // planned, one issuing and one waiting for its release.
   localparam int COUNT_WIDTH = 3;
   localparam logic [COUNT_WIDTH-1:0] COUNT_MAX = '1;
   localparam int LAST_COEF = COEF_COUNT - 1;
@@ -208,7 +211,8 @@ module ngb_kbank
     for (int lane = 0; lane < WINDOW_LANES; lane++) begin
       for (int byte_index = 0; byte_index < STROBE_WIDTH; byte_index++) begin
         if (window_request_lane == LANE_INDEX_WIDTH'(lane)) begin
-          window_mask[lane*APB_DATA_WIDTH+8*byte_index+:8] = {8{window_request_strobe[byte_index]}};
+          window_mask[lane*APB_DATA_WIDTH+BYTE_WIDTH*byte_index+:BYTE_WIDTH] =
+              {BYTE_WIDTH{window_request_strobe[byte_index]}};
         end
       end
     end
@@ -423,7 +427,8 @@ module ngb_kbank
   assign o_assign_file = (|file_hit) ? hit_file : free_file;
   assign o_file_valid = file_valid_r;
 
-  // Count the step groups of each file, an abort flushes the filter, so its counts go too
+  // Count the half blocks naming each file
+  // An abort flushes the filter, so it clears the counts too.
   always_ff @(posedge i_clk) begin
     for (int file = 0; file < POOL_FILES; file++) begin
       if (!i_rst_n || stop) begin
@@ -516,7 +521,8 @@ module ngb_kbank
 
 `ifndef SYNTHESIS
   // Check loader never writes the active file in plain mode
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(file_write[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(file_write[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r))
   else $error("ngb_kbank: loader wrote the active coefficient file");
 
   // Check swap only when loaded
@@ -550,7 +556,7 @@ module ngb_kbank
                    ram_written |-> (loader_state_r != LOADER_READ))
   else $error("ngb_kbank: kernel SRAM written during a coefficient load");
 
-  // Check a load takes only a file no step group names
+  // Check a load takes only a file no half block names
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    take_load |-> (file_count_r[free_file] == '0))
   else $error("ngb_kbank: load took a file with a non-zero count");
@@ -580,7 +586,8 @@ module ngb_kbank
   else $error("ngb_kbank: tag resident in two files");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_assign_ready |-> (i_assign_valid && (o_assign_file < POOL_INDEX_WIDTH'(POOL_FILES))))
+                   o_assign_ready |->
+                   (i_assign_valid && (o_assign_file < POOL_INDEX_WIDTH'(POOL_FILES))))
   else $error("ngb_kbank: assignment answered without a request or outside the pool");
 
   logic                               check_take_r;
@@ -597,7 +604,8 @@ module ngb_kbank
                    check_take_r |-> (file_tag_r[check_file_r] == check_tag_r))
   else $error("ngb_kbank: assigned file does not carry the assigned tag");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blend |-> (i_read_file < POOL_INDEX_WIDTH'(POOL_FILES)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_blend |-> (i_read_file < POOL_INDEX_WIDTH'(POOL_FILES)))
   else $error("ngb_kbank: read of a file outside the pool");
 
   // Check valid bits and counts clear after start, counts after abort, valid bits after writes
