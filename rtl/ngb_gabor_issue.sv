@@ -531,6 +531,15 @@ module ngb_gabor_issue
                    o_tree_second == {SECOND_COPIES{event_r[ISSUE_TO_TREE].second}})
   else $error("ngb_gabor_issue: row select copies disagree");
 
+  // Check the state and the pass count in range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ISSUE_IDLE) || (state_r == ISSUE_RUN) || (state_r == ISSUE_DRAIN))
+  else $error("ngb_gabor_issue: illegal state %0d", state_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   holding |-> (pass_r <= final_pass_r))
+  else $error("ngb_gabor_issue: pass %0d of %0d", pass_r, final_pass_r);
+
   // Check the later passes always follow
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) go |=> holding)
   else $error("ngb_gabor_issue: step issued without its later passes");

@@ -231,19 +231,22 @@ module ngb_gabor_plan
                    (push_plan.kernels <= BLEND_COUNT_WIDTH'(BLEND_KERNELS)))
   else $error("ngb_gabor_plan: %0d kernels in a half block", push_plan.kernels);
 
-  // Check every block counted in exactly one kernel and the files distinct
+  // Check every block counted in exactly one kernel and the files distinct and in the pool
   logic [BLEND_BLOCKS-1:0] covered;
   logic                    counted_twice;
   logic                    file_shared;
+  logic                    file_outside;
 
   always_comb begin
     covered       = '0;
     counted_twice = 1'b0;
     file_shared   = 1'b0;
+    file_outside  = 1'b0;
     for (int kernel = 0; kernel < BLEND_KERNELS; kernel++) begin
       if (BLEND_COUNT_WIDTH'(kernel) < push_plan.kernels) begin
         counted_twice = counted_twice || ((covered & push_plan.blocks[kernel]) != '0);
         covered       = covered | push_plan.blocks[kernel];
+        file_outside  = file_outside || (push_plan.files[kernel] >= POOL_INDEX_WIDTH'(POOL_FILES));
         for (int other = kernel + 1; other < BLEND_KERNELS; other++) begin
           if (BLEND_COUNT_WIDTH'(other) < push_plan.kernels &&
               push_plan.files[kernel] == push_plan.files[other]) begin
@@ -261,6 +264,15 @@ module ngb_gabor_plan
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
                    push && push_plan.foreground |-> !file_shared)
   else $error("ngb_gabor_plan: two kernels of a half block share a file");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   push |-> !file_outside)
+  else $error("ngb_gabor_plan: half block names a file outside the pool");
+
+  // Check the kernel being assigned is one of the half block's
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   o_assign_valid |-> (BLEND_COUNT_WIDTH'(assign_index_r) < pending_r.kernels))
+  else $error("ngb_gabor_plan: kernel %0d assigned of %0d", assign_index_r, pending_r.kernels);
 
   // Check the assignment held until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)

@@ -302,6 +302,27 @@ module ngb_gabor_records
   ))
   else $error("ngb_gabor_records: block-map request changed before grant");
 
+  // Check a fetch never writes the buffer of a strip the issue point or the planner reads
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   (fetch_state_r != FETCH_IDLE) |->
+                   ({1'b0, fetched_r} <= {1'b0, i_issue_strip} + 1'b1))
+  else
+    $error(
+        "ngb_gabor_records: strip %0d fetched over the records of issued strip %0d",
+        fetched_r,
+        i_issue_strip
+    );
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   (fetch_state_r != FETCH_IDLE) && i_blend |->
+                   ({1'b0, fetched_r} <= {1'b0, i_plan_strip} + 1'b1))
+  else
+    $error(
+        "ngb_gabor_records: strip %0d fetched over the records of planned strip %0d",
+        fetched_r,
+        i_plan_strip
+    );
+
   // Check read data only for a granted read. A read granted in the cycle of a
   // start or an abort returns in the cycle after it, and the next fetch writes
   // over its record.

@@ -566,7 +566,12 @@ module ngb_kbank
                    (file_write & file_counted & ~(file_loading & ~file_valid_r)) == '0)
   else $error("ngb_kbank: coefficient write to a file that steps may read");
 
-  // Check the file being loaded is not valid
+  // Check the file being loaded is in the pool and not valid
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   loader_reading && load_blend_r |->
+                   (load_target_r < POOL_INDEX_WIDTH'(POOL_FILES)))
+  else $error("ngb_kbank: load into file %0d outside the pool", load_target_r);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (file_loading & file_valid_r) == '0)
   else $error("ngb_kbank: file valid while it loads");
 
