@@ -405,7 +405,9 @@ module ngb_gabor_issue
     end
   end
 
-  // Delay blend passes to the tree and releases past the multipliers
+  // Delay blend passes to the tree and releases past the multipliers.
+  // The file is reset as well, because the unit clock stops after a short
+  // reset and would hold a random file select until pass 3 of a blend job.
   always_ff @(posedge i_clk) begin
     blend_r[1] <= blend_now;
     for (int stage = 2; stage <= ISSUE_TO_TREE; stage++) begin
@@ -414,6 +416,7 @@ module ngb_gabor_issue
     if (!i_rst_n || i_abort) begin
       for (int stage = 1; stage <= ISSUE_TO_TREE; stage++) begin
         blend_r[stage].pass.valid <= 1'b0;
+        blend_r[stage].file       <= '0;
       end
     end
   end
