@@ -181,13 +181,13 @@ module ngb_gabor_issue
        (step_r < width_steps + STEP_WIDTH'(LEAD_STEPS)) &&
        (step_r[PIXEL_INDEX_WIDTH-1:0] == PIXEL_INDEX_WIDTH'(LEAD_STEPS)));
   assign has_output = (step_r >= STEP_WIDTH'(FIRST_OUTPUT_STEP));
-  assign block_first = (output_column[BLOCK_COL_WIDTH-1:0] == '0);
+  assign block_first = (output_column[BLOCK_SHIFT-1:0] == '0);
 
   // Look up the blocks this step reaches
   assign o_issue_strip = strip_r;
-  assign o_lookup_block[LOOKUP_LOW] = reach_low[COL_WIDTH-1:BLOCK_COL_WIDTH];
-  assign o_lookup_block[LOOKUP_HIGH] = reach_high[COL_WIDTH-1:BLOCK_COL_WIDTH];
-  assign o_lookup_block[LOOKUP_OUTPUT] = output_column[COL_WIDTH-1:BLOCK_COL_WIDTH];
+  assign o_lookup_block[LOOKUP_LOW] = reach_low[COL_WIDTH-1:BLOCK_SHIFT];
+  assign o_lookup_block[LOOKUP_HIGH] = reach_high[COL_WIDTH-1:BLOCK_SHIFT];
+  assign o_lookup_block[LOOKUP_OUTPUT] = output_column[COL_WIDTH-1:BLOCK_SHIFT];
   assign needed = i_lookup_foreground[LOOKUP_LOW] || i_lookup_foreground[LOOKUP_HIGH];
   assign output_foreground = has_output && i_lookup_foreground[LOOKUP_OUTPUT];
   assign need_kernel = !i_blend && output_foreground && block_first;
@@ -197,9 +197,9 @@ module ngb_gabor_issue
   assign first_row = $signed({1'b0, row}) - TILE_ROW_WIDTH'(KERNEL_RADIUS);
 
   // Take a planned half block at its first step, once its files are loaded
-  assign group_first = i_blend && has_output && (output_column[PIXEL_INDEX_WIDTH-1:0] == '0);
+  assign group_first = i_blend && has_output && (output_column[GROUP_SHIFT-1:0] == '0);
   assign group_end = i_blend && has_output &&
-      (output_column[PIXEL_INDEX_WIDTH-1:0] == PIXEL_INDEX_WIDTH'(GROUP_STEPS - 1));
+      (output_column[GROUP_SHIFT-1:0] == GROUP_SHIFT'(GROUP_STEPS - 1));
   assign step_group = group_first ? i_group : group_r;
 
   always_comb begin
@@ -306,9 +306,12 @@ module ngb_gabor_issue
     end
   end
 
-  // Hold the half block of the running steps
+  // Hold the half block of the running steps. The reset keeps the file select
+  // inside the pool before the first half block is taken.
   always_ff @(posedge i_clk) begin
-    if (o_group_take) begin
+    if (!i_rst_n) begin
+      group_r <= '0;
+    end else if (o_group_take) begin
       group_r <= i_group;
     end
   end
@@ -402,7 +405,9 @@ module ngb_gabor_issue
     end
   end
 
-  // Delay blend passes to the tree and releases past the multipliers
+  // Delay blend passes to the tree and releases past the multipliers.
+  // The file is reset as well, because the unit clock stops after a short
+  // reset and would hold a random file select until pass 3 of a blend job.
   always_ff @(posedge i_clk) begin
     blend_r[1] <= blend_now;
     for (int stage = 2; stage <= ISSUE_TO_TREE; stage++) begin
@@ -411,6 +416,7 @@ module ngb_gabor_issue
     if (!i_rst_n || i_abort) begin
       for (int stage = 1; stage <= ISSUE_TO_TREE; stage++) begin
         blend_r[stage].pass.valid <= 1'b0;
+        blend_r[stage].file       <= '0;
       end
     end
   end
@@ -527,6 +533,15 @@ module ngb_gabor_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_tree_second == {SECOND_COPIES{event_r[ISSUE_TO_TREE].second}})
   else $error("ngb_gabor_issue: row select copies disagree");
+
+  // Check the state and the pass count in range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == ISSUE_IDLE) || (state_r == ISSUE_RUN) || (state_r == ISSUE_DRAIN))
+  else $error("ngb_gabor_issue: illegal state %0d", state_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   holding |-> (pass_r <= final_pass_r))
+  else $error("ngb_gabor_issue: pass %0d of %0d", pass_r, final_pass_r);
 
   // Check the later passes always follow
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) go |=> holding)
