@@ -55,8 +55,9 @@ opt_fast=-O1
 opt_slow=-O0
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv
-  dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_cover.sv
-  dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
+  dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_collide_blend_tests.sv
+  dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
+  dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
@@ -80,6 +81,12 @@ mem_tests+=(collide_irq_clear collide_error_log collide_abort_error collide_abor
   collide_read_overflow collide_log_timing collide_log_timing_read)
 stream_tests+=(stream_collide_irq_clear stream_collide_qchannel_start stream_collide_qchannel_denied
   stream_collide_window stream_collide_abort_frame stream_collide_log_timing)
+
+# Blend-mode collision tests: MODE, LOAD_WAITS, the kernel SRAM and the Q-channel
+mem_tests+=(collide_mode_start collide_mode_end collide_load_waits collide_kernels_pass3
+  collide_kernels_reload collide_qchannel_blend)
+stream_tests+=(stream_collide_mode_start stream_collide_kernels_pass3
+  stream_collide_kernels_reload stream_collide_qchannel_blend)
 
 # Blend-mode tests, and blend twins of four print tests for the accuracy check
 mem_tests+=(blend_job_64x64 blend_job_80x80 blend_job_256x400 blend_corners blend_edges

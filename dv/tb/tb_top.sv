@@ -2,6 +2,7 @@
 module tb_top;
   import ngb_tb_tests_pkg::*;
   import ngb_tb_collide_tests_pkg::*;
+  import ngb_tb_collide_blend_tests_pkg::*;
   import ngb_tb_blend_tests_pkg::*;
 
   localparam int HALF_PERIOD = 5;
@@ -132,10 +133,14 @@ module tb_top;
   initial begin
     ngb_tests tests;
     ngb_collide_tests collide_tests;
+    ngb_collide_blend_tests collide_blend_tests;
     ngb_blend_tests blend_tests;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "";
-    if (ngb_collide_tests::owns(name)) begin
+    if (ngb_collide_blend_tests::owns(name)) begin
+      collide_blend_tests = new(bus);
+      collide_blend_tests.run();
+    end else if (ngb_collide_tests::owns(name)) begin
       collide_tests = new(bus);
       collide_tests.run();
     end else if (ngb_blend_tests::owns(name)) begin
