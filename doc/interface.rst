@@ -367,10 +367,20 @@ Registers
 
 The registers are 32 bits wide at word addresses. Reads of an unmapped address
 return 0 and writes to it are ignored. Writes to read-only fields are ignored.
-A write takes ``i_pstrb`` into account byte by byte. Register accesses complete
-with no wait state. Fields marked S are copied into a shadow copy in the cycle
-a START command is accepted, and the job reads only the shadow copy. A write
-during a job changes the register you read back, not the running job.
+Bits outside the fields of the table below read as 0 and ignore writes. A write
+to a read-only register, a counter among them, completes without PSLVERR and
+changes nothing. A write takes ``i_pstrb`` into account byte by byte. Register
+accesses complete with no wait state. Fields marked S are copied into a shadow
+copy in the cycle a START command is accepted, and the job reads only the
+shadow copy. A write during a job changes the register you read back, not the
+running job.
+
+APB takes one access at a time, so a write to a job register never meets a
+START in one cycle. A write whose access phase ends on an edge before the
+START's is in the shadow copy, and one that ends on a later edge is not. A
+write on any later edge of the job, the edge that ends it and the cycles of an
+abort drain included, changes only the register you read back and the next
+job.
 
 A write to ``KVALID`` is refused with PSLVERR and changes nothing while a job or
 kernel load is active, and in the stopped state. A kernel load clears
@@ -378,6 +388,11 @@ kernel load is active, and in the stopped state. A kernel load clears
 written in between. ``KERNEL_BASE`` is read on the edge that accepts KLOAD. A
 write to it during the load changes the register you read back and the next
 load, not the running one.
+
+A job filters with the kernels that the kernel SRAM holds when its START is
+accepted, in both modes, whatever kernels earlier jobs used. A kernel load or
+kernel window write accepted as a job ends, even an aborted one, therefore
+takes effect at the next job.
 
 .. list-table::
    :header-rows: 1
@@ -575,6 +590,10 @@ has already been taken and the image and map are complete in memory. An ABORT
 accepted on the edge that sets DONE, or later, is ignored and the job ends with
 DONE. Only DONE tells you that the image and map are complete.
 
+No job runs from the edge that sets DONE, ERROR or ABORTED on. A START or
+KLOAD whose access phase ends on that edge or later meets no running job, and
+one that ends on an earlier edge is refused.
+
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -661,7 +680,13 @@ Counters
 ~~~~~~~~
 
 Every counter is 32 bits, cleared when a START is accepted, and holds its value
-after the job. They count cycles while ``STATUS.BUSY`` is high.
+after the job. They count cycles while ``STATUS.BUSY`` is high. A START that
+fails its checks is accepted and clears them, and a refused START clears
+nothing. A job that leaves pass 3 for the abort drain stops counting pass 3
+cycles and ``LOAD_WAITS``, so both keep the count up to the ABORT or error. A
+read of a counter returns its value in the access phase, without a cycle
+counted on the edge that ends the access, so reads on successive edges differ
+by at most one.
 
 .. list-table::
    :header-rows: 1
