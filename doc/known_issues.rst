@@ -193,6 +193,19 @@ Blend mode
        later, after the record fetch of ``ngb_gabor`` has gone idle. The
        check that no record arrives without a request now allows that one
        cycle. The returned record is dropped.
+   * - Reach of the blend collision tests
+     - The ``collide_*`` tests of blend mode aim their accesses at edges
+       measured in an earlier job, so they run with the write channel always
+       ready and none runs under backpressure. Blend jobs on 12 frames
+       smaller than 256 x 400 counted no wait for a coefficient file, and
+       only ``mixed_256x400`` and ``split_256x400`` are known to wait, so
+       ``top/collide_load_waits`` sees 24 waits in 4 runs of at most 6
+       edges, all in one part of pass 3. The ports cannot
+       show on which edge ``LOAD_WAITS`` counts a cycle, so the test checks
+       that reads on successive edges never fall and grow by at most one.
+       A kernel window access takes wait states, so the stream build places
+       its reload 10 edges before and 1 edge after the end of a job and does
+       not sweep the edges between.
 
 Timing and layout
 -----------------

@@ -228,6 +228,18 @@ Features, tests and cover points
        blend jobs (Blend mode, Registers)
      - ``blend_modes``, ``blend_reload``, ``blend_load_abort``
      - ``cover_blend_edge.cp_load_waits``
+   * - ``MODE`` against START, the end of a job and ABORT, its unused bits,
+       ``LOAD_WAITS`` read and written while it counts, kernel commands,
+       kernel window accesses and Q-channel requests in a blended pass 3,
+       kernel reload as a blend job ends (Registers, Commands, Counters,
+       Q-channel)
+     - ``collide_mode_start``, ``stream_collide_mode_start``,
+       ``collide_mode_end``, ``collide_load_waits``,
+       ``collide_kernels_pass3``, ``stream_collide_kernels_pass3``,
+       ``collide_kernels_reload``, ``stream_collide_kernels_reload``,
+       ``collide_qchannel_blend``, ``stream_collide_qchannel_blend``
+     - none, the tests place each access on a measured edge and check the
+       registers and the bytes
    * - ABORT, SLVERR and reset in a blended pass 3 (Commands, Job sequence)
      - ``blend_abort``, ``blend_slverr``, ``blend_reset``,
        ``blend_load_abort``
@@ -558,6 +570,74 @@ before ``o_irq`` rises.
      - ``o_qactive`` rising for a window write from idle, window write and
        read refused in the stopped state with the word unchanged after it,
        and window accesses working in the denied state
+
+The blend-mode collision tests run their jobs with the write channel always
+ready, so a job takes the same number of edges every time. Each test first
+measures a blend job, then aims its accesses at edges counted from START and
+checks that each later job ended on the measured edge. Every job is compared
+byte for byte with the C model in the mode of its shadow copy, and the frames
+give a different image in the two modes, which each ``MODE`` test checks
+first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Blend collision test
+     - What it checks
+   * - ``collide_mode_start``, ``stream_collide_mode_start``
+     - ``MODE`` written with bits 31:1 set and with partial strobes must
+       read back bit 0 alone and select the mode of bit 0. ``MODE`` written
+       on the edge 2 before START (chained) must be in the job, and on the
+       edge 2 after START must not, both ways between the modes. ``MODE``
+       flipped in every phase that ``STATUS`` shows, and on every fifth
+       ``STATUS`` poll of pass 3, must leave the job in its START mode and
+       the next job in the last written mode. ``mixed_64x64``
+   * - ``collide_mode_end``
+     - ``MODE`` 0 written from 3 edges before to 3 edges after the edge that
+       sets DONE of a blend job, and 2 edges after an ABORT (chained) and from
+       3 edges before to 3 edges after the edge that sets ABORTED, with the ABORT 20 edges into pass 3
+       and in its middle. The job must end as measured in blend mode, ``MODE``
+       must read 0 and the next job must be plain. ``mixed_64x64``
+   * - ``collide_load_waits``
+     - Memory build, ``mixed_256x400``, whose blend job counts waits.
+       ``LOAD_WAITS`` is read on every edge of pass 3, even edges in one job
+       and odd in the next, and the reads must never fall and grow by at
+       most one per edge up to the final count. A read on the edge before
+       START must return the last job's count and one on the edge after it
+       0. ``LOAD_WAITS`` written with all ones and zero, and a refused START,
+       between reads must leave every read equal to the trace. ABORT before,
+       at the start of and inside a run of waits, with ``STATUS`` and
+       ``LOAD_WAITS`` read in turn from the edge after it: once ``STATUS``
+       shows that the job left pass 3 the count must not change, and it must
+       hold after the end. Then a START after an aborted job, a START refused
+       in the stopped state (count kept), a START with a bad size (count
+       cleared), a plain job (0 throughout) and a reset (0)
+   * - ``collide_kernels_pass3``, ``stream_collide_kernels_pass3``
+     - KLOAD, a ``KVALID`` write and, in the stream build, a kernel window
+       write and read, over and over through a blended pass 3 of
+       ``blend_aba_256x64`` until 80 edges before its measured end. Each must
+       get PSLVERR, ``STATUS`` must keep ``KVALID`` and never show
+       KLOAD_BUSY, no read burst may start, the job must end as measured and
+       match the model, and the window words must be unchanged
+   * - ``collide_kernels_reload``, ``stream_collide_kernels_reload``
+     - KLOAD from 2 edges before to 2 edges after the edge that sets DONE of
+       a blend job, or a window write whose access phase starts 10 edges
+       before or 1 edge after it, each reload switching between the kernel
+       set and its negation. A reload before that edge must be refused and
+       one on it or later accepted. Then ABORT at 11 points from 0 to 300
+       edges after ``STATUS`` first showed pass 3, the delays of
+       ``blend_load_abort`` among them, and KLOAD on the edge that sets
+       ABORTED, or a window write from the edge after it. After each, a
+       blend job must match the model on the kernels now in the SRAM.
+       Whether an ABORT lands while a coefficient file loads cannot be seen
+       at the ports
+   * - ``collide_qchannel_blend``, ``stream_collide_qchannel_blend``
+     - Q-channel requests lowered over and over through a blended pass 3 of
+       ``mixed_64x64``, held 0 to 28 cycles, each denied with ``o_qactive``
+       high while held. Requests lowered from 6 cycles before to 1 after
+       the DONE edge, and one after an ABORT in pass 3, must be denied, and
+       one after the aborted job's status is cleared accepted
 
 Blend-mode tests
 ----------------

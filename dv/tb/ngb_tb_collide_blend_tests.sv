@@ -905,7 +905,7 @@ package ngb_tb_collide_blend_tests_pkg;
     task automatic test_kernels_reload();
       ngb_case frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(64, 64);
-      int unsigned abort_delays[5] = '{0, 3, 8, 16, 40};
+      int unsigned abort_delays[11] = '{0, 3, 8, 16, 40, 60, 90, 120, 150, 200, 300};
       bit second = 1'b0;
       bit accepted;
       env.bring_up(job);
