@@ -172,14 +172,16 @@ PNR_UNITS += ngb_fill_axi ngb_fill_stream ngb_gabor
 PNR_VARIABLES_ngb_orient := REMOVE_ABC_BUFFERS=1
 PNR_VARIABLES_ngb_freq_peaks := REMOVE_ABC_BUFFERS=1
 PNR_VARIABLES_ngb_freq_fill := REMOVE_ABC_BUFFERS=1
-# Spread the units whose detailed route did not converge at the default density
+# Spread the units whose detailed route was slow or did not converge at the default density
 PNR_VARIABLES_ngb_segm := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_freq_peaks += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_orient += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_grad := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_freq_fill += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
+PNR_VARIABLES_ngb_kbank := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
+PNR_VARIABLES_ngb_gabor := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 # Lay out the Gabor filter with 8 of the tree's 113 coefficient pairs
-PNR_VARIABLES_ngb_gabor := NGB_TOP_PARAMS='TREE_PAIRS 8'
+PNR_VARIABLES_ngb_gabor += NGB_TOP_PARAMS='TREE_PAIRS 8'
 # Give the smallest unit the 100 um core that the power ring needs
 PNR_VARIABLES_ngb_ctl := NGB_CORE_SIDE=150
 # Place macros by script, where the flow's macro placer takes too long
@@ -187,7 +189,7 @@ PNR_VARIABLES_ngb_fbuf := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_macros.tcl
 # Give the frame buffer two macro rows around one channel, with its pins at the channel ends
 PNR_VARIABLES_ngb_fbuf += NGB_CORE_WIDTH=6570 NGB_CORE_HEIGHT=1150
 PNR_VARIABLES_ngb_fbuf += PRE_IO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_pins.tcl IO_PLACER_H='Metal3 Metal5'
-PNR_VARIABLES_ngb_kbank := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
+PNR_VARIABLES_ngb_kbank += MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 PNR_VARIABLES_ngb_bmap := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 pnr:
 	@failed=0; \
