@@ -36,6 +36,10 @@ module ngb_formal_gabor
     input  logic signed [       COEF_COUNT-1:0][     COEF_WIDTH-1:0] i_coefficients,
     // Write master
     input  logic                                                     i_credit_return,
+    // Coefficient-file pool, read in blend mode only
+    input  logic                                                     i_assign_ready,
+    input  logic        [ POOL_INDEX_WIDTH-1:0]                      i_assign_file,
+    input  logic        [       POOL_FILES-1:0]                      i_file_valid,
     // Seen by the Verilator testbench
     output logic                                                     o_busy,
     output logic                                                     o_bmap_valid,
@@ -77,11 +81,19 @@ module ngb_formal_gabor
 
   // Job configuration, the output fields reach only the byte values
   job_config_t job_config;
+  logic        blend;
+
+`ifdef NGB_FORMAL_BLEND
+  assign blend = 1'b1;
+`else
+  assign blend = 1'b0;
+`endif
 
   always_comb begin
     job_config        = '0;
     job_config.width  = frame_width;
     job_config.height = frame_height;
+    job_config.blend  = blend;
   end
 
   // Gabor filter
@@ -136,10 +148,10 @@ module ngb_formal_gabor
       .i_coefficients       (i_coefficients),
       .o_assign_valid       (assign_valid),
       .o_assign_tag         (assign_tag),
-      .i_assign_ready       (1'b0),
-      .i_assign_file        ('0),
+      .i_assign_ready       (blend && i_assign_ready),
+      .i_assign_file        (i_assign_file),
       .o_release            (release_files),
-      .i_file_valid         ('0),
+      .i_file_valid         (blend ? i_file_valid : '0),
       .o_read_file          (read_file),
       .o_load_wait          (load_wait),
       .o_pixel_valid        (o_pixel_valid),
@@ -209,6 +221,31 @@ module ngb_formal_gabor
     end
   end
 
+  // Count the cycles each column step holds the issue point, two per kernel of its half
+  // block in blend mode and two in plain mode
+  // The count wraps as the issue point's pass index does, so a kernel count outside 1 to 4,
+  // which the plan never gives, is not flagged here.
+  localparam int PASS_COUNT_WIDTH = ngb_gabor_pkg::BLEND_INDEX_WIDTH + 1;
+
+  logic [PASS_COUNT_WIDTH-1:0] step_passes;
+  logic [PASS_COUNT_WIDTH-1:0] passes_left_r;
+  logic                        step_held_wrong;
+
+  assign step_passes = u_gabor.u_issue.blend_step ?
+      PASS_COUNT_WIDTH'({u_gabor.u_issue.step_group.kernels, 1'b0}) : PASS_COUNT_WIDTH'(2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      passes_left_r <= '0;
+    end else if (u_gabor.u_issue.go) begin
+      passes_left_r <= step_passes - 1'b1;
+    end else if (passes_left_r != '0) begin
+      passes_left_r <= passes_left_r - 1'b1;
+    end
+  end
+
+  assign step_held_wrong = u_gabor.u_issue.holding != (passes_left_r != '0);
+
   // Property terms, true when a property fails
   logic read_unknown_kind;
   logic strip_kind_wrong;
@@ -223,7 +260,7 @@ module ngb_formal_gabor
   // Helper invariants, one bit each, true when one fails. The pre-pass
   // pipeline keeps raster order, so every stage holds a block row at or past
   // the written-back count and at or past every older stage.
-  localparam int HELPERS = 10;
+  localparam int HELPERS = 11;
 
   logic        [       HELPERS-1:0] helper_failures;
   block_row_t                       rows_done;
@@ -277,6 +314,10 @@ module ngb_formal_gabor
         (u_gabor.strips_tile_request.first_row != strip_first_row);
     helper_failures[8] = port_read_rows_r > rows_done;
     helper_failures[9] = !u_gabor.strips_busy && u_gabor.strips_tile_valid;
+    helper_failures[10] = u_gabor.u_issue.holding &&
+        ((u_gabor.u_issue.pass_r > u_gabor.u_issue.final_pass_r) ||
+         (passes_left_r != PASS_COUNT_WIDTH'(u_gabor.u_issue.final_pass_r - u_gabor.u_issue.pass_r) +
+          1'b1));
   end
 
 `ifdef FORMAL
@@ -327,6 +368,9 @@ module ngb_formal_gabor
 
   // Relate the port count to the count inside the filter
   assert property (@(posedge i_clk) !i_rst_n || (port_read_rows_r == u_gabor.formal_read_rows_r));
+
+  // Prove each column step holds the issue point two cycles per kernel
+  assert property (@(posedge i_clk) !i_rst_n || !step_held_wrong);
 `endif
 
   // Show that strips read and that the pre-pass writes back beside them
@@ -334,9 +378,14 @@ module ngb_formal_gabor
   cover property (@(posedge i_clk) i_rst_n && write_valid && (port_read_rows_r != '0));
   cover property (@(posedge i_clk) i_rst_n && u_gabor.strips_tile_valid &&
                  (frame_height == SIZE_WIDTH'(MAX_FRAME_HEIGHT)));
+`ifdef NGB_FORMAL_BLEND
+  // Show a step issued in blend mode and a half block given a file
+  cover property (@(posedge i_clk) i_rst_n && u_gabor.u_issue.go && u_gabor.u_issue.i_blend);
+  cover property (@(posedge i_clk) i_rst_n && assign_valid && i_assign_ready);
+`endif
 `else
   // Count property failures and the cycles that exercise each property
-  localparam int CHECKS = 6;
+  localparam int CHECKS = 7;
   logic [CHECKS-1:0] check_triggered;
 
   ngb_formal_checks #(
@@ -354,6 +403,7 @@ module ngb_formal_gabor
     u_checks.name[3] = "every tile read told apart by its first row";
     u_checks.name[4] = "written-back count inside the frame";
     u_checks.name[5] = "helper invariants";
+    u_checks.name[6] = "column step held two cycles per kernel";
   end
 
   // Mark the cycles in which each antecedent holds
@@ -363,6 +413,7 @@ module ngb_formal_gabor
   assign check_triggered[3] = tile_valid;
   assign check_triggered[4] = u_gabor.prenorm_busy;
   assign check_triggered[5] = prenorm_busy || u_gabor.strips_busy;
+  assign check_triggered[6] = u_gabor.u_issue.go;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    u_gabor.strips_tile_valid |->
@@ -402,6 +453,12 @@ module ngb_formal_gabor
   else begin
     u_checks.count_failure(5);
     $display("ngb_formal_gabor: helper invariants %b fail", helper_failures);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !step_held_wrong)
+  else begin
+    u_checks.count_failure(6);
+    $display("ngb_formal_gabor: column step held %0d cycles too long or short", passes_left_r);
   end
 `endif
 

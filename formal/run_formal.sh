@@ -19,9 +19,13 @@ proofs=(
   "ctl_mem ctl.sby mem"
   "ctl_stream ctl.sby stream"
   "ctl_csr ctl.sby csr"
+  "blend_weight blend.sby prove"
+  "blend_cover blend.sby cover"
   "gabor_order gabor.sby prove"
   "gabor_order_pdr gabor.sby pdr"
   "gabor_cover gabor.sby cover"
+  "gabor_blend gabor.sby blend"
+  "gabor_blend_cover gabor.sby blend_cover"
 )
 
 # Pick proofs by name when names are given

@@ -18,6 +18,11 @@ mutants=(
   "wdma_no_row_skip|wdma.sby|address|ngb_wdma.sv|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT) + AXI_ADDR_WIDTH'(i_config.width);|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT);"
   "wdma_done_before_map|wdma.sby|write|ngb_wdma.sv|(plan_done_r == '1 \&\& map_plan_done_r)|(plan_done_r == '1)"
   "wdma_early_last_beat|wdma.sby|write|ngb_wdma.sv|BURST_BEAT_WIDTH'(select_beats - 1'b1)}),|BURST_BEAT_WIDTH'(select_beats - 2'd2)}),"
+  "blend_sum_kept|blend.sby|bmc|ngb_gabor_blend.sv|assign sum = product_pass_r.first ? product_r : accumulator_r[product_pass_r.second] + product_r;|assign sum = accumulator_r[product_pass_r.second] + product_r;"
+  "blend_fill_early|blend.sby|bmc|ngb_gabor_blend.sv|pixel_r <= sum_pass_r.foreground ? pixel_filtered : i_fill_value;|pixel_r <= product_pass_r.foreground ? pixel_filtered : i_fill_value;"
+  "blend_output_every_term|blend.sby|bmc|ngb_gabor_blend.sv|pixel_valid_r <= sum_pass_r.valid \&\& sum_pass_r.final_term;|pixel_valid_r <= sum_pass_r.valid;"
+  "blend_horizontal_weight|blend.sby|bmc|ngb_gabor_blend.sv|if (i_pass.blocks[BLEND_HORIZONTAL]) own_row_sum += HALF_WIDTH'(column_distance);|if (i_pass.blocks[BLEND_HORIZONTAL]) own_row_sum += column_near;"
+  "gabor_blend_hold_short|gabor.sby|blend|ngb_gabor_issue.sv|PASS_WIDTH'({step_group.kernels, 1'b0} - 1'b1) : PASS_WIDTH'(1);|PASS_WIDTH'(step_group.kernels) : PASS_WIDTH'(1);"
   "gabor_strip_early|gabor.sby|bare|ngb_gabor.sv|(prenorm_rows_done > strip_block_row);|(prenorm_rows_done >= strip_block_row);"
   "gabor_row_counted_early|gabor.sby|bare|ngb_gabor_prenorm.sv|rows_done_nxt = ROW_COUNT_WIDTH'(product_row_r[ROW_WIDTH-1:BLOCK_SHIFT]);|rows_done_nxt = ROW_COUNT_WIDTH'(product_row_r[ROW_WIDTH-1:BLOCK_SHIFT]) + 1'b1;"
 )
