@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-Four units carry SymbiYosys proofs: the write master ``ngb_wdma``, the kernel
-bank ``ngb_kbank``, the sequencer ``ngb_ctl`` and the Gabor filter
-``ngb_gabor``. Each proof wraps its unit in a small harness in ``formal/``. The harness plays the units around it, keeps a
+Five units carry SymbiYosys proofs: the write master ``ngb_wdma``, the kernel
+bank ``ngb_kbank``, the sequencer ``ngb_ctl``, the Gabor filter ``ngb_gabor``
+and its blend weight stage ``ngb_gabor_blend``. Each proof wraps its unit in a small harness in ``formal/``. The harness plays the units around it, keeps a
 few helper registers and states every property as a one-expression assertion,
 because Yosys takes neither implications nor sequences. The same harness, read
 without ``FORMAL``, states the same properties as concurrent assertions for
@@ -11,9 +11,10 @@ Verilator, and a short random testbench runs them.
 
 All proofs are unbounded. They use k-induction in SymbiYosys prove mode with
 the smtbmc engine, and the Gabor filter's order is proved a second time with
-the abc pdr engine. The Gabor harness also has a cover task, a bounded search
-of 40 cycles from reset that must reach each of its cover points. A proof that
-neither passes nor fails within its time limit counts as a failure.
+the abc pdr engine. The Gabor filter is proved in plain mode and in blend mode.
+The Gabor and blend harnesses also have cover tasks, bounded searches from
+reset that must reach each of their cover points. A proof that neither passes
+nor fails within its time limit counts as a failure.
 
 Running the proofs
 ------------------
@@ -57,10 +58,12 @@ Results
 Measured by ``formal/run_formal.sh``, the script behind ``make formal``, on the
 shared build machine. Times vary with the load of the machine. The kernel-bank
 row comes from ``FORMAL_TIMEOUT=900 formal/run_formal.sh kbank``, run on its
-own after the coefficient-file pool was added. The three
-Gabor rows come from ``FORMAL_JOBS=2 formal/run_formal.sh gabor_order
-gabor_order_pdr gabor_cover``, run on its own beside other jobs with a load
-average near 16, which took 86 s in all.
+own after the coefficient-file pool was added. The blend and Gabor rows come
+from ``FORMAL_JOBS=1 formal/run_formal.sh blend_weight blend_cover gabor_order
+gabor_order_pdr gabor_cover gabor_blend gabor_blend_cover``, run on its own
+beside other jobs with a load average near 9, which took 135 s in all. The
+whole ``make formal`` was not run again after the blend rows were added. They
+add 45 s of proof time, run beside the other proofs.
 
 .. list-table::
    :header-rows: 1
@@ -142,21 +145,41 @@ average near 16, which took 86 s in all.
      - 10
      - 1 s
      - PASS
+   * - ``blend_weight``
+     - ``ngb_gabor_blend``
+     - each output leaves when due, in order, once per row and column step,
+       with the fill byte or the filtered byte of its own row. The weights
+       match the specification's table and add up to 1,024, each row sum
+       starts afresh with a step's first term, and reset or flush clears the
+       control state
+     - smtbmc bitwuzla
+     - 3
+     - 8 s
+     - PASS
+   * - ``blend_cover``
+     - ``ngb_gabor_blend``
+     - a four-kernel output, a fill byte, a fill byte right after four
+       kernels, a strip end and an output after a flush that cut a step (a
+       bounded cover, not a proof)
+     - smtbmc bitwuzla
+     - cover depth 30
+     - 6 s
+     - PASS
    * - ``gabor_order``
      - ``ngb_gabor``
      - a strip reads only block rows that are written back, and no word is
        written back to a block row after a strip read it, at every legal
-       frame size
+       frame size. Each column step holds the issue point two cycles
      - smtbmc yices
      - 4
-     - 7 s
+     - 2 s
      - PASS
    * - ``gabor_order_pdr``
      - ``ngb_gabor``
      - the same properties with another engine
      - abc pdr
      - none, PDR finds its own invariant
-     - 86 s
+     - 65 s
      - PASS
    * - ``gabor_cover``
      - ``ngb_gabor``
@@ -164,7 +187,23 @@ average near 16, which took 86 s in all.
        back beside them (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 40
-     - 51 s
+     - 24 s
+     - PASS
+   * - ``gabor_blend``
+     - ``ngb_gabor``
+     - the order properties in blend mode, and each column step holds the
+       issue point two cycles per kernel of its half block
+     - smtbmc yices
+     - 4
+     - 2 s
+     - PASS
+   * - ``gabor_blend_cover``
+     - ``ngb_gabor``
+     - the ``gabor_cover`` points in blend mode, a step issued and a half
+       block given a file (a bounded cover, not a proof)
+     - smtbmc yices
+     - cover depth 40
+     - 29 s
      - PASS
 
 Write master
@@ -385,6 +424,10 @@ first row, and counts the block rows that strips have read on its own.
        on an odd row exactly when the strips read
    * - count inside the frame
      - the written-back count never passes ``H / 16``
+   * - step held two cycles per kernel
+     - from the cycle a column step issues, the issue point holds it for
+       ``2K`` cycles in all, where ``K`` is the kernel count of its half block
+       in blend mode and 1 otherwise, and takes no other step meanwhile
 
 The harness drives the filter as the engine does, or more freely.
 
@@ -412,6 +455,10 @@ The harness drives the filter as the engine does, or more freely.
      - ``i_next_ready`` and ``i_next_loaded`` free in every cycle
    * - coefficients, ``i_credit_return``
      - free in every cycle
+   * - pool ports (``gabor_blend`` only)
+     - ``i_assign_ready``, ``i_assign_file`` and ``i_file_valid`` free in
+       every cycle. The mode bit is 1 for the whole run. The other tasks tie
+       the pool off and keep the mode bit 0.
 
 The abstractions cannot hide an order fault, for these reasons.
 
@@ -448,6 +495,115 @@ that a counterexample ends on an order property. Only
 to 7 minutes to decide the correct design in trial runs on an earlier version
 of the harness fixed at 64 x 64.
 
+The task ``blend`` (``gabor_blend``) reads the harness with
+``NGB_FORMAL_BLEND`` defined. It proves the same properties and helpers with
+the mode bit set and the pool ports free, so the plan, the half-block queue
+and the blend weight stage take part. The step-hold property closes through
+one more helper: while a step is held, the harness count of cycles left equals
+the issue point's last pass index less its current one, plus one.
+
+Blend weight stage
+------------------
+
+In blend mode each column step runs the tree ``2K`` times, kernel by kernel,
+once for row ``r`` and once for row ``r + 1``. ``ngb_gabor_blend`` weights
+each tree result, sums the ``K`` terms of each row and sends one byte per row,
+or the fill value for a background step. The harness ``ngb_formal_blend``
+proves the stage alone. It plays the issue point in front of the stage and
+keeps a reference pipeline beside it. The reference carries each pass with
+its weight from the specification's table, the product the stage formed for
+it, the row sum and the byte that is due ``TREE_STAGES + 3`` cycles after
+the pass entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - one output when due
+     - ``o_pixel_valid`` is high exactly when the last term of a row entered
+       ``TREE_STAGES + 3`` cycles earlier and no reset or flush came since.
+       Outputs leave in order, one per row per column step, row ``r`` before
+       row ``r + 1``, and none is lost or doubled
+   * - strip end with its output
+     - ``o_pixel_last`` is high exactly with the output of the step's last
+       pass that carried the strip-end bit
+   * - fill byte
+     - a background output carries the fill value of the cycle its row left
+       the sum stage
+   * - filtered byte
+     - a foreground output carries ``sat8u(round(S >> (shift + 10)) +
+       offset)`` of its own row sum ``S``, computed by the harness with
+       rounding half up
+   * - weight from the table
+     - the weight at the multiplier equals the table weight of the blocks
+       that the pass's kernel stands for, at the pass's row and column
+   * - weights add up to 1,024
+     - the weights of the terms of one foreground output add up to 1,024
+   * - row sum cleared
+     - after a step's first term the row sum holds that term alone
+   * - row sum holds the step's terms
+     - after each term the row sum equals the sum of the step's products so
+       far for that row
+   * - empty flag
+     - ``o_empty`` is high exactly when no pass is in the stage
+   * - clock enable
+     - ``o_enable`` is high exactly when a foreground pass is in the product
+       or the sum stage
+   * - reset and flush clear
+     - in the cycle after a reset or flush cycle the stage is empty and shows
+       no output and no strip end
+
+The harness drives the stage as the issue point does, or more freely.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Rule
+   * - column step
+     - starts on a free request while no step runs. Its foreground bit, row
+       pair, column and strip-end bit are free. A foreground step has a free
+       kernel count from 1 to 4 and gives each of the four blocks to a free
+       kernel below that count, so a kernel may also stand for no block. A
+       background step has one kernel
+   * - passes of a step
+     - ``2K`` passes, kernel by kernel, row ``r`` before row ``r + 1``, with
+       the pass flags set as the issue point sets them. Free stall cycles
+       without a pass may fall between any two passes, which the issue point
+       never does. Idle cycles carry free pass fields with the valid bit clear
+   * - ``i_acc``, fill value, output shift and offset
+     - free in every cycle
+   * - ``i_rst_n``, ``i_flush``
+     - any cycle. The run begins in reset. Either one ends the running step
+
+The induction closes at depth 3 through helper invariants, which are proved
+with the properties. The stage's pass registers equal the reference pipeline
+stage by stage, the weights in flight equal the table weights and the product
+register equals the reference product. Each row sum equals the harness mirror
+once a first term was summed, and a later term of a row finds its mirror set
+or an earlier term of the row ahead of it. While a step runs, the weights
+that have passed the first weight stage for each row add up to the table
+weight of the blocks whose kernels have been sent for that row.
+
+``blend_cover`` reaches a foreground output of a four-kernel step at step 17,
+a fill byte, a fill byte right after a four-kernel step, a strip end of a
+foreground step, and a foreground output after a flush that cut a step, all
+within 30 steps.
+
+Two abstractions bound what the proof says.
+
+- The reference takes each product from the stage's multiplier output. The
+  proof shows that the multiplier's weight operand is the table weight and
+  that the products are summed, rounded and sent as the specification says,
+  but not the 37-bit multiplication itself.
+- The reference rounds with its own function, which follows the
+  specification's formula but is written like the stage's own rounding.
+
+The task ``bmc`` of ``formal/blend.sby``, a bounded search of 14 steps, serves
+the deliberate test bugs only, so that each bug ends on a trace rather than a
+failed induction.
+
 Verilator runs
 --------------
 
@@ -456,8 +612,9 @@ Verilator runs
 fixed seed. Each testbench drives legal random traffic, and the harness counts
 for every property the cycles that exercise it and its failures. A property
 that is never exercised counts as failed. The write-master run also checks the
-environment rules and every helper invariant, and the Gabor filter run checks
-its helper invariants and that every job ends within 60,000 cycles.
+environment rules and every helper invariant, the blend run checks its input
+rules and helper invariants, and the Gabor filter run checks its helper
+invariants and that every job ends within 60,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -478,12 +635,18 @@ its helper invariants and that every job ends within 60,000 cycles.
      - 20,000 cycles of random commands, unit busy times, errors and
        Q-channel requests
      - 8
+   * - ``blend``
+     - 40 runs of random foreground steps of one to four kernels and
+       background steps, with random stalls, tree results of 6 to 26 bits,
+       fill values, output shifts and offsets, each run ended by a flush or,
+       every fifth run, a reset, mostly in mid-step
+     - 13
    * - ``gabor``
-     - 16 jobs of 64 x 64 with an all-foreground, all-background or mixed
-       block map, random grants, a kernel bank that loads in a random time,
-       credits returned after a random delay, and some aborts and resets in
-       mid-job
-     - 7
+     - 16 jobs of 64 x 64 in plain mode with an all-foreground,
+       all-background or mixed block map, random grants, a kernel bank that
+       loads in a random time, credits returned after a random delay, and
+       some aborts and resets in mid-job
+     - 8
 
 Deliberate test bugs
 --------------------
@@ -530,6 +693,22 @@ These are deliberate test bugs, never part of the design.
        word reaches the product stage
      - ``gabor.sby`` task ``bare``
      - counterexample, a word is written back after a strip read its block row
+   * - a blend step of ``K`` kernels is held ``K + 1`` cycles instead of
+       ``2K``
+     - ``gabor.sby`` task ``blend``
+     - induction fails
+   * - a row sum keeps the previous step's total at a first term
+     - ``blend.sby`` task ``bmc``
+     - counterexample at step 9, the row-sum properties fail
+   * - the fill bypass takes the foreground bit one stage early
+     - ``blend.sby`` task ``bmc``
+     - counterexample at step 10, a property fails
+   * - an output leaves after every term, not only after a row's last
+     - ``blend.sby`` task ``bmc``
+     - counterexample at step 10, a property fails
+   * - the horizontal block's weight uses ``32 - dx`` in place of ``dx``
+     - ``blend.sby`` task ``bmc``
+     - counterexample at step 3, the weight helper fails
 
 The write-master bugs show up only after hundreds of cycles, deeper than the
 base case, so they make the induction fail instead of giving a trace. The two
@@ -537,10 +716,14 @@ pool bugs need a load of 11 cycles, also deeper than the base case. A bounded
 run of 30 steps, made by hand on each copy and not repeated by the script,
 gave a trace for each: the count bug at step 15 and the valid-bit bug at
 step 5. The
-Gabor bugs give traces that fail at steps 17 and 22. Each Gabor bug was
+Gabor order bugs give traces that fail at steps 17 and 22. Each of them was
 also built once by hand into the Verilator run of ``ngb_formal_gabor``, and
 both runs stopped in the first job at an assertion of the filter itself.
-``formal/run_sva.sh`` does not repeat that.
+``formal/run_sva.sh`` does not repeat that. The step-hold bug needs a blend
+step with an output, deeper than the base case, so it makes the induction
+fail. The four blend-stage bugs run the bounded task ``bmc``, which takes
+about a minute for each bug that fails at step 9 or 10. They were not built
+into the Verilator run.
 
 Limits
 ------
@@ -581,7 +764,23 @@ Limits
 - The Gabor harness reads registers inside ``ngb_gabor`` and
   ``ngb_gabor_prenorm`` by name. When one is renamed the harness no longer
   builds, and the proof fails.
-- The Gabor cover task searches 40 cycles from reset, so its traces show only
+- The Gabor cover tasks search 40 cycles from reset, so their traces show only
   the first strip reads and write-backs of a job. The bottom strips, where
   row ``2s + 8`` is clamped to ``H - 1``, are reached by the unbounded proofs
   and by the Verilator run at 64 x 64, not by a cover trace.
+- The first output step of a strip issues more than 40 cycles after reset,
+  so no cover trace of ``gabor_blend_cover`` reaches a blend step with an
+  output. That the blend proof is not vacuous for steps of two or more
+  kernels rests on the free environment, which allows them, not on a trace.
+- The step-hold property takes the kernel count from the half block at the
+  issue point and counts in the width of the issue point's pass index. A
+  count outside 1 to 4 is not flagged by the proof. The plan's concurrent
+  assertions check the range in simulation.
+- The Gabor proofs in blend mode do not play the coefficient-file pool. They
+  do not show that the file each tree pass names carries the tag its column
+  step was given. The kernel-bank proof shows the bank's side of that rule.
+- The Verilator run of ``ngb_formal_gabor`` drives plain mode only.
+- The blend stage proof lets stall cycles fall inside a column step, which
+  the issue point never does. It says nothing about the tree before the
+  stage or the choice between the tree's bytes and the stage's bytes in
+  ``ngb_gabor``.

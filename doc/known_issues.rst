@@ -153,13 +153,15 @@ Blend mode
        ``make synth-ngb_kbank``, past the 40,000-cell line of a whole-unit
        layout. Blend mode is therefore not in the feature list of the README.
    * - Proofs of blend mode
-     - The Gabor proofs of ``make formal`` run in plain mode with the
-       coefficient-file pool tied off. The strip order in blend mode and the
-       rule that each tree pass reads the file its column step was given are
-       checked by concurrent assertions in simulation only. The kernel-bank
-       proof covers the bank's side of the pool, holds over two steps at a
-       time, abstracts the kernel SRAM, and assumes that the mode bit changes
-       only with a start or an abort.
+     - ``make formal`` proves the strip order and the two-cycles-per-kernel
+       hold of each column step in blend mode, and the blend weight stage
+       alone. The rule that each tree pass reads a file carrying the tag its
+       column step was given is checked by concurrent assertions in
+       simulation only, because the Gabor proofs leave the pool ports free
+       instead of playing the pool. No blend cover trace reaches a step with
+       an output. The kernel-bank proof covers the bank's side of the pool,
+       holds over two steps at a time, abstracts the kernel SRAM, and assumes
+       that the mode bit changes only with a start or an abort.
    * - Loads that miss their window
      - A blend job on ``mixed_256x400`` or ``split_256x400`` waits 24 cycles
        in ``LOAD_WAITS``, and the Gabor unit test sees 30 to 36 on its
