@@ -3,6 +3,7 @@ package ngb_tb_tests_pkg;
   import ngb_pkg::*;
   import ngb_tb_pkg::*;
   import ngb_tb_random_pkg::*;
+  import ngb_tb_random_blend_pkg::*;
   import ngb_tb_cover_tests_pkg::*;
 
   class ngb_tests;
@@ -93,6 +94,14 @@ package ngb_tb_tests_pkg;
         "random_jobs", "random_jobs_stream", "random_frames_stream", "random_errors",
             "random_errors_stream", "random_seeds", "pass3_stalls", "stream_pass3_stalls":
         run_random();
+        "random_blend": begin
+          ngb_random_blend_tests random_blend_tests = new(vif, env);
+          random_blend_tests.test_random_blend(10);
+        end
+        "random_blend_stream": begin
+          ngb_random_blend_tests random_blend_tests = new(vif, env);
+          random_blend_tests.test_random_blend(7);
+        end
         default: begin
           string name;
           if (test_name.len() > 6 && test_name.substr(0, 5) == "print_") begin

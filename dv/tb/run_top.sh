@@ -54,7 +54,7 @@ build_jobs=${BUILD_JOBS:-2}
 opt_fast=-O1
 opt_slow=-O0
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
-  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv
+  dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_random_blend.sv dv/tb/ngb_tb_cover_tests.sv dv/tb/ngb_tb_tests.sv
   dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_cover.sv
   dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
@@ -89,8 +89,9 @@ mem_tests+=(blend_job_64x64 blend_job_80x80 blend_job_256x400 blend_corners blen
 stream_tests+=(stream_blend_job_64x64 stream_blend_job_256x400)
 
 # Random tests, each with its fixed seeds
-mem_tests+=(random_jobs random_errors random_seeds pass3_stalls)
-stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream stream_pass3_stalls)
+mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend)
+stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream stream_pass3_stalls
+  random_blend_stream)
 declare -A seed_table=(
   [random_jobs]="1 2"
   [pass3_stalls]="1 2"
@@ -99,6 +100,8 @@ declare -A seed_table=(
   [random_errors_stream]="1"
   [random_errors]="1 2"
   [random_seeds]="1 2 3"
+  [random_blend]="1 2"
+  [random_blend_stream]="1"
 )
 
 # Add one print test per synthetic print case
