@@ -56,6 +56,13 @@ module ngb_tb_cover
   // Terms of a blended pixel, in the order of the merge pattern
   localparam int TERMS = 4;
 
+  // Job sequences of blend mode
+  localparam int SEQUENCE_BLEND_AFTER_PLAIN = 0;
+  localparam int SEQUENCE_PLAIN_AFTER_BLEND = 1;
+  localparam int SEQUENCE_BLEND_AFTER_KERNELS = 2;
+  localparam int SEQUENCE_ABORT_WRITING = 3;
+  localparam int SEQUENCE_TRANSFORM_ONLY = 4;
+
   // Operations that own the read master
   localparam int MODE_IDLE = 0;
   localparam int MODE_JOB = 1;
@@ -210,6 +217,18 @@ module ngb_tb_cover
     cp_load_waits: coverpoint waits {bins seen = {1};}
   endgroup
 
+  // Mode changes between jobs, a blend job after a kernel-SRAM write, an ABORT while a blend
+  // job writes its image, and a column step with two kernels that differ in transform only
+  covergroup cover_blend_jobs with function sample (int code);
+    cp_sequence: coverpoint code {
+      bins blend_after_plain = {SEQUENCE_BLEND_AFTER_PLAIN};
+      bins plain_after_blend = {SEQUENCE_PLAIN_AFTER_BLEND};
+      bins blend_after_kernels = {SEQUENCE_BLEND_AFTER_KERNELS};
+      bins abort_writing = {SEQUENCE_ABORT_WRITING};
+      bins transform_only = {SEQUENCE_TRANSFORM_ONLY};
+    }
+  endgroup
+
   cover_record record_cover = new();
   cover_angle angle_cover = new();
   cover_frequency frequency_cover = new();
@@ -222,6 +241,7 @@ module ngb_tb_cover
   cover_stream stream_cover = new();
   cover_blend blend_cover = new();
   cover_blend_edge blend_edge_cover = new();
+  cover_blend_jobs blend_jobs_cover = new();
 
   //---------------------------------------------------------------------------
   // Register state seen on APB
@@ -243,6 +263,13 @@ module ngb_tb_cover
   int unsigned job_blocks;
   int mode;
   bit size_sampled;
+
+  // Blend job sequence
+  bit job_seen;
+  bit kernels_written;
+  bit abort_seen;
+  bit map_started;
+  int unsigned image_bursts;
 
   // Map records of the running job
   bit [31:0] records[MAX_BLOCKS];
@@ -273,6 +300,16 @@ module ngb_tb_cover
 
   // Copy the shadowed fields at START
   function automatic void start_job();
+    if (job_seen && register_mode[0] && !job_blend)
+      blend_jobs_cover.sample(SEQUENCE_BLEND_AFTER_PLAIN);
+    if (job_seen && !register_mode[0] && job_blend)
+      blend_jobs_cover.sample(SEQUENCE_PLAIN_AFTER_BLEND);
+    if (register_mode[0] && kernels_written) blend_jobs_cover.sample(SEQUENCE_BLEND_AFTER_KERNELS);
+    job_seen = 1'b1;
+    kernels_written = 1'b0;
+    abort_seen = 1'b0;
+    map_started = 1'b0;
+    image_bursts = 0;
     job_width = register_width[8:0];
     job_height = register_height[8:0];
     job_map_base = register_map_base;
@@ -300,9 +337,18 @@ module ngb_tb_cover
         REG_MODE: register_mode = merge(register_mode, bus.pwdata, bus.pstrb);
         REG_CTRL: begin
           if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_START[2:0]) start_job();
-          if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_KLOAD[2:0]) mode = MODE_KLOAD;
+          if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_KLOAD[2:0]) begin
+            mode = MODE_KLOAD;
+            kernels_written = 1'b1;
+          end
+          // Count the first ABORT of a blend job once it writes its image
+          if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_ABORT[2:0] && !abort_seen) begin
+            if (job_blend && image_bursts > 0 && !map_started)
+              blend_jobs_cover.sample(SEQUENCE_ABORT_WRITING);
+            abort_seen = 1'b1;
+          end
         end
-        default: ;
+        default: if (address >= WINDOW_BASE) kernels_written = 1'b1;
       endcase
     end
     if (!bus.pwrite && !bus.pslverr && address == REG_ERR_CAUSE && bus.prdata[3:0] != 0)
@@ -424,6 +470,7 @@ module ngb_tb_cover
             bit outside = 1'b0;
             bit background = 1'b0;
             bit next_background;
+            bit transform_only = 1'b0;
             rows = '{br, br, half == 0 ? br - 1 : br + 1, half == 0 ? br - 1 : br + 1};
             cols = '{bc, side == 0 ? bc - 1 : bc + 1, bc, side == 0 ? bc - 1 : bc + 1};
             // Take the own kernel for a neighbour outside the frame or in the background
@@ -440,6 +487,11 @@ module ngb_tb_cover
               if (labels[j] == kernels) kernels++;
               pattern = 16 * pattern + labels[j];
             end
+            // Find two kernels of one canonical kernel under different transforms
+            for (int j = 1; j < TERMS; j++)
+            for (int i = 0; i < j; i++)
+            if (keys[i] != keys[j] && keys[i] / 8 == keys[j] / 8) transform_only = 1'b1;
+            if (transform_only) blend_jobs_cover.sample(SEQUENCE_TRANSFORM_ONLY);
             next_background = bc + 1 < bw && kernel_key(records[br*bw+bc+1]) < 0;
             blend_cover.sample(kernels, pattern);
             blend_edge_cover.sample(kernels, outside, background, side == 1 && next_background,
@@ -482,6 +534,11 @@ module ngb_tb_cover
     register_mode = 0;
     job_blend = 1'b0;
     job_blocks = 0;
+    job_seen = 1'b0;
+    kernels_written = 1'b0;
+    abort_seen = 1'b0;
+    map_started = 1'b0;
+    image_bursts = 0;
     frame_started = 1'b0;
     frame_complete = 1'b0;
   endfunction
@@ -543,6 +600,10 @@ module ngb_tb_cover
         burst.address = bus.awaddr;
         burst.length = bus.awlen;
         burst.beat = 0;
+        if (job_blocks > 0 && bus.awaddr >= job_map_base &&
+            bus.awaddr < job_map_base + 4 * job_blocks)
+          map_started = 1'b1;
+        else image_bursts++;
         write_bursts.push_back(burst);
         writes_outstanding++;
       end
