@@ -22,6 +22,16 @@ Weaknesses
 
    * - Item
      - What happens
+   * - Reach of the random blend tests
+     - ``random_blend`` and ``random_blend_stream`` fail when a run's blend
+       jobs never have a neighbour pair whose kernels differ in transform
+       only. The orientation smoothing turns most such pairs into a middle
+       bin, so a run has only 2 to 7 of them, and the stream build with seed
+       2, which the suite does not run, has none and fails. ``LOAD_WAITS``
+       was above 0 in 2 of the 7 blend jobs of ``random_blend@1`` and in no
+       job with seeds 2 and 4 or in the stream build with seeds 1 and 2, so
+       the pool is pressed to a wait only now and then. The tests report a
+       run without a wait and do not fail on it.
    * - Orientation near cores and in dry patches
      - Over all synthetic prints 97.2% of contact blocks are within one bin of
        the analytic orientation, meeting the target. Two prints miss it on

@@ -226,12 +226,16 @@ Features, tests and cover points
        ``cover_blend_edge.cp_beside_background``
    * - ``MODE`` shadowed at START, mode changes and kernel reload between
        blend jobs (Blend mode, Registers)
-     - ``blend_modes``, ``blend_reload``, ``blend_load_abort``
-     - ``cover_blend_edge.cp_load_waits``
+     - ``blend_modes``, ``blend_reload``, ``blend_load_abort``,
+       ``random_blend``, ``random_blend_stream``
+     - ``cover_blend_edge.cp_load_waits``, ``cover_blend_jobs.cp_sequence``
+       blend_after_plain, plain_after_blend, blend_after_kernels,
+       transform_only
    * - ABORT, SLVERR and reset in a blended pass 3 (Commands, Job sequence)
      - ``blend_abort``, ``blend_slverr``, ``blend_reset``,
-       ``blend_load_abort``
-     - ``cover_abort.cp_phase`` pass3, ``cover_pool_state.cp_abort_loading``
+       ``blend_load_abort``, ``random_blend``, ``random_blend_stream``
+     - ``cover_abort.cp_phase`` pass3, ``cover_pool_state.cp_abort_loading``,
+       ``cover_blend_jobs.cp_sequence`` abort_writing
    * - Blend-mode pass 3 cycles and counters (Counters, Blend mode)
      - ``blend_budget_256x400``, ``blend_budget_whorl``
      - none, the tests compare the counters with the formula
@@ -314,6 +318,15 @@ Cover points
    * - ``cover_blend_edge.cp_load_waits``
      - an APB read of ``LOAD_WAITS`` after a blend job's START returns a
        nonzero count
+   * - ``cover_blend_jobs.cp_sequence``
+     - a START of a blend job after a plain job (blend_after_plain) or of a
+       plain job after a blend job (plain_after_blend), a START of a blend
+       job after a KLOAD or a kernel window write since the last START
+       (blend_after_kernels), the first ABORT of a blend job once it has
+       issued an image burst and no map burst (abort_writing), and a
+       foreground half-block column step of a complete blend map with two
+       kernels of one canonical kernel under different transforms
+       (transform_only)
    * - ``cover_pool.cp_file``, ``cp_action``
      - the kernel bank takes an assignment to that file, reused when the
        file already held the tag since the job's START, loaded otherwise
@@ -633,6 +646,35 @@ machine. The 20 runs took 228 s together.
        pass-3 counts, the job time without the fill, ``LOAD_WAITS`` and the
        tree and normalization enables of both modes
      - 9 and 13
+   * - ``random_blend@1``, ``random_blend@2``, ``random_blend_stream@1``
+     - 10 rounds in the memory build and 7 in the stream build, each round
+       one of: a clean job, a job whose write channels stall again and again
+       in pass 3, an ABORT in a blended pass 3 followed by a clean job (the
+       same job half the time), a job that writes the next job's registers
+       and mode while it runs with the next started at once in the other
+       mode, and a kernel reload followed by a job (the last job again in
+       blend mode half the time). Every round type runs once, about 70% of
+       the jobs are blend jobs, and the rest are drawn. The run starts with a
+       random kernel bank, and each reload writes a new one (KLOAD from a new
+       base, or the kernel window). Most frames are kernel maps of striped
+       blocks with flat background rectangles, drawn so that neighbouring
+       kernels are equal, differ in transform only or differ. The pressure
+       maps among them (independent blocks at bins 0, 4, 8 and 12 of every
+       frequency, with a gap of 3 blocks or more) make a half block after a
+       gap need three new coefficient files. The others are crops of prints.
+       Backpressure, long stalls, register rewrites, polling and Q-channel
+       requests come from ``random_jobs``. After each job ``MODE`` must read
+       what was last written, ``STATUS`` must be idle with ``KVALID`` set,
+       ``LOAD_WAITS`` must be 0 just after START and after a plain job and
+       at most the pass-3 count, and ``o_irq`` must be low once
+       ``IRQ_STATUS`` is cleared. The log gives the pass-3 count against the
+       formula above, the kernels per half block and the neighbour pairs of
+       each job. The run fails if its blend jobs never had a half block of
+       1, 2, 3 or 4 kernels, never a neighbour pair of each kind, no plain
+       job, or no ABORT that ended a blend job in pass 3. It prints how many
+       blend jobs had ``LOAD_WAITS`` above 0 and does not fail when none
+       had, because the waits depend on the design's load timing
+     - 55, 68 and 46 (one run at a time beside other builds)
    * - ``blend_print_whorl_256x400``, ``blend_print_loop_256x400``,
        ``blend_print_delta_256x400``, ``blend_print_split_256x400``
      - a blend job on the print with backpressure level 2, whose image and
