@@ -342,7 +342,7 @@ package ngb_tb_random_blend_pkg;
     // Keep the gaps of a pressure frame background and its stripes foreground
     function void fit_thresholds(ref ngb_job_t job);
       if (!pressure_frame) return;
-      job.variance_threshold = log.between(20, 400);
+      job.variance_threshold  = log.between(20, 400);
       job.coherence_threshold = log.between(0, 40);
     endfunction
 
@@ -556,7 +556,7 @@ package ngb_tb_random_blend_pkg;
       // Draw the next frame now, this job's frame is already in memory or in the source
       new_frame(next.width, next.height, next_what);
       fit_thresholds(next);
-      queue_registers = 1'b1;
+      queue_registers  = 1'b1;
       queued_registers = next;
       wait_job(job, what, 0, 1'b0, end_cycle, abort_cycle);
       check_memory(job, what);
