@@ -2,29 +2,34 @@
 #ifndef NGB_REGS_H
 #define NGB_REGS_H
 
-/* Register offsets */
-#define NGB_ID                0x000u
-#define NGB_CTRL              0x004u
-#define NGB_STATUS            0x008u
-#define NGB_IRQ_STATUS        0x00Cu
-#define NGB_IRQ_ENABLE        0x010u
-#define NGB_KVALID            0x014u
-#define NGB_ERR_CAUSE         0x018u
-#define NGB_ERR_ADDR          0x01Cu
-#define NGB_WIDTH             0x020u
-#define NGB_HEIGHT            0x024u
-#define NGB_VAR_THRESHOLD     0x028u
-#define NGB_COH_THRESHOLD     0x02Cu
-#define NGB_TARGET_DEV        0x030u
-#define NGB_DEFAULT_FREQ      0x034u
-#define NGB_OUT_SHIFT         0x038u
-#define NGB_OUT_OFFSET        0x03Cu
-#define NGB_FILL_VALUE        0x040u
-#define NGB_FRAME_BASE        0x044u
-#define NGB_IMAGE_BASE        0x048u
-#define NGB_MAP_BASE          0x04Cu
-#define NGB_KERNEL_BASE       0x050u
-#define NGB_MODE              0x054u
+#include <stdint.h>
+
+/* Register value */
+typedef uint32_t ngb_reg_t;
+
+/* Register offsets and access, S for shadowed at START */
+#define NGB_ID                0x000u /* RO */
+#define NGB_CTRL              0x004u /* WO, reads 0 */
+#define NGB_STATUS            0x008u /* RO */
+#define NGB_IRQ_STATUS        0x00Cu /* W1C */
+#define NGB_IRQ_ENABLE        0x010u /* RW */
+#define NGB_KVALID            0x014u /* RW */
+#define NGB_ERR_CAUSE         0x018u /* RO, any write clears the log */
+#define NGB_ERR_ADDR          0x01Cu /* RO */
+#define NGB_WIDTH             0x020u /* RW, S */
+#define NGB_HEIGHT            0x024u /* RW, S */
+#define NGB_VAR_THRESHOLD     0x028u /* RW, S */
+#define NGB_COH_THRESHOLD     0x02Cu /* RW, S */
+#define NGB_TARGET_DEV        0x030u /* RW, S */
+#define NGB_DEFAULT_FREQ      0x034u /* RW, S */
+#define NGB_OUT_SHIFT         0x038u /* RW, S */
+#define NGB_OUT_OFFSET        0x03Cu /* RW, S */
+#define NGB_FILL_VALUE        0x040u /* RW, S */
+#define NGB_FRAME_BASE        0x044u /* RW, S, memory-attached build */
+#define NGB_IMAGE_BASE        0x048u /* RW, S */
+#define NGB_MAP_BASE          0x04Cu /* RW, S */
+#define NGB_KERNEL_BASE       0x050u /* RW, memory-attached build */
+#define NGB_MODE              0x054u /* RW, S */
 
 /* Identification value */
 #define NGB_ID_VALUE          0x4E474231u
@@ -96,7 +101,7 @@
 #define NGB_FILL_VALUE_MASK    0xFFu
 #define NGB_BASE_ALIGN_MASK    0x7u
 
-/* Cycle counters */
+/* Cycle counters, read-only */
 #define NGB_CYCLES_JOB        0x080u
 #define NGB_CYCLES_FILL       0x084u
 #define NGB_CYCLES_PASS1      0x088u
@@ -106,10 +111,10 @@
 #define NGB_CYCLES_PASS3      0x098u
 #define NGB_CYCLES_DRAIN      0x09Cu
 
-/* Pass 3 cycles spent waiting for a coefficient load */
+/* Pass 3 cycles spent waiting for a coefficient load, read-only, 0 in plain mode */
 #define NGB_LOAD_WAITS        0x0A0u
 
-/* Clock-enable counters, one per unit, then the gabor gates */
+/* Clock-enable counters, read-only, one per unit, then the gabor gates */
 #define NGB_ENABLES(unit)     (0x0C0u + 4u * (unit))
 #define NGB_UNIT_FILL         0u
 #define NGB_UNIT_FBUF         1u
