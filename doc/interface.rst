@@ -250,7 +250,7 @@ Read master of ``ngb_top_mem``
    * - ``i_rresp``
      - in
      - 2
-     - OKAY, SLVERR or DECERR
+     - OKAY, SLVERR or DECERR (EXOKAY counts as OKAY)
    * - ``i_rlast``
      - in
      - 1
@@ -349,18 +349,19 @@ flops.
 A request is accepted only if, in the cycle it is decided, no job or kernel
 load is active, no start or kernel-load command is being accepted, no kernel
 window access is in progress, every bit of ``IRQ_STATUS`` is clear (whatever
-``IRQ_ENABLE`` holds) and ``ERR_CAUSE`` is zero. Otherwise it is denied. A start
-written in the same cycle as a request is decided is accepted, and the request
-is denied. A request decided in the cycle a job or kernel load ends is denied,
-because the status bit it sets is not yet visible. Clear ``IRQ_STATUS`` and the error log after you read them, and the
-next request is accepted.
+``IRQ_ENABLE`` holds) and ``ERR_CAUSE`` is zero. Otherwise it is denied. A
+start written in the same cycle as a request is decided is accepted, and the
+request is denied. A request decided in the cycle a job or kernel load ends is
+denied, because the status bit it sets is not yet visible. Clear ``IRQ_STATUS``
+and the error log after you read them, and the next request is accepted.
 
 In the stopped state the START and KLOAD commands, writes to ``KVALID`` and
 kernel window accesses are refused with PSLVERR. Other registers work.
 ``o_qactive`` is high while a job or kernel load is active, while a kernel
-window access is in progress, and from an APB access made in the stopped state
-until the block returns to run. After power returns the block is reset, so the
-kernels are not valid and you must load them again.
+window access is in progress, and from the edge that ends the setup phase of an
+APB access made in the stopped state until the block returns to run. After
+power returns the block is reset, so the kernels are not valid and you must
+load them again.
 
 Registers
 ---------
@@ -368,12 +369,12 @@ Registers
 The registers are 32 bits wide at word addresses. Reads of an unmapped address
 return 0 and writes to it are ignored. Writes to read-only fields are ignored.
 Bits outside the fields of the table below read as 0 and ignore writes. A write
-to a read-only register, a counter among them, completes without PSLVERR and
-changes nothing. A write takes ``i_pstrb`` into account byte by byte. Register
-accesses complete with no wait state. Fields marked S are copied into a shadow
-copy in the cycle a START command is accepted, and the job reads only the
-shadow copy. A write during a job changes the register you read back, not the
-running job.
+to a read-only register other than ``ERR_CAUSE``, a counter among them,
+completes without PSLVERR and changes nothing. A write takes ``i_pstrb`` into
+account byte by byte. Register accesses complete with no wait state. Fields
+marked S are copied into a shadow copy in the cycle a START command is
+accepted, and the job reads only the shadow copy. A write during a job changes
+the register you read back, not the running job.
 
 APB takes one access at a time, so a write to a job register never meets a
 START in one cycle. A write whose access phase ends on an edge before the
@@ -385,7 +386,9 @@ job.
 A write to ``KVALID`` is refused with PSLVERR and changes nothing while a job or
 kernel load is active, and in the stopped state. A kernel load clears
 ``KVALID`` when it is accepted and sets it when it succeeds, whatever was
-written in between. ``KERNEL_BASE`` is read on the edge that accepts KLOAD. A
+written in between. A write to ``KVALID`` whose access phase ends on the edge
+that sets KLOAD_DONE is not refused, but a load that succeeds still leaves
+``KVALID`` set. ``KERNEL_BASE`` is read on the edge that accepts KLOAD. A
 write to it during the load changes the register you read back and the next
 load, not the running one.
 
@@ -533,9 +536,18 @@ takes effect at the next job.
      - none
      - sensor-attached build only, see below
 
-``STATUS.PHASE`` holds the phase code of the running job: 0 idle, 1 check,
-2 fill, 3 pass 1, 4 field, 5 pass 2, 6 fill-in, 7 pass 3, 8 drain, 9 abort
-drain, 10 kernel load.
+``STATUS.BUSY`` is high while a job runs and ``STATUS.KLOAD_BUSY`` while a
+kernel load runs, from the edge that accepts the command. A ``STATUS`` read
+whose access phase ends on the edge that sets DONE, ERROR, ABORTED or
+KLOAD_DONE already shows the bit low, while an ``IRQ_STATUS`` read on that edge
+does not yet show the end bit. An ``IRQ_STATUS`` read after a ``STATUS`` read
+that shows the bit low shows the end bit. ``STATUS.KVALID`` reads as
+``KVALID``, and ``STATUS.STOPPED`` is high while the Q-channel is in the
+stopped state, that is while ``o_qacceptn`` is low.
+
+``STATUS.PHASE`` holds the phase code of the running job or kernel load, with
+the timing of BUSY: 0 idle, 1 check, 2 fill, 3 pass 1, 4 field, 5 pass 2,
+6 fill-in, 7 pass 3, 8 drain, 9 abort drain, 10 kernel load.
 
 ``MODE.BLEND`` chooses how pass 3 filters the job. With BLEND clear, plain
 mode, every pixel is filtered with the kernel of its own block, and the output
@@ -592,7 +604,8 @@ DONE. Only DONE tells you that the image and map are complete.
 
 No job runs from the edge that sets DONE, ERROR or ABORTED on. A START or
 KLOAD whose access phase ends on that edge or later meets no running job, and
-one that ends on an earlier edge is refused.
+one that ends on an earlier edge is refused. The same holds for a kernel load
+and the edge that sets KLOAD_DONE.
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -680,13 +693,13 @@ Counters
 ~~~~~~~~
 
 Every counter is 32 bits, cleared when a START is accepted, and holds its value
-after the job. They count cycles while ``STATUS.BUSY`` is high. A START that
-fails its checks is accepted and clears them, and a refused START clears
-nothing. A job that leaves pass 3 for the abort drain stops counting pass 3
-cycles and ``LOAD_WAITS``, so both keep the count up to the ABORT or error. A
-read of a counter returns its value in the access phase, without a cycle
-counted on the edge that ends the access, so reads on successive edges differ
-by at most one.
+after the job. They count cycles while ``STATUS.BUSY`` is high, so a kernel
+load neither clears nor advances them. A START that fails its checks is
+accepted and clears them, and a refused START clears nothing. A job that leaves
+pass 3 for the abort drain stops counting pass 3 cycles and ``LOAD_WAITS``, so
+both keep the count up to the ABORT or error. A read of a counter returns its
+value in the access phase, without a cycle counted on the edge that ends the
+access, so reads on successive edges differ by at most one.
 
 .. list-table::
    :header-rows: 1
@@ -713,7 +726,8 @@ by at most one.
      - in pass 3 in which a strip waits at the filter's issue point because a
        coefficient file it needs is not yet assigned or not yet loaded
        (``LOAD_WAITS``). A cycle in which the
-       strip also waits for write space or block records is not counted.
+       strip also waits for block records, normalized rows or write space is
+       not counted.
        Always 0 in plain mode
    * - 0x0C0 + 4u
      - with the clock enable of unit u high: 0 fill, 1 frame buffer,
@@ -726,14 +740,18 @@ by at most one.
 
 The job cycle count minus the fill count is the figure of the cycle target.
 
-Pass 3 begins with a normalization pre-pass. It normalizes each tile of 16
-rows by 8 columns that a foreground output reads, in about 19 cycles per tile,
+Pass 3 begins with a normalization pre-pass. It normalizes each tile of 16 rows
+by 8 columns that a foreground output reads, in about 19 cycles per tile,
 writes it back to the frame buffer, and skips the other tiles. Only block row 0
 is normalized before the first strip. The later block rows are normalized in
 the frame-buffer cycles that the strips leave free. With the write channel
 always ready the pass 3 count is therefore 2W + 28 cycles per strip plus the
-time of block row 0 and a short tail. The normalization enable is high only
-while the pre-pass works, before and during the strips.
+time of block row 0 and a short tail. In blend mode an output column whose
+pixels use ``K`` distinct kernels takes ``2K`` cycles instead of 2, and a
+column of a background block takes 2, so a strip takes 28 plus the sum of
+``2K`` over its ``W`` columns, plus any cycles it waits for a coefficient load.
+The normalization enable is high only while the pre-pass works, before and
+during the strips.
 
 Strip ``s`` computes output rows ``2s`` and ``2s + 1`` from rows ``2s - 7`` to
 ``2s + 8``, clamped to the frame. Every tile of the block row that holds row
@@ -841,8 +859,9 @@ canonical orientation ``o`` (0 to 4) and frequency bin ``f`` (0 to 7) and fills
 128-bit words ``10q`` to ``10q + 9``. Word ``w`` holds coefficients ``12w`` to
 ``12w + 11``, coefficient ``12w + j`` in bits ``10j + 9 : 10j`` as a two's
 complement number. Bits 127:120 of words 0 to 8 are ignored. Word 9 holds
-coefficients 108 to 112 and its upper bits are ignored. A word is 16 little-endian bytes at byte offset ``16 * (10q + w)``, in
-memory from ``KERNEL_BASE`` and in the kernel window.
+coefficients 108 to 112 and its upper bits are ignored. A word is 16
+little-endian bytes at byte offset ``16 * (10q + w)``, in memory from
+``KERNEL_BASE`` and in the kernel window.
 
 AXI and stream behaviour
 ------------------------
@@ -1136,7 +1155,8 @@ around it, so the filter no longer changes abruptly at a block edge where the
 bins change. You select it per job with ``MODE.BLEND`` (register 0x054, bit 0,
 shadowed). With the bit clear every output byte is the plain-mode byte above.
 The block records, the normalization, the window and the border replication are
-the same in both modes, and only the output bytes of foreground blocks change.
+the same in both modes. Of what the block writes, only the output bytes of
+foreground blocks change.
 
 Take output pixel ``(y, x)`` in block ``(br, bc)`` and let ``u = y mod 16`` and
 ``v = x mod 16``. The pixel's distances from the centre of its block, in 32nds
