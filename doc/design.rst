@@ -41,7 +41,8 @@ synchronizer of the Q-channel request, one clock gate per unit and the units.
      - kernel SRAM, dihedral loader, six coefficient files (active and shadow
        in plain mode, a pool in blend mode)
    * - ``ngb_gabor``
-     - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes
+     - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes,
+       and in blend mode the planner and the weight stage
    * - ``ngb_wdma``
      - image and map writes over AXI4
 
@@ -309,7 +310,7 @@ Blend mode in pass 3
 
 With ``MODE.BLEND`` set, the strips run the same window and tree as in plain
 mode, but each column step holds the window for two cycles per distinct kernel
-of its half block and runs the tree once per kernel and row. Three parts of
+of its half block and runs the tree once per kernel and row. Four parts of
 ``ngb_gabor`` carry the mode, and with the bit clear none of them takes part.
 
 .. list-table::
