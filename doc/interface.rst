@@ -8,7 +8,8 @@ field is then finished: the orientation is smoothed and binned, the print is
 segmented from the background, and each block gets its mean and gain. Pass 2
 estimates the ridge frequency of foreground blocks. Pass 3 normalizes every
 pixel, correlates it with the Gabor kernel chosen by its block and writes the
-enhanced image and the block map over AXI4.
+enhanced image and the block map over AXI4. In blend mode, selected per job,
+pass 3 mixes the kernels of the four blocks around each pixel instead.
 
 This document specifies what you see at the ports and in the registers, and the
 algorithm bit for bit. The C model and the tests are written from it. Where the
