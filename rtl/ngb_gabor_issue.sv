@@ -225,9 +225,11 @@ module ngb_gabor_issue
   assign o_group_take = go && group_first;
 
   // Count cycles a foreground half block waits for its plan or its loads alone.
-  // A cycle that also waits for records, normalized rows or credits is not a load wait.
+  // A cycle that also waits for records, normalized rows or credits is not a load wait,
+  // and neither is the first cycle of an abort drain, which the issue point still spends
+  // in its run state.
   assign o_load_wait = (state_r == ISSUE_RUN) && !holding && i_strip_ready && credits_ok &&
-      group_first && output_foreground && !(i_group_valid && group_files_ready);
+      group_first && output_foreground && !(i_group_valid && group_files_ready) && !i_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
