@@ -101,8 +101,8 @@ package ngb_tb_collide_blend_tests_pkg;
       void'(env.board.predict(frame_case, other));
       for (int unsigned i = 0; i < job.width * job.height; i++)
       if (plain_image[i] != env.board.image[i]) differ++;
-      log.note($sformatf("%s: %0d pixels differ between plain and blend mode", frame_case.name,
-                         differ));
+      log.note($sformatf(
+               "%s: %0d pixels differ between plain and blend mode", frame_case.name, differ));
       if (differ == 0)
         log.fail($sformatf(
                  "%s gives one image in both modes, so the mode checks cannot run", frame_case.name
@@ -110,8 +110,7 @@ package ngb_tb_collide_blend_tests_pkg;
     endfunction
 
     // Wait for the end of a job and check its status and its bytes in the mode of job.blend
-    task automatic finish_job(ngb_case frame_case, ngb_job_t job, bit [31:0] expected,
-                              string what);
+    task automatic finish_job(ngb_case frame_case, ngb_job_t job, bit [31:0] expected, string what);
       bit [31:0] status;
       env.wait_irq(env.job_bound(job), what);
       env.wait_idle(env.job_bound(job), what);
@@ -217,7 +216,7 @@ package ngb_tb_collide_blend_tests_pkg;
     endtask
 
     task automatic test_mode_start();
-      ngb_case frame_case = env.load_case("mixed_64x64");
+      ngb_case  frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(64, 64);
       env.bring_up(job);
       env.backpressure(0);
@@ -239,7 +238,7 @@ package ngb_tb_collide_blend_tests_pkg;
 
       log.note("MODE written on the edge before and after START");
       for (int order = 0; order < 2; order++) begin
-        for (int from = 0; from < 2; from++) begin
+        for (int from = 0; from < 2; from ++) begin
           ngb_job_t run = job;
           bit to = from == 0;
           bit error;
@@ -260,8 +259,12 @@ package ngb_tb_collide_blend_tests_pkg;
             env.apb.access_at(1'b1, REG_MODE, 32'(to), 4'hF, start_edge + 2, 1'b0, rdata, error,
                               mode_edge);
           end
-          what = $sformatf("MODE %0d written %0d edges from START, MODE %0d before", to,
-                           int'(mode_edge) - int'(start_edge), from);
+          what = $sformatf(
+              "MODE %0d written %0d edges from START, MODE %0d before",
+              to,
+              int'(mode_edge) - int'(start_edge),
+              from
+          );
           if (error) log.fail($sformatf("%s: MODE write got PSLVERR", what));
           log.note($sformatf("%s: expect a %s job", what, mode_name(run.blend)));
           finish_job(frame_case, run, IRQ_DONE, what);
@@ -301,7 +304,7 @@ package ngb_tb_collide_blend_tests_pkg;
         end
       end
       foreach (writes[code])
-      if (writes[code] != 0) seen = {seen, $sformatf(" phase %0d: %0d,", code, writes[code])};
+        if (writes[code] != 0) seen = {seen, $sformatf(" phase %0d: %0d,", code, writes[code])};
       log.note($sformatf("%s: MODE writes per phase:%s last value %0d", what, seen, value));
       if (writes[CODE_PASS1] == 0 || writes[CODE_PASS2] == 0 || writes[CODE_PASS3] == 0)
         log.fail($sformatf("%s: no MODE write in pass 1, 2 or 3", what));
@@ -334,8 +337,15 @@ package ngb_tb_collide_blend_tests_pkg;
         abort_at(start_edge + abort_offset, int'(abort_offset) + 2 == aim, abort_edge);
       env.apb.access_at(1'b1, REG_MODE, 32'(!mode), 4'hF, start_edge + aim, 1'b0, rdata, error,
                         mode_edge);
-      what = $sformatf("%s job, MODE %0d written %0d edges from its %s", mode_name(mode), !mode,
-                       aim - int'(reference_length), abort_offset != 0 ? "ABORTED" : "DONE");
+      what = $sformatf(
+          "%s job, MODE %0d written %0d edges from its %s",
+          mode_name(
+              mode
+          ),
+          !mode,
+          aim - int'(reference_length),
+          abort_offset != 0 ? "ABORTED" : "DONE"
+      );
       if (abort_offset != 0)
         what = {what, $sformatf(" (%0d edges after the ABORT)", aim - int'(abort_offset))};
       if (error) log.fail($sformatf("%s: MODE write got PSLVERR", what));
@@ -397,8 +407,7 @@ package ngb_tb_collide_blend_tests_pkg;
     //-------------------------------------------------------------------------
     // Read LOAD_WAITS every second edge from edge first until the interrupt, with a write or a
     // refused START between the reads when writes is set. Check each read against the trace.
-    task automatic read_waits(int unsigned start_edge, int unsigned first, bit writes,
-                              string what);
+    task automatic read_waits(int unsigned start_edge, int unsigned first, bit writes, string what);
       int unsigned target = first;
       int unsigned access_edge;
       int unsigned count = 0;
@@ -408,16 +417,24 @@ package ngb_tb_collide_blend_tests_pkg;
       while (vif.irq !== 1'b1) begin
         if (writes) begin
           case (count % 3)
-            0: env.apb.access_at(1'b1, REG_LOAD_WAITS, 32'hFFFF_FFFF, 4'hF, target, 1'b1, rdata,
-                                 error, access_edge);
-            1: env.apb.access_at(1'b1, REG_LOAD_WAITS, 0, 4'hF, target, 1'b1, rdata, error, access_edge);
+            0:
+            env.apb.access_at(1'b1, REG_LOAD_WAITS, 32'hFFFF_FFFF, 4'hF, target, 1'b1, rdata, error,
+                              access_edge);
+            1:
+            env.apb.access_at(1'b1, REG_LOAD_WAITS, 0, 4'hF, target, 1'b1, rdata, error,
+                              access_edge);
             default:
-            env.apb.access_at(1'b1, REG_CTRL, CMD_START, 4'hF, target, 1'b1, rdata, error, access_edge);
+            env.apb.access_at(1'b1, REG_CTRL, CMD_START, 4'hF, target, 1'b1, rdata, error,
+                              access_edge);
           endcase
           if (error != (count % 3 == 2))
-            log.fail($sformatf("%s: %s at edge %0d, PSLVERR %0d", what,
-                               count % 3 == 2 ? "START during the job" : "LOAD_WAITS write",
-                               access_edge - start_edge, error));
+            log.fail($sformatf(
+                     "%s: %s at edge %0d, PSLVERR %0d",
+                     what,
+                     count % 3 == 2 ? "START during the job" : "LOAD_WAITS write",
+                     access_edge - start_edge,
+                     error
+                     ));
           target += 2;
         end
         env.apb.access_at(1'b0, REG_LOAD_WAITS, 0, 4'h0, target, 1'b1, rdata, error, access_edge);
@@ -453,8 +470,8 @@ package ngb_tb_collide_blend_tests_pkg;
 
     // One job of the trace: a read before START, START, a read after it, then every second edge
     // from the offset on
-    task automatic trace_run(ngb_case frame_case, ngb_job_t job, int unsigned offset,
-                             bit writes, string what);
+    task automatic trace_run(ngb_case frame_case, ngb_job_t job, int unsigned offset, bit writes,
+                             string what);
       int unsigned read_edge;
       int unsigned start_edge;
       int unsigned after_edge;
@@ -472,12 +489,21 @@ package ngb_tb_collide_blend_tests_pkg;
       start_at(read_edge + 2, 1'b1, start_edge);
       env.apb.access_at(1'b0, REG_LOAD_WAITS, 0, 4'h0, start_edge + 2, 1'b0, waits_after, error,
                         after_edge);
-      log.note($sformatf("%s: LOAD_WAITS %0d on the edge before START, %0d on the edge after",
-                         what, waits_before, waits_after));
+      log.note($sformatf(
+               "%s: LOAD_WAITS %0d on the edge before START, %0d on the edge after",
+               what,
+               waits_before,
+               waits_after
+               ));
       if (waits_before != reference_waits)
-        log.fail($sformatf("%s: LOAD_WAITS %0d before START, the last job left %0d", what, waits_before,
-                           reference_waits));
-      if (waits_after != 0) log.fail($sformatf("%s: LOAD_WAITS %0d after START, expected 0", what, waits_after));
+        log.fail($sformatf(
+                 "%s: LOAD_WAITS %0d before START, the last job left %0d",
+                 what,
+                 waits_before,
+                 reference_waits
+                 ));
+      if (waits_after != 0)
+        log.fail($sformatf("%s: LOAD_WAITS %0d after START, expected 0", what, waits_after));
       read_waits(start_edge, start_edge + offset, writes, what);
       finish_job(frame_case, job, IRQ_DONE, what);
       check_length(start_edge, what);
@@ -522,7 +548,7 @@ package ngb_tb_collide_blend_tests_pkg;
           if (trace[trace_edge] != previous) begin
             if (first_count == 0) first_count = trace_edge;
             if (run_length == 0 || trace_edge != previous_edge + 1) begin
-              run_start = trace_edge;
+              run_start  = trace_edge;
               run_length = 0;
               runs++;
             end
@@ -554,8 +580,9 @@ package ngb_tb_collide_blend_tests_pkg;
                ));
       if (missing != 0) log.fail($sformatf("the LOAD_WAITS trace misses %0d edges", missing));
       if (previous != reference_waits)
-        log.fail($sformatf("the LOAD_WAITS trace ends at %0d, the job counted %0d", previous,
-                           reference_waits));
+        log.fail($sformatf(
+                 "the LOAD_WAITS trace ends at %0d, the job counted %0d", previous, reference_waits
+                 ));
     endfunction
 
     // ABORT at an edge after START, then read STATUS and LOAD_WAITS in turn until idle
@@ -586,7 +613,8 @@ package ngb_tb_collide_blend_tests_pkg;
         if (first_code < 0) first_code = data[7:4];
         if (left_edge == 0 && data[7:4] != CODE_PASS3) left_edge = access_edge;
         idle = data[0] == 1'b0;
-        env.apb.access_at(1'b0, REG_LOAD_WAITS, 0, 4'h0, target + 2, 1'b1, data, error, access_edge);
+        env.apb.access_at(1'b0, REG_LOAD_WAITS, 0, 4'h0, target + 2, 1'b1, data, error,
+                          access_edge);
         if (left_edge != 0 && reads_after > 0 && data != last_waits) changes++;
         if (left_edge != 0) reads_after++;
         last_waits = data;
@@ -611,17 +639,28 @@ package ngb_tb_collide_blend_tests_pkg;
                ) ? int'(trace[offset+1]) : -1
                ));
       if (changes != 0)
-        log.fail($sformatf("%s: LOAD_WAITS changed %0d times after STATUS left pass 3", what,
-                           changes));
+        log.fail($sformatf(
+                 "%s: LOAD_WAITS changed %0d times after STATUS left pass 3", what, changes));
       if (final_waits != last_waits || later_waits != final_waits)
-        log.fail($sformatf("%s: LOAD_WAITS %0d in the drain, %0d at the end, %0d 200 cycles later",
-                           what, last_waits, final_waits, later_waits));
+        log.fail($sformatf(
+                 "%s: LOAD_WAITS %0d in the drain, %0d at the end, %0d 200 cycles later",
+                 what,
+                 last_waits,
+                 final_waits,
+                 later_waits
+                 ));
       if (trace.exists(offset + 1) && final_waits < trace[offset+1])
-        log.fail($sformatf("%s: LOAD_WAITS %0d, below the %0d counted before the ABORT", what,
-                           final_waits, trace[offset+1]));
+        log.fail($sformatf(
+                 "%s: LOAD_WAITS %0d, below the %0d counted before the ABORT",
+                 what,
+                 final_waits,
+                 trace[offset+1]
+                 ));
       if (final_waits > reference_waits)
-        log.fail($sformatf("%s: LOAD_WAITS %0d, above the %0d of the whole job", what, final_waits,
-                           reference_waits));
+        log.fail(
+            $sformatf(
+            "%s: LOAD_WAITS %0d, above the %0d of the whole job", what, final_waits, reference_waits
+            ));
     endtask
 
     task automatic test_load_waits();
@@ -706,8 +745,10 @@ package ngb_tb_collide_blend_tests_pkg;
       env.apb.access_at(1'b0, REG_LOAD_WAITS, 0, 4'h0, start_edge + 2, 1'b0, waits_after, error,
                         read_edge);
       if (waits_before != reference_waits || waits_after != 0)
-        log.fail($sformatf("LOAD_WAITS %0d before and %0d after a START with a bad size", waits_before,
-                           waits_after));
+        log.fail(
+            $sformatf(
+            "LOAD_WAITS %0d before and %0d after a START with a bad size", waits_before, waits_after
+            ));
       env.wait_idle(100, "START with a bad size");
       env.expect_irq_status(IRQ_ERROR, "START with a bad size");
       env.expect_read(REG_LOAD_WAITS, 0, "LOAD_WAITS after a START with a bad size");
@@ -813,8 +854,8 @@ package ngb_tb_collide_blend_tests_pkg;
 `ifdef NGB_STREAM
       foreach (touched[i])
       if (i % 10 == 0)
-        env.expect_read(WINDOW_BASE + 4 * touched[i], set_word(touched[i], 1'b0),
-                        $sformatf("window word %0d after a refused write", touched[i]));
+        env.expect_read(WINDOW_BASE + 4 * touched[i], set_word(touched[i], 1'b0), $sformatf(
+                        "window word %0d after a refused write", touched[i]));
 `endif
       env.job_on_case(frame_case, job, "blend job after the refused accesses");
     endtask
@@ -839,16 +880,21 @@ package ngb_tb_collide_blend_tests_pkg;
       @(negedge vif.clk);
       #READ_TIME;
       if (log.cycle > setup_edge)
-        log.fail($sformatf("%s: window write aimed at edge %0d, now %0d", what, setup_edge,
-                           log.cycle));
+        log.fail($sformatf(
+                 "%s: window write aimed at edge %0d, now %0d", what, setup_edge, log.cycle));
       while (log.cycle < setup_edge) begin
         @(negedge vif.clk);
         #READ_TIME;
       end
       env.apb.access_now(1'b1, WINDOW_BASE, set_word(0, second), 4'hF, 1'b0, rdata, refused,
                          transfer_edge, waits);
-      log.note($sformatf("%s: first window write set up at edge %0d, transfer at %0d, PSLVERR %0d",
-                         what, setup_edge, transfer_edge, refused));
+      log.note($sformatf(
+               "%s: first window write set up at edge %0d, transfer at %0d, PSLVERR %0d",
+               what,
+               setup_edge,
+               transfer_edge,
+               refused
+               ));
       if (refused) return;
       for (int i = 1; i < KERNEL_BYTES / 4; i++) begin
         env.apb.write(WINDOW_BASE + 4 * i, set_word(i, second), error);
@@ -885,11 +931,15 @@ package ngb_tb_collide_blend_tests_pkg;
         log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status, job_status));
 `else
       if (status != (job_status | (accepted ? IRQ_KLOAD_DONE : 0)))
-        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status,
-                           job_status | (accepted ? IRQ_KLOAD_DONE : 0)));
+        log.fail($sformatf(
+                 "%s: IRQ_STATUS 0x%0h, expected 0x%0h",
+                 what,
+                 status,
+                 job_status | (accepted ? IRQ_KLOAD_DONE : 0)
+                 ));
       if (accepted && env.reader.unread_kernel_bytes() != 0)
-        log.fail($sformatf("%s: %0d kernel bytes not read", what,
-                           env.reader.unread_kernel_bytes()));
+        log.fail($sformatf("%s: %0d kernel bytes not read", what, env.reader.unread_kernel_bytes()
+                 ));
 `endif
       env.expect_read(REG_KVALID, 1, {what, ": KVALID"});
       env.expect_read(REG_ERR_CAUSE, 0, {what, ": ERR_CAUSE"});
@@ -898,8 +948,8 @@ package ngb_tb_collide_blend_tests_pkg;
       else env.check_partial(job, what);
       if (accepted) second = !second;
       env.board.kernels = second ? second_set : first_set;
-      next_job(frame_case, job, $sformatf("%s: next blend job on the %s kernel set", what,
-                                          second ? "negated" : "first"));
+      next_job(frame_case, job, $sformatf(
+               "%s: next blend job on the %s kernel set", what, second ? "negated" : "first"));
     endtask
 
     task automatic test_kernels_reload();
@@ -908,6 +958,9 @@ package ngb_tb_collide_blend_tests_pkg;
       int unsigned abort_delays[11] = '{0, 3, 8, 16, 40, 60, 90, 120, 150, 200, 300};
       bit second = 1'b0;
       bit accepted;
+      int first_offset;
+      int last_offset;
+      int offset_step;
       env.bring_up(job);
       env.backpressure(0);
       env.mode_written = 1'b1;
@@ -917,11 +970,16 @@ package ngb_tb_collide_blend_tests_pkg;
 
 `ifdef NGB_STREAM
       log.note("window writes with their access phase 10 edges before and 1 edge after DONE");
-      for (int offset = -10; offset <= 1; offset += 11) begin
+      first_offset = -10;
+      last_offset  = 1;
+      offset_step  = 11;
 `else
       log.note("KLOAD from 2 edges before to 2 edges after the DONE edge of a blend job");
-      for (int offset = -2; offset <= 2; offset++) begin
+      first_offset = -2;
+      last_offset  = 2;
+      offset_step  = 1;
 `endif
+      for (int offset = first_offset; offset <= last_offset; offset += offset_step) begin
         int unsigned start_edge;
         string what = $sformatf("reload %0d edges from DONE", offset);
         env.arm_job(frame_case, job);
@@ -969,8 +1027,12 @@ package ngb_tb_collide_blend_tests_pkg;
         if (!accepted) log.fail($sformatf("%s: refused after the job ended", what));
         reload_end(frame_case, job, IRQ_ABORTED, accepted, second, what);
         if (irq_rise == 0 || status_edge() != abort_edge + drain)
-          log.fail($sformatf("%s: ABORTED %0d edges after the ABORT, %0d in the measured run", what,
-                             irq_rise == 0 ? 0 : status_edge() - abort_edge, drain));
+          log.fail($sformatf(
+                   "%s: ABORTED %0d edges after the ABORT, %0d in the measured run",
+                   what,
+                   irq_rise == 0 ? 0 : status_edge() - abort_edge,
+                   drain
+                   ));
       end
     endtask
 
@@ -1003,8 +1065,7 @@ package ngb_tb_collide_blend_tests_pkg;
       while (log.cycle + ACCESS_MARGIN < start_edge + reference_length) begin
         int unsigned lost = 0;
         q_request(accepted, denied, "request in a blended pass 3");
-        if (accepted)
-          log.fail($sformatf("request %0d in a blended pass 3 accepted", requests));
+        if (accepted) log.fail($sformatf("request %0d in a blended pass 3 accepted", requests));
         // Hold the request and check that the denied state and QACTIVE hold
         for (int c = 0; c < int'(requests % 5) * 7; c++) begin
           @(negedge vif.clk);
@@ -1012,8 +1073,8 @@ package ngb_tb_collide_blend_tests_pkg;
           if (!vif.qdeny || !vif.qacceptn || !vif.qactive) lost++;
         end
         if (lost != 0)
-          log.fail($sformatf("request %0d: denied state or QACTIVE lost for %0d cycles", requests,
-                             lost));
+          log.fail($sformatf(
+                   "request %0d: denied state or QACTIVE lost for %0d cycles", requests, lost));
         q_release("request in a blended pass 3");
         requests++;
         env.wait_cycles(requests % 11);
@@ -1042,8 +1103,11 @@ package ngb_tb_collide_blend_tests_pkg;
           accepted = !vif.qacceptn;
           denied   = vif.qdeny;
         end
-        log.note($sformatf("%s: %s", what, accepted ? string'("accepted") :
-                           denied ? string'("denied") : string'("unanswered")));
+        log.note($sformatf(
+                 "%s: %s",
+                 what,
+                 accepted ? string'("accepted") : denied ? string'("denied") : string'("unanswered")
+                 ));
         if (!denied) log.fail($sformatf("%s: not denied", what));
         q_release(what);
         finish_job(frame_case, job, IRQ_DONE, what);
