@@ -94,6 +94,9 @@ lint:
 	  if slang $(SLANG_LINT_FLAGS) --top $$build -f $(FILE_LIST_DIR)/$$build.f; then \
 	    passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "lint: $$build: slang FAIL"; fi; \
 	done; \
+	echo "lint: register header"; \
+	if python3 dv/py/ngb_check_header.py; then \
+	  passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "lint: register header FAIL"; fi; \
 	echo "lint: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -68,7 +68,8 @@ filter have not been laid out since it was added.
 make lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds. `make test` runs
+`make lint` runs Verilator `-Wall` and slang on both builds and checks the
+register header against the RTL. `make test` runs
 the reference checks, the unit tests, the top-level suite and the accuracy
 targets, with every unit and top-level build compiled for line, branch and
 cover-group coverage. `make coverage` merges the coverage data that
