@@ -9,9 +9,20 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-No test fails. One target is missed: not every unit has a finished layout
-at 64 MHz, see Layouts not finished and Frame buffer layout not finished
-below.
+Three top-level tests fail with seed 3, which the seed table of
+``dv/tb/run_top.sh`` does not run by default: ``write_slverr@3``,
+``write_decerr@3`` and ``abort_writes@3``. Each stops on the kernel bank
+assertion ``load took more than 16 cycles`` while the write error or the abort
+stops pass 3 of a plain-mode job, at 78,425 ns (about cycle 7,842) for the two
+write errors and at 96,045 ns (about cycle 9,604) for the abort. The failure
+follows the testbench seed (``+SEED``) and not the initial state. It repeats
+with ``+verilator+rand+reset+0`` and passes with ``+SEED=1`` and
+``+verilator+seed+3``, so it depends on the timing of the write responses, not
+on initial values. The job after the stop is not checked, because the
+assertion ends the run.
+
+One target is missed: not every unit has a finished layout at 64 MHz, see
+Layouts not finished and Frame buffer layout not finished below.
 
 Weaknesses
 ----------
@@ -72,6 +83,14 @@ Weaknesses
        the first write address. Whether a stop falls exactly where block row
        ``b + 1`` is normalized beside the strips of block row ``b`` is
        inferred from timing, not observed.
+   * - Testbench timeline and the initial state
+     - With the same testbench seed, the testbench's cycle count shifts by one
+       with the initial state. ``regs_reset`` with ``+SEED=1`` prints its first
+       note after reset at cycle 8 with ``+verilator+rand+reset+0`` and at
+       cycle 7 with ``+verilator+rand+reset+1``, and ends after 826 and 825
+       cycles. The note is printed when the testbench's reset task returns,
+       and that task waits on no design output, so the shift is in the
+       testbench. Its cause has not been found. No check fails from it.
    * - What line and branch coverage counts
      - Verilator 5.052 places no coverage point on continuous assignments or
        on most expressions, so ``make coverage`` measures the branches of
