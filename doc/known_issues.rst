@@ -9,20 +9,8 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-Three top-level tests fail with seed 3, which the seed table of
-``dv/tb/run_top.sh`` does not run by default: ``write_slverr@3``,
-``write_decerr@3`` and ``abort_writes@3``. Each stops on the kernel bank
-assertion ``load took more than 16 cycles`` while the write error or the abort
-stops pass 3 of a plain-mode job, at 78,425 ns (about cycle 7,842) for the two
-write errors and at 96,045 ns (about cycle 9,604) for the abort. The failure
-follows the testbench seed (``+SEED``) and not the initial state. It repeats
-with ``+verilator+rand+reset+0`` and passes with ``+SEED=1`` and
-``+verilator+seed+3``, so it depends on the timing of the write responses, not
-on initial values. The job after the stop is not checked, because the
-assertion ends the run.
-
-One target is missed: not every unit has a finished layout at 64 MHz, see
-Layouts not finished and Frame buffer layout not finished below.
+No test fails. One target is missed: not every unit has a finished layout at
+64 MHz, see Layouts not finished and Frame buffer layout not finished below.
 
 Weaknesses
 ----------

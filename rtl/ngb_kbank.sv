@@ -534,9 +534,10 @@ module ngb_kbank
                    word_valid_r |-> (loader_state_r == LOADER_READ))
   else $error("ngb_kbank: coefficient word outside a load");
 
-  // Check load ends within one block
+  // Check load ends within one block. A request accepted in the cycle of an
+  // abort starts no load, because the abort has priority in the loader.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept |-> ##[1:16] (o_next_loaded || i_start || i_abort))
+                   accept && !i_abort |-> ##[1:16] (o_next_loaded || i_start || i_abort))
   else $error("ngb_kbank: load took more than 16 cycles");
 
   // Check request data stable while waiting, an abort may withdraw it

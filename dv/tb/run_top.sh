@@ -112,6 +112,10 @@ declare -A seed_table=(
 )
 # Keep seed 8, whose initial state once left the blend file select outside the pool
 seed_table[blend_job_64x64]="1 8"
+# Keep seed 3, whose write responses once put a kernel request and an abort in one cycle
+seed_table[write_slverr]="1 3"
+seed_table[write_decerr]="1 3"
+seed_table[abort_writes]="1 3"
 
 # Add one print test per synthetic print case
 for json in "$case_dir"/*.json; do
