@@ -1,8 +1,15 @@
 // Ningbo-GFB testbench signals
-interface ngb_tb_if (
-    input logic clk
-);
+interface ngb_tb_if;
   import ngb_pkg::*;
+
+  localparam int HALF_PERIOD = 5;
+
+  // Generate the clock
+  // A clock taken in on a port would be a copy that gets its value during time
+  // 0. A test already waiting on it would see a falling edge whenever the
+  // copy's random initial value was 1.
+  logic clk = 1'b0;
+  always #HALF_PERIOD clk = ~clk;
 
   // Reset
   logic                       rst_n;

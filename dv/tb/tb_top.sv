@@ -5,18 +5,12 @@ module tb_top;
   import ngb_tb_collide_blend_tests_pkg::*;
   import ngb_tb_blend_tests_pkg::*;
 
-  localparam int HALF_PERIOD = 5;
-
-  logic clk = 1'b0;
-
-  // Generate the clock
-  always #HALF_PERIOD clk = ~clk;
-
-  ngb_tb_if bus (.clk(clk));
+  // Generate the clock and hold the pins
+  ngb_tb_if bus ();
 
 `ifdef NGB_STREAM
   ngb_top_stream dut (
-      .i_clk     (clk),
+      .i_clk     (bus.clk),
       .i_rst_n   (bus.rst_n),
       .i_psel    (bus.psel),
       .i_penable (bus.penable),
@@ -70,7 +64,7 @@ module tb_top;
   assign bus.rready  = 1'b0;
 `else
   ngb_top_mem dut (
-      .i_clk     (clk),
+      .i_clk     (bus.clk),
       .i_rst_n   (bus.rst_n),
       .i_psel    (bus.psel),
       .i_penable (bus.penable),
