@@ -93,14 +93,6 @@ Weaknesses
        the first write address. Whether a stop falls exactly where block row
        ``b + 1`` is normalized beside the strips of block row ``b`` is
        inferred from timing, not observed.
-   * - Testbench timeline and the initial state
-     - With the same testbench seed, the testbench's cycle count shifts by one
-       with the initial state. ``regs_reset`` with ``+SEED=1`` prints its first
-       note after reset at cycle 8 with ``+verilator+rand+reset+0`` and at
-       cycle 7 with ``+verilator+rand+reset+1``, and ends after 826 and 825
-       cycles. The note is printed when the testbench's reset task returns,
-       and that task waits on no design output, so the shift is in the
-       testbench. Its cause has not been found. No check fails from it.
    * - What line and branch coverage counts
      - Verilator 5.052 places no coverage point on continuous assignments or
        on most expressions, so ``make coverage`` measures the branches of
