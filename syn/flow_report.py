@@ -175,6 +175,14 @@ def route_drc_count(json_path):
     return int(metrics[key])
 
 
+def antenna_count(route_log):
+    """Return the net antenna violations of the last check in the detailed-route log."""
+    counts = re.findall(r"^\[INFO ANT-0002\] Found (\d+) net violations\.$", read(route_log), re.M)
+    if not counts:
+        raise ReportError(f"{route_log} has no antenna check")
+    return int(counts[-1])
+
+
 def final_cell_count(json_path):
     metrics = json.loads(read(json_path))
     key = "finish__design__instance__count__stdcell"
@@ -229,6 +237,7 @@ def report_pnr(work, top):
     final_cells = final_cell_count(logs / "6_report.json")
     slacks, unrouted = corner_report(reports / "6_corners.rpt")
     drc = route_drc_count(logs / "5_2_route.json")
+    antennas = antenna_count(logs / "5_2_route.log")
     seconds, peak_kb = run_time_and_memory(logs)
     log(f"{top}: synthesis {total[0]:,} cells, {total[1]:,} flops, {total[2]} macros")
     log(f"{top}: layout {final_cells:,} standard cells after the flow's buffering and repair")
@@ -236,8 +245,9 @@ def report_pnr(work, top):
         log(f"{top}: {corner} corner setup slack {slacks[(corner, 'setup')]:.3f} ns, "
             f"hold slack {slacks[(corner, 'hold')]:.3f} ns")
     log(f"{top}: {unrouted} unrouted nets, {drc} router DRC violations")
+    log(f"{top}: {antennas} nets with an antenna violation after detailed route")
     log(f"{top}: flow steps took {seconds / 60:.0f} minutes, peak memory {peak_kb / 1048576:.1f} GB")
-    met = unrouted == 0 and drc == 0 and min(slacks.values()) >= 0
+    met = unrouted == 0 and drc == 0 and antennas == 0 and min(slacks.values()) >= 0
     log(f"{top}: {'MET' if met else 'MISSED'}")
     return EXIT_MET if met else EXIT_MISSED
 
