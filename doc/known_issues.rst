@@ -102,6 +102,15 @@ Weaknesses
        ``e4e5a94``. The Verilator step needs about 8 to 11 GB of memory. The
        runs check the synthesis netlist with zero delay, not a routed
        netlist with its timing.
+   * - Synthesis figures older than the RTL
+     - The ``make synth`` and ``make gates`` figures are of the sources of
+       ``607557a``. Since then the output rounding of the Gabor tree and of
+       the blend weight stage became one package function 43 bits wide,
+       where the tree's own was 34 bits, and the blend-mode file select and
+       load-wait count changed by a reset and an abort term. None of this
+       was synthesized again, so its effect on area and on the tree's output
+       path, the worst path of ``make synth-ngb_gabor`` at +2.420 ns, is not
+       measured.
    * - Error log lost between read and clear
      - Any write to ``ERR_CAUSE`` clears the whole log, so an error logged
        between your read of ``ERR_CAUSE`` and your clearing write is lost
@@ -225,8 +234,9 @@ Timing and layout
        In a unit's layout the unit's ports carry the port delays of
        ``syn/README.rst`` in place of the units around it.
    * - Replicated selects kept by an attribute
-     - ``make synth`` meets 64 MHz before placement with +4.150 ns
-       (``ngb_top_mem``) and +3.170 ns (``ngb_top_stream``) because two
+     - ``make synth`` meets 64 MHz before placement with +4.140 ns
+       (``ngb_top_mem``) and +3.160 ns (``ngb_top_stream``) on the sources
+       of ``607557a`` because two
        selects are replicated in the RTL: the Gabor tree's row select as 38
        flop copies and the orientation unit's slot and column selects as one
        copy per tap. Each copy sits in an ``always_ff`` block with a
@@ -238,22 +248,23 @@ Timing and layout
        netlist. The orientation copies were checked against the old read by
        comparing the unit test's trace cycle by cycle, not by a proof.
    * - Layouts not finished
-     - Ten of the 16 flow tops of ``make pnr`` have a finished layout with
+     - Twelve of the 16 flow tops of ``make pnr`` have a finished layout with
        every net routed, no router DRC violation and positive setup and hold
        slack at both corners: ``ngb_ctl``, ``ngb_csr``, ``ngb_bmap``,
        ``ngb_fill_axi``, ``ngb_fill_stream``, ``ngb_freq_walk``,
-       ``ngb_freq_sequencer``, ``ngb_freq_peaks``, ``ngb_segm`` and
-       ``ngb_wdma``. ``ngb_grad``, ``ngb_orient`` and ``ngb_freq_fill`` have
-       had two runs each, both on a machine loaded with other layouts, and
-       have had no run on a quieter machine yet. ``ngb_kbank`` and
-       ``ngb_gabor`` have had no run since blend mode changed them.
-       ``syn/README.rst`` gives the stage each earlier run reached and the
-       setup slack that the flow estimated after global route, which is
-       positive for every unit that got that far (+0.31 ns for
-       ``ngb_freq_fill`` is the smallest). These units have no sign-off
-       slack, hold or DRC figure. Each run spends 15 to 40 minutes of one
-       core on pin access, twice or more, and detailed route of a unit near
-       30,000 cells takes 15 to 60 minutes per iteration here.
+       ``ngb_freq_sequencer``, ``ngb_freq_peaks``, ``ngb_segm``,
+       ``ngb_wdma``, ``ngb_orient`` and ``ngb_grad``. ``ngb_freq_fill`` has
+       had two runs, both on a machine loaded with other layouts and at the
+       default density, and no run at the lower density that let
+       ``ngb_orient`` and ``ngb_grad`` finish. ``ngb_kbank`` and ``ngb_gabor``
+       have had no run since blend mode changed them. ``syn/README.rst``
+       gives the stage each earlier run reached and the setup slack that the
+       flow estimated after global route, which is positive for every unit
+       that got that far (+0.31 ns for ``ngb_freq_fill`` is the smallest).
+       These units have no sign-off slack, hold or DRC figure. Each run
+       spends 15 to 40 minutes of one core on pin access, twice or more, and
+       every layout so far needed one to five extra detailed routes after
+       the flow's antenna repair.
    * - Gabor filter laid out only at reduced size
      - The Gabor filter is past 40,000 cells, so its layout sets
        ``TREE_PAIRS`` to 8 and the tree has 9 of its 113 multiply terms. The

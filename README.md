@@ -90,17 +90,17 @@ fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
 A whole `.ci/run` on a fresh clone of the committed design, with an empty HOME
-and an empty compiler cache and no layout running, took 830 s on this 8-core
+and an empty compiler cache and no layout running, took 767 s on this 8-core
 machine, within the half-hour aim. A run with 2 cores was not measured.
 
 | Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 18 s | pass |
-| `make elab` | 25 s | pass |
-| `make test` | 819 s | pass, 144 tests, 122 top-level runs among them |
+| `make lint` | 16 s | pass |
+| `make elab` | 17 s | pass |
+| `make test` | 756 s | pass, 161 tests, 139 top-level runs among them |
 | `make coverage` | 8 s | pass |
-| `make formal` | 244 s | pass |
-| `make mutants` | 678 s | pass |
+| `make formal` | 204 s | pass, 16 proofs and 5 Verilator runs of their harnesses |
+| `make mutants` | 583 s | pass |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
@@ -134,18 +134,18 @@ above, on the committed design.
 | Blend mode, `LOAD_WAITS` | none, reported | 0 on both prints above, 24 on `mixed_256x400` and on `split_256x400` | `make test` (`top/blend_budget_*`, `top/blend_job_256x400`, `top/blend_print_split_256x400`) |
 | Blend mode, tree and normalization enables of those two prints | none, reported | 95.1% and 12.2%, 98.2% and 4.4% of pass 3 | `make test` (`top/blend_budget_256x400`, `top/blend_budget_whorl`) |
 | Blend-mode filter error against `scipy.ndimage.correlate` with unquantized kernels blended with the same weights, foreground pixels of 4 prints | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.051 LSB | `make test` (accuracy targets) |
-| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,908 lines) and 100.0% (1,180 branches) | `make coverage` |
-| Cover points of the test plan | every point | 283 covered, 14 waived with reasons | `make coverage` |
+| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,888 lines) and 100.0% (1,173 branches) | `make coverage` |
+| Cover points of the test plan | every point | 288 covered, 14 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 36 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 10 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm` and `ngb_wdma`. The frame buffer routes globally and its detailed route reached 0 violations four times, each followed by antenna repair and another detailed route, and had not finished. `ngb_grad`, `ngb_orient`, `ngb_freq_fill`, `ngb_kbank` and `ngb_gabor` have no finished layout. All six are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 12 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient` and `ngb_grad`. The frame buffer's second run on its present RTL was in its last detailed route, after five rounds of antenna repair, and had not finished. `ngb_freq_fill`, `ngb_kbank` and `ngb_gabor` have no finished layout. All four are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner, sources of `607557a` | none, layout carries the slack target | +4.140 ns (`ngb_top_mem`), +3.160 ns (`ngb_top_stream`) | `make synth` |
 | Cells and flops, SRAM macros excluded, sources of `607557a` | none | 437,136 and 37,545 (`ngb_top_mem`), 436,472 and 37,115 (`ngb_top_stream`) | `make synth` |
-| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above, `job_64x64` in 10,522 cycles as on the RTL | `make gates GATES_FLAGS=--from-synth` |
+| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above, `job_64x64` in 10,522 cycles as on the RTL at the time (the testbench now counts 10,523 for the same run, after a fix to its clock) | `make gates GATES_FLAGS=--from-synth` |
 
 Pass 3 stays 663 cycles over the customer's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
 normalized before the first strip, one cycle more per tile since the tile
-port takes two cycles. Ten of the 16 unit layouts of `make pnr` have
+port takes two cycles. Twelve of the 16 unit layouts of `make pnr` have
 finished, and `syn/README.rst` gives the figures of each and the stage that
 each of the others reached. Two prints miss the analytic
 orientation figure on their own. These and the other known weaknesses are
