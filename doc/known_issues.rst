@@ -275,7 +275,7 @@ Timing and layout
        finished. ``make synth`` gives the full-size cells,
        flops and slack.
    * - CI time on 2 cores
-     - The last ``.ci/run`` took 830 s on 8 cores with no layout running. No
+     - The last ``.ci/run`` took 767 s on 8 cores with no layout running. No
        run on 2 cores was measured. Its proofs run with a time limit of 990 s,
        and three of them took about 300 s on a machine loaded with layouts.
    * - One tie cell per flop
@@ -296,14 +296,18 @@ Timing and layout
        overflowed by about 33,600 on two floorplans. With the registered tile
        port and its rotator of four 2:1 levels, global route on the floorplan
        of two rows of eight macros around one channel (``syn/fbuf_macros.tcl``,
-       ``syn/fbuf_pins.tcl``) converged, from 938 overflow after 5 iterations
-       to none after 20. Detailed route then reached 0 violations four times.
-       Each time the flow's antenna check after detailed route found faults
-       (423, 57, 8 and 2, despite the repair with margin after global route),
-       placed diodes and ran detailed route again with its pin access. The
-       fifth detailed route was at 90 violations when the run was stopped,
-       after 2 h 50 min, so the frame buffer has no sign-off figure yet. Its
-       setup slack estimated after global route was +0.017 ns.
+       ``syn/fbuf_pins.tcl``) converges, and the second run from that global
+       route routed every net with no router DRC violation after six detailed
+       routes (3 h 28 min), five of them after antenna repair. It still
+       misses the sign-off in two ways. One net keeps an antenna violation
+       after the flow's last repair round. The final report's power-grid
+       check found more than 1,000 cells with no VSS connection, in a band
+       near x = 4.92 to 4.94 mm in the rows near y = 0.36 and 0.83 mm, so the
+       grid of ``syn/pdn.tcl`` leaves those rows cut off on this floorplan,
+       and the report stopped before its slack. The best slack figure is
+       the +0.017 ns setup estimated after global route. The power grid and
+       the remaining antenna net need a fix in the floorplan or grid script
+       before the next run.
    * - Macros placed by script
      - The flow's macro placer had not placed the 16 frame-buffer macros after
        15 minutes, nor the 2 kernel-bank macros after 10 minutes, on a
@@ -318,4 +322,7 @@ Timing and layout
        The DRC figures are the router's own count. The flow disables its
        power-grid check. ``check_power_grid`` on the frame-buffer power grid,
        run once after the grid step and before placement, found every VDD
-       and VSS shape connected. The other units were not checked.
+       and VSS shape connected, but the final report's check of the routed
+       frame buffer found cells with no VSS connection (Frame buffer layout
+       not finished). The final reports of the other finished units ran the
+       same check and passed it.

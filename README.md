@@ -137,7 +137,7 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (2,888 lines) and 100.0% (1,173 branches) | `make coverage` |
 | Cover points of the test plan | every point | 288 covered, 14 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 36 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 12 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient` and `ngb_grad`. The frame buffer's second run on its present RTL was in its last detailed route, after five rounds of antenna repair, and had not finished. `ngb_freq_fill`, `ngb_kbank` and `ngb_gabor` have no finished layout. All four are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 12 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient` and `ngb_grad`. The frame buffer's second run on its present RTL routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. `ngb_freq_fill`, `ngb_kbank` and `ngb_gabor` have no finished layout. All four are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner, sources of `607557a` | none, layout carries the slack target | +4.140 ns (`ngb_top_mem`), +3.160 ns (`ngb_top_stream`) | `make synth` |
 | Cells and flops, SRAM macros excluded, sources of `607557a` | none | 437,136 and 37,545 (`ngb_top_mem`), 436,472 and 37,115 (`ngb_top_stream`) | `make synth` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` above, `job_64x64` in 10,522 cycles as on the RTL at the time (the testbench now counts 10,523 for the same run, after a fix to its clock) | `make gates GATES_FLAGS=--from-synth` |
