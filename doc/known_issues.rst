@@ -161,7 +161,10 @@ Blend mode
      - Blend mode changes ``ngb_kbank`` and ``ngb_gabor``, and neither has
        been laid out since. ``ngb_kbank`` grew from 10,570 to 40,021 cells in
        ``make synth-ngb_kbank``, past the 40,000-cell line of a whole-unit
-       layout. Blend mode is therefore not in the feature list of the README.
+       layout. Its first layout run with the pool, at 30% utilization and
+       density 0.50, stopped in global route with 1,935 overflow, mostly on
+       Metal2 and Metal3. ``ngb_gabor`` has not been laid out with blend mode.
+       Blend mode is therefore not in the feature list of the README.
    * - Proofs of blend mode
      - ``make formal`` proves the strip order and the two-cycles-per-kernel
        hold of each column step in blend mode, and the blend weight stage
