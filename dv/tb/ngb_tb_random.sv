@@ -71,24 +71,7 @@ package ngb_tb_random_pkg;
       for (int q = 0; q < KERNEL_COUNT; q++) begin
         int unsigned kind = log.below(5);
         kinds[kind]++;
-        for (int w = 0; w < KERNEL_WORDS; w++) begin
-          bit [127:0] bits;
-          int count = w == KERNEL_WORDS - 1 ? COEF_COUNT - 12 * (KERNEL_WORDS - 1) : 12;
-          for (int i = 0; i < 16; i++) bits[8*i+:8] = env.board.kernels[16*(10*q+w)+i];
-          for (int c = 0; c < count; c++) begin
-            logic signed [9:0] value = bits[10*c+:10];
-            case (kind)
-              1: value = value == -10'sd512 ? 10'sd511 : -value;
-              2: value = 10'(log.below(1024));
-              3: value = log.chance(50) ? 10'sd511 : -10'sd512;
-              4: value = 10'(log.below(7) - 3);
-              default: ;
-            endcase
-            bits[10*c+:10] = value;
-          end
-          for (int b = 10 * count; b < 128; b++) bits[b] = log.chance(50);
-          for (int i = 0; i < 16; i++) env.board.kernels[16*(10*q+w)+i] = bits[8*i+:8];
-        end
+        mix_kernel(q, kind);
       end
       log.note($sformatf(
                "kernel set: %0d kept, %0d negated, %0d random, %0d extreme, %0d tiny, junk in unused bits",
@@ -98,6 +81,29 @@ package ngb_tb_random_pkg;
                kinds[3],
                kinds[4]
                ));
+    endfunction
+
+    // Rewrite kernel q of the board's bank as kind 0 kept, 1 negated, 2 random, 3 extreme or
+    // 4 tiny, with junk in the bits of each word that hold no coefficient
+    function void mix_kernel(int q, int unsigned kind);
+      for (int w = 0; w < KERNEL_WORDS; w++) begin
+        bit [127:0] bits;
+        int count = w == KERNEL_WORDS - 1 ? COEF_COUNT - 12 * (KERNEL_WORDS - 1) : 12;
+        for (int i = 0; i < 16; i++) bits[8*i+:8] = env.board.kernels[16*(10*q+w)+i];
+        for (int c = 0; c < count; c++) begin
+          logic signed [9:0] value = bits[10*c+:10];
+          case (kind)
+            1: value = value == -10'sd512 ? 10'sd511 : -value;
+            2: value = 10'(log.below(1024));
+            3: value = log.chance(50) ? 10'sd511 : -10'sd512;
+            4: value = 10'(log.below(7) - 3);
+            default: ;
+          endcase
+          bits[10*c+:10] = value;
+        end
+        for (int b = 10 * count; b < 128; b++) bits[b] = log.chance(50);
+        for (int i = 0; i < 16; i++) env.board.kernels[16*(10*q+w)+i] = bits[8*i+:8];
+      end
     endfunction
 
     static function byte unsigned clamp_pixel(real value);

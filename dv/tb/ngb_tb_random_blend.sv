@@ -603,24 +603,7 @@ package ngb_tb_random_blend_pkg;
         int unsigned roll = log.below(100);
         int unsigned kind = roll < 45 ? 0 : roll < 70 ? 1 : roll < 80 ? 2 : roll < 88 ? 3 : 4;
         kinds[kind]++;
-        for (int w = 0; w < KERNEL_WORDS; w++) begin
-          bit [127:0] bits;
-          int count = w == KERNEL_WORDS - 1 ? COEF_COUNT - 12 * (KERNEL_WORDS - 1) : 12;
-          for (int i = 0; i < 16; i++) bits[8*i+:8] = env.board.kernels[16*(10*q+w)+i];
-          for (int c = 0; c < count; c++) begin
-            logic signed [9:0] value = bits[10*c+:10];
-            case (kind)
-              1: value = value == -10'sd512 ? 10'sd511 : -value;
-              2: value = 10'(log.below(1024));
-              3: value = log.chance(50) ? 10'sd511 : -10'sd512;
-              4: value = 10'(log.below(7) - 3);
-              default: ;
-            endcase
-            bits[10*c+:10] = value;
-          end
-          for (int b = 10 * count; b < 128; b++) bits[b] = log.chance(50);
-          for (int i = 0; i < 16; i++) env.board.kernels[16*(10*q+w)+i] = bits[8*i+:8];
-        end
+        mix_kernel(q, kind);
       end
       log.note($sformatf(
                "%s: kernel bank of %0d kept, %0d negated, %0d random, %0d extreme, %0d tiny kernels",
