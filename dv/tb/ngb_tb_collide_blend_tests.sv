@@ -169,6 +169,17 @@ package ngb_tb_collide_blend_tests_pkg;
       seen_edge = 0;
     endtask
 
+    // Bring the block up with the write channel ready and every interrupt enabled, then
+    // measure one blend job of the frame
+    task automatic bring_up_blend(ngb_case frame_case, inout ngb_job_t job, input string what);
+      env.bring_up(job);
+      env.backpressure(0);
+      env.mode_written = 1'b1;
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      job.blend = 1'b1;
+      measure_job(frame_case, job, what);
+    endtask
+
     // Measure a blend job from START to DONE and to the first STATUS read in pass 3
     task automatic measure_job(ngb_case frame_case, ngb_job_t job, string what);
       int unsigned start_edge;
@@ -679,12 +690,7 @@ package ngb_tb_collide_blend_tests_pkg;
       bit denied;
       bit error;
       env.cycle_limit = 6_000_000;
-      env.bring_up(job);
-      env.backpressure(0);
-      env.mode_written = 1'b1;
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      job.blend = 1'b1;
-      measure_job(frame_case, job, "blend job to measure");
+      bring_up_blend(frame_case, job, "blend job to measure");
       job_waits = reference_waits;
       if (reference_waits == 0) begin
         log.fail($sformatf("LOAD_WAITS is 0 on %s, the checks cannot run", frame_case.name));
@@ -798,12 +804,7 @@ package ngb_tb_collide_blend_tests_pkg;
       bit [31:0] waits;
       bit [31:0] pass3;
       bit error;
-      env.bring_up(job);
-      env.backpressure(0);
-      env.mode_written = 1'b1;
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      job.blend = 1'b1;
-      measure_job(frame_case, job, "blend job without accesses");
+      bring_up_blend(frame_case, job, "blend job without accesses");
 
       log.note("kernel commands and accesses throughout a blended pass 3");
       void'(env.board.predict(frame_case, job));
@@ -961,12 +962,7 @@ package ngb_tb_collide_blend_tests_pkg;
       int first_offset;
       int last_offset;
       int offset_step;
-      env.bring_up(job);
-      env.backpressure(0);
-      env.mode_written = 1'b1;
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      job.blend = 1'b1;
-      measure_job(frame_case, job, "blend job to measure");
+      bring_up_blend(frame_case, job, "blend job to measure");
 
 `ifdef NGB_STREAM
       log.note("window writes with their access phase 10 edges before and 1 edge after DONE");
@@ -1048,12 +1044,7 @@ package ngb_tb_collide_blend_tests_pkg;
       int unsigned abort_edge;
       bit accepted;
       bit denied;
-      env.bring_up(job);
-      env.backpressure(0);
-      env.mode_written = 1'b1;
-      env.write(REG_IRQ_ENABLE, 32'hF);
-      job.blend = 1'b1;
-      measure_job(frame_case, job, "blend job to measure");
+      bring_up_blend(frame_case, job, "blend job to measure");
 
       log.note("requests throughout a blended pass 3");
       void'(env.board.predict(frame_case, job));
