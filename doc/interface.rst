@@ -9,7 +9,11 @@ segmented from the background, and each block gets its mean and gain. Pass 2
 estimates the ridge frequency of foreground blocks. Pass 3 normalizes every
 pixel, correlates it with the Gabor kernel chosen by its block and writes the
 enhanced image and the block map over AXI4. In blend mode, selected per job,
-pass 3 mixes the kernels of the four blocks around each pixel instead.
+pass 3 mixes the kernels of the four blocks around each pixel instead. In quad
+mode, also selected per job and combinable with blend mode, pass 3 also
+correlates each pixel with the odd (sine-phase) kernel of the same orientation
+and frequency and writes a second image, the odd image, from which a minutiae
+extractor takes the ridge phase.
 
 This document specifies what you see at the ports and in the registers, and the
 algorithm bit for bit. The C model and the tests are written from it. Where the
@@ -75,7 +79,7 @@ Common ports
      - APB4 write
    * - ``i_paddr``
      - in
-     - 14
+     - 15
      - APB4 byte address, bits 1:0 are ignored
    * - ``i_pwdata``
      - in
@@ -356,8 +360,8 @@ request is denied. A request decided in the cycle a job or kernel load ends is
 denied, because the status bit it sets is not yet visible. Clear ``IRQ_STATUS``
 and the error log after you read them, and the next request is accepted.
 
-In the stopped state the START and KLOAD commands, writes to ``KVALID`` and
-kernel window accesses are refused with PSLVERR. Other registers work.
+In the stopped state the START, KLOAD and KLOAD_ODD commands, writes to
+``KVALID`` and accesses to either kernel window are refused with PSLVERR. Other registers work.
 ``o_qactive`` is high while a job or kernel load is active, while a kernel
 window access is in progress, and from the edge that ends the setup phase of an
 APB access made in the stopped state until the block returns to run. After
@@ -385,16 +389,19 @@ abort drain included, changes only the register you read back and the next
 job.
 
 A write to ``KVALID`` is refused with PSLVERR and changes nothing while a job or
-kernel load is active, and in the stopped state. A kernel load clears
-``KVALID`` when it is accepted and sets it when it succeeds, whatever was
-written in between. A write to ``KVALID`` whose access phase ends on the edge
-that sets KLOAD_DONE is not refused, but a load that succeeds still leaves
-``KVALID`` set. ``KERNEL_BASE`` is read on the edge that accepts KLOAD. A
-write to it during the load changes the register you read back and the next
-load, not the running one.
+kernel load is active, and in the stopped state. ``KVALID`` has one bit per
+kernel set, bit 0 (EVEN) for the even kernels that KLOAD loads and bit 1 (ODD)
+for the odd kernels that KLOAD_ODD loads. A kernel load clears the bit of its
+own set when it is accepted and sets it when it succeeds, whatever was written
+in between, and leaves the bit of the other set as it was, also when it fails.
+A write to ``KVALID`` whose access phase ends on the edge that sets KLOAD_DONE
+is not refused, but a load that succeeds still leaves the bit of its set set.
+``KERNEL_BASE`` is read on the edge that accepts KLOAD and ``ODD_KERNEL_BASE``
+on the edge that accepts KLOAD_ODD. A write to either during a load changes
+the register you read back and the next load, not the running one.
 
-A job filters with the kernels that the kernel SRAM holds when its START is
-accepted, in both modes, whatever kernels earlier jobs used. A kernel load or
+A job filters with the kernels of both sets that the kernel SRAM holds when
+its START is accepted, in every mode, whatever kernels earlier jobs used. A kernel load or
 kernel window write accepted as a job ends, even an aborted one, therefore
 takes effect at the next job.
 
@@ -415,12 +422,12 @@ takes effect at the next job.
      - ``CTRL``
      - WO
      - 0
-     - 0 START, 1 ABORT, 2 KLOAD, read as 0
+     - 0 START, 1 ABORT, 2 KLOAD, 3 KLOAD_ODD, read as 0
    * - 0x008
      - ``STATUS``
      - RO
      - 0
-     - 0 BUSY, 1 KLOAD_BUSY, 2 KVALID, 3 STOPPED, 7:4 PHASE
+     - 0 BUSY, 1 KLOAD_BUSY, 2 KVALID, 3 STOPPED, 7:4 PHASE, 8 KVALID_ODD
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -435,7 +442,7 @@ takes effect at the next job.
      - ``KVALID``
      - RW
      - 0
-     - 0 kernels valid
+     - 0 EVEN, even kernels valid, 1 ODD, odd kernels valid
    * - 0x018
      - ``ERR_CAUSE``
      - RO, any write clears the log
@@ -515,7 +522,23 @@ takes effect at the next job.
      - ``MODE``
      - RW, S
      - 0
-     - 0 BLEND, filter with kernels blended per pixel (blend mode, see Pass 3)
+     - 0 BLEND, filter with kernels blended per pixel (blend mode, see Pass 3),
+       1 QUAD, also write the odd image (quad mode, see Pass 3)
+   * - 0x058
+     - ``ODD_BASE``
+     - RW, S
+     - 0
+     - 31:0 odd image address
+   * - 0x05C
+     - ``ODD_SHIFT``
+     - RW, S
+     - 0
+     - 4:0 odd output shift
+   * - 0x060
+     - ``ODD_KERNEL_BASE``
+     - RW
+     - 0
+     - 31:0 odd kernel address, memory-attached build only, reads 0 in the other
    * - 0x080 to 0x09C
      - ``CYCLES``
      - RO
@@ -535,15 +558,24 @@ takes effect at the next job.
      - kernel window
      - RW
      - none
-     - sensor-attached build only, see below
+     - even kernels, sensor-attached build only, see below
+   * - 0x4000 to 0x58FC
+     - odd kernel window
+     - RW
+     - none
+     - odd kernels, sensor-attached build only, see below
+
+An access to an address from 0x4000 to 0x7FFF outside the odd kernel window
+(0x5900 to 0x7FFF) is refused with PSLVERR in both builds, and a write there
+changes nothing. Below 0x4000 the rule for unmapped addresses above holds.
 
 ``STATUS.BUSY`` is high while a job runs and ``STATUS.KLOAD_BUSY`` while a
-kernel load runs, from the edge that accepts the command. A ``STATUS`` read
+kernel load of either set runs, from the edge that accepts the command. A ``STATUS`` read
 whose access phase ends on the edge that sets DONE, ERROR, ABORTED or
 KLOAD_DONE already shows the bit low, while an ``IRQ_STATUS`` read on that edge
 does not yet show the end bit. An ``IRQ_STATUS`` read after a ``STATUS`` read
 that shows the bit low shows the end bit. ``STATUS.KVALID`` reads as
-``KVALID``, and ``STATUS.STOPPED`` is high while the Q-channel is in the
+``KVALID.EVEN``, ``STATUS.KVALID_ODD`` as ``KVALID.ODD``, and ``STATUS.STOPPED`` is high while the Q-channel is in the
 stopped state, that is while ``o_qacceptn`` is low.
 
 ``STATUS.PHASE`` holds the phase code of the running job or kernel load, with
@@ -556,6 +588,13 @@ bytes, map records and counters are those of a block without the register.
 With BLEND set, each pixel is filtered with the kernels of the blocks around
 it (blend mode, see Pass 3). BLEND is shadowed at START like the other job
 registers, so a write during a job takes effect at the next one.
+
+``MODE.QUAD`` adds the odd image to a job in either mode (quad mode, see Pass
+3). With QUAD clear the job writes exactly what it writes without the bit,
+with the same counters, and ``ODD_BASE``, ``ODD_SHIFT`` and the odd kernels
+are not used. With QUAD set the enhanced image and the map are byte for byte
+those of the same job with QUAD clear, and the odd image is written beside
+them. All four combinations of BLEND and QUAD work.
 
 Commands
 ~~~~~~~~
@@ -579,11 +618,26 @@ nothing.
    * - KLOAD
      - memory-attached build, no job or kernel load is active and the
        Q-channel is in run or denied
-     - clears ``KVALID`` and loads the 40 kernels from ``KERNEL_BASE``
+     - clears ``KVALID.EVEN`` and loads the 40 even kernels from
+       ``KERNEL_BASE`` into kernel SRAM words 0 to 399
+   * - KLOAD_ODD
+     - as KLOAD
+     - clears ``KVALID.ODD`` and loads the 40 odd kernels from
+       ``ODD_KERNEL_BASE`` into kernel SRAM words 400 to 799
 
-A refused command is answered with PSLVERR and changes nothing. KLOAD is always
-refused in the sensor-attached build. A write to ``CTRL`` without ``i_pstrb[0]``
-carries no command. ABORT during a kernel load is ignored.
+A refused command is answered with PSLVERR and changes nothing. KLOAD and
+KLOAD_ODD are always refused in the sensor-attached build. A write to ``CTRL``
+without ``i_pstrb[0]`` carries no command. ABORT during a kernel load of
+either set is ignored.
+
+KLOAD_ODD follows every rule of KLOAD in this document: one kernel load runs
+at a time, so either command is refused while a load of either set or a job
+is active, and START is refused while either load runs. APB takes one access
+at a time, so two commands never meet in one cycle, and a command that ends
+its access phase on the edge that sets KLOAD_DONE meets no running load.
+KLOAD_ODD is a kernel load in every rule of the Q-channel. It ends with
+KLOAD_DONE, and also with ERROR when it failed, with the causes, addresses and
+read checks of KLOAD. Its ALIGN check is on ``ODD_KERNEL_BASE``.
 
 When a unit error and an ABORT command arrive in the same cycle, the job ends
 with ERROR. At the ports this is the case when the APB access phase of the
@@ -662,12 +716,13 @@ clear.
    * - 2
      - ALIGN
      - 0
-     - at START, a used base address has bits 2:0 set, or at KLOAD the
-       kernel base has
+     - at START, a used base address has bits 2:0 set, or at KLOAD or
+       KLOAD_ODD the base of that load has
    * - 3
      - KERNELS
      - 0
-     - at START, ``KVALID`` is clear
+     - at START, ``KVALID.EVEN`` is clear, or ``MODE.QUAD`` is set and
+       ``KVALID.ODD`` is clear
    * - 4
      - READ
      - burst address
@@ -675,7 +730,7 @@ clear.
    * - 5
      - KERNEL_READ
      - burst address
-     - a kernel read returned SLVERR or DECERR
+     - a kernel read of either set returned SLVERR or DECERR
    * - 6
      - WRITE
      - burst address
@@ -693,7 +748,8 @@ clear.
 
 The checks at START run in the order SIZE, ALIGN, KERNELS, and the first that
 fails is the cause. The used base addresses are ``FRAME_BASE`` (memory-attached
-build only), ``IMAGE_BASE`` and ``MAP_BASE``. A failed check ends the job two
+build only), ``IMAGE_BASE``, ``MAP_BASE`` and, when ``MODE.QUAD`` is set,
+``ODD_BASE``. A failed check ends the job two
 cycles after START with ERROR and no bus traffic.
 
 Counters
@@ -757,8 +813,12 @@ time of block row 0 and a short tail. In blend mode an output column whose
 pixels use ``K`` distinct kernels takes ``2K`` cycles instead of 2, and a
 column of a background block takes 2, so a strip takes 28 plus the sum of
 ``2K`` over its ``W`` columns, plus any cycles it waits for a coefficient load.
-The normalization enable is high only while the pre-pass works, before and
-during the strips.
+In quad mode a foreground output column takes 4 cycles in plain mode and
+``4K`` in blend mode, and a column of a background block still takes 2, so a
+strip takes 28 plus the sum over its ``W`` columns of ``P(c)``, with ``P = 2``
+for a background column and ``4K`` for a foreground one (``K = 1`` in plain
+mode), plus any cycles it waits for a coefficient load. The normalization
+enable is high only while the pre-pass works, before and during the strips.
 
 Strip ``s`` computes output rows ``2s`` and ``2s + 1`` from rows ``2s - 7`` to
 ``2s + 8``, clamped to the frame. Every tile of the block row that holds row
@@ -775,6 +835,13 @@ takes a few wait states. It is refused with PSLVERR while a job is active or in
 the stopped state. Writing the window does not change ``KVALID``. Set it once
 all 400 words are written. In the memory-attached build an access to the window
 is refused with PSLVERR.
+
+The odd kernels appear at 0x4000 to 0x58FC under the same rules. Byte offset
+``a = PADDR - 0x4000`` addresses SRAM word ``400 + a / 16``, lane ``(a / 4) mod
+4``, so odd kernel ``q``, word ``w`` is at ``0x4000 + 16 (10 q + w)``. Writing
+it does not change ``KVALID.ODD``. Set that bit once all 400 odd words are
+written. A window access of either set is refused during a job, also one that
+the job would not read.
 
 Job sequence
 ------------
@@ -813,8 +880,8 @@ whose response is taken after the edge of the ABORT only reaches the error
 log, and an ABORT written during the drain that follows an error is ignored,
 so that job ends with ERROR.
 
-A job that ends with DONE has written every byte of the image and the map
-exactly once and nothing else.
+A job that ends with DONE has written every byte of the image and the map,
+and in quad mode of the odd image, exactly once and nothing else.
 
 Memory formats
 --------------
@@ -829,9 +896,11 @@ byte ``FRAME_BASE + y * W + x``.
 Image
 ~~~~~
 
-The enhanced image has the same layout from ``IMAGE_BASE``. The image, the map
-and, in the memory-attached build, the frame must not overlap and must not wrap
-past the top of the 32-bit address space. The block does not check this.
+The enhanced image has the same layout from ``IMAGE_BASE``. In quad mode the
+odd image has the same layout from ``ODD_BASE``, one two's complement byte per
+pixel. The images, the map and, in the memory-attached build, the frame must
+not overlap and must not wrap past the top of the 32-bit address space. The
+block does not check this.
 
 Map
 ~~~
@@ -870,6 +939,11 @@ coefficients 108 to 112 and its upper bits are ignored. A word is 16
 little-endian bytes at byte offset ``16 * (10q + w)``, in memory from
 ``KERNEL_BASE`` and in the kernel window.
 
+The 40 odd kernels have the same order and format, in memory from
+``ODD_KERNEL_BASE`` and in the odd kernel window, and fill kernel SRAM words
+400 to 799. An odd kernel is point-antisymmetric, so coefficients 0 to 111
+describe it. Its coefficient 112, the centre, is ignored and taken as 0.
+
 AXI and stream behaviour
 ------------------------
 
@@ -906,8 +980,9 @@ load that fails this way leaves ``KVALID`` clear.
 Write master
 ~~~~~~~~~~~~
 
-Image rows and the map are written in INCR bursts of at most 16 beats that
-never cross a 4 KB boundary or the end of an image row. Image beats have all
+Image rows, odd image rows and the map are written in INCR bursts of at most
+16 beats that never cross a 4 KB boundary or the end of a row. The 4
+outstanding bursts are shared by all three. Image beats have all
 strobes set. At most 4 bursts are outstanding (address issued, response not
 yet received). An address is issued only when all the data of its burst is in
 the write buffer, so every issued burst completes. Write data may appear before
@@ -1137,6 +1212,55 @@ Canonical offset ``(sr, sc)`` has index ``s = 15 (sr + 7) + (sc + 7)``. If
 Transforms 4 to 7 equal 0 to 3 on point-symmetric kernels and are not used by
 the bin table.
 
+Odd kernel of a block
+^^^^^^^^^^^^^^^^^^^^^
+
+In quad mode a foreground block also uses the odd canonical kernel ``q`` of
+the same ``o`` and ``f``, under the same transform. Its coefficient at window
+offset ``(dr, dc)`` is ``sigma(k) * C(s)``, with ``(sr, sc)`` and ``s`` from
+the tables above and ``C(s)`` from the odd canonical kernel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``s``
+     - ``C(s)``
+   * - 0 to 111
+     - odd coefficient number ``s``
+   * - 112
+     - 0
+   * - 113 to 224
+     - minus odd coefficient number ``224 - s``
+
+The bin sign ``sigma(k)`` makes the odd kernel of every bin take the ridge
+normal of the bin's own direction, so that its sign runs continuously over
+bins 0 to 15. Transforms 1 and 2 turn the canonical normal into the opposite
+of the bin's normal, so they negate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins ``k``
+     - ``t``
+     - ``sigma(k)``
+   * - 0 to 4
+     - 0
+     - +1
+   * - 5 to 8
+     - 1
+     - -1
+   * - 9 to 12
+     - 2
+     - -1
+   * - 13 to 15
+     - 3
+     - +1
+
+Between bin 15 (168.75 degrees) and bin 0 the normal turns by 180 degrees,
+because an orientation is only known modulo 180 degrees. In plain mode the odd
+responses of two neighbouring blocks on either side of that seam therefore have
+opposite signs for the same ridge.
+
 Pass 3
 ~~~~~~
 
@@ -1154,6 +1278,16 @@ For an output pixel ``(y, x)`` in a background block the output is
 
 ``acc`` fits 26 bits. The neighbourhood of an output may reach into background
 blocks, whose pixels are normalized like any other.
+
+In quad mode each output pixel also has an odd byte. For a pixel of a
+background block it is 0. In a foreground block, ``acc_o`` is the ``acc``
+above computed with the block's odd kernel, and::
+
+    r_o = acc_o                                    if ODD_SHIFT = 0
+    r_o = (acc_o + 2^(ODD_SHIFT - 1)) >> ODD_SHIFT   otherwise
+    odd = clamp(r_o, -128, 127)
+
+``odd`` is written as a two's complement byte. There is no offset.
 
 Blend mode
 ^^^^^^^^^^
@@ -1211,6 +1345,23 @@ carries the sum of their weights, and ``S`` does not change, because the
 products are exact integers. A pixel may therefore use one to four distinct
 kernels. An output pixel of a background block is ``FILL_VALUE``, as in plain
 mode.
+
+In quad mode the odd byte of a foreground output in blend mode is::
+
+    S_o = sum over the four terms j of sigma_j * W_j * acc_o_j
+    r_o = (S_o + 2^(ODD_SHIFT + 9)) >> (ODD_SHIFT + 10)
+    odd = clamp(r_o, -128, 127)
+
+``acc_o_j`` is ``acc_o`` computed with the odd kernel of term ``j``, and the
+weights are those of ``S``. ``sigma_j`` is -1 when the orientation bin ``k_j``
+of the term and the bin ``k`` of the own block differ by more than 8, ``|k_j -
+k| > 8``, so that the normals of the two are more than 90 degrees apart, and +1
+otherwise. Two neighbours across the 0/180-degree seam then add instead of
+cancelling. A term whose block is outside the frame or in the background takes
+the own block's kernel and also its bin, so its ``sigma_j`` is +1. The bin
+stored for a background block is never used. Equal kernels have equal bins,
+so terms with equal kernels have equal ``sigma_j`` and merge as in ``S``. The
+odd byte of a background block is 0.
 
 When the four kernels of a pixel are equal, ``S = 1024 acc`` and the output
 equals the plain-mode byte at every ``OUT_SHIFT``. A frame whose foreground
@@ -1270,5 +1421,13 @@ ridge period ``lambda = 5.625 + 1.25 f`` pixels::
     k         = g0 * 511 / max |g0|
 
 The unquantized kernel is ``k`` and the stored coefficient is ``k`` rounded
-half away from zero. With an output shift of 13, a matched stripe of amplitude
+half away from zero. The odd kernel of the same ``(o, f)`` uses the sine of
+the same argument and the same scale, so that the two kernels of a pair have
+the same gain::
+
+    h(dr, dc) = exp(-(dr^2 + dc^2) / 32) * sin(2 pi (dc sin(theta) - dr cos(theta)) / lambda)
+    k_o       = h * 511 / max |g0|
+
+``h`` sums to zero, so it needs no mean removal. Its stored coefficients are
+``k_o`` rounded half away from zero, and its centre is 0. With an output shift of 13, a matched stripe of amplitude
 40 after normalization gives a response of about 116 LSB.

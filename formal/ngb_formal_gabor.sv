@@ -122,10 +122,14 @@ module ngb_formal_gabor
       .o_release            (release_files),
       .i_file_valid         (blend ? i_file_valid : '0),
       .o_read_file          (read_file),
+      .o_read_odd           (),
       .o_load_wait          (load_wait),
       .o_pixel_valid        (o_pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (i_credit_return),
+      .o_odd_valid          (),
+      .o_odd_pixel          (),
+      .i_odd_credit_return  (1'b0),
       .o_tree_enable        (tree_enable),
       .o_norm_enable        (norm_enable)
   );

@@ -84,6 +84,7 @@ module ngb_formal_gabor_tag_tb;
       .i_start              (start),
       .i_abort              (abort),
       .i_blend              (1'b1),
+      .i_quad               (1'b0),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -107,6 +108,7 @@ module ngb_formal_gabor_tag_tb;
       .i_release            (release_files),
       .o_file_valid         (file_valid),
       .i_read_file          (read_file),
+      .i_read_odd           (1'b0),
       .o_coefficients       (coefficients)
   );
 

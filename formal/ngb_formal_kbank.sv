@@ -60,6 +60,7 @@ module ngb_formal_kbank
       .i_start              (i_start),
       .i_abort              (i_abort),
       .i_blend              (i_blend),
+      .i_quad               (1'b0),
       .i_load_valid         (i_load_valid),
       .i_load_address       (i_load_address),
       .i_load_data          (i_load_data),
@@ -83,6 +84,7 @@ module ngb_formal_kbank
       .i_release            (release_files),
       .o_file_valid         (file_valid),
       .i_read_file          (read_file),
+      .i_read_odd           (1'b0),
       .o_coefficients       (coefficients)
   );
 

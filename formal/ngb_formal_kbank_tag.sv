@@ -57,6 +57,7 @@ module ngb_formal_kbank_tag
       .i_start              (i_start),
       .i_abort              (i_abort),
       .i_blend              (i_blend),
+      .i_quad               (1'b0),
       .i_load_valid         (i_load_valid),
       .i_load_address       (i_load_address),
       .i_load_data          (i_load_data),
@@ -80,6 +81,7 @@ module ngb_formal_kbank_tag
       .i_release            (i_release),
       .o_file_valid         (file_valid),
       .i_read_file          (i_read_file),
+      .i_read_odd           (1'b0),
       .o_coefficients       (coefficients)
   );
 

@@ -21,9 +21,12 @@ module ngb_csr
     output logic                                  o_start,
     output logic                                  o_abort,
     output logic                                  o_kload,
+    output logic                                  o_kload_odd,
     output job_config_t                           o_config,
     output logic          [   AXI_ADDR_WIDTH-1:0] o_kernel_base,
+    output logic          [   AXI_ADDR_WIDTH-1:0] o_odd_kernel_base,
     output logic                                  o_kernels_valid,
+    output logic                                  o_odd_kernels_valid,
     output logic                                  o_window_active,
     output logic                                  o_status_pending,
     output logic                                  o_apb_access,
@@ -56,36 +59,36 @@ module ngb_csr
 
   // Register offsets
   typedef logic [APB_ADDR_WIDTH-1:0] offset_t;
-  localparam offset_t OFFSET_ID = 14'h000;
-  localparam offset_t OFFSET_CTRL = 14'h004;
-  localparam offset_t OFFSET_STATUS = 14'h008;
-  localparam offset_t OFFSET_IRQ_STATUS = 14'h00C;
-  localparam offset_t OFFSET_IRQ_ENABLE = 14'h010;
-  localparam offset_t OFFSET_KVALID = 14'h014;
-  localparam offset_t OFFSET_ERR_CAUSE = 14'h018;
-  localparam offset_t OFFSET_ERR_ADDR = 14'h01C;
-  localparam offset_t OFFSET_WIDTH = 14'h020;
-  localparam offset_t OFFSET_HEIGHT = 14'h024;
-  localparam offset_t OFFSET_VAR_THRESHOLD = 14'h028;
-  localparam offset_t OFFSET_COH_THRESHOLD = 14'h02C;
-  localparam offset_t OFFSET_TARGET_DEV = 14'h030;
-  localparam offset_t OFFSET_DEFAULT_FREQ = 14'h034;
-  localparam offset_t OFFSET_OUT_SHIFT = 14'h038;
-  localparam offset_t OFFSET_OUT_OFFSET = 14'h03C;
-  localparam offset_t OFFSET_FILL_VALUE = 14'h040;
-  localparam offset_t OFFSET_FRAME_BASE = 14'h044;
-  localparam offset_t OFFSET_IMAGE_BASE = 14'h048;
-  localparam offset_t OFFSET_MAP_BASE = 14'h04C;
-  localparam offset_t OFFSET_KERNEL_BASE = 14'h050;
-  localparam offset_t OFFSET_MODE = 14'h054;
-  localparam offset_t OFFSET_LOAD_WAITS = 14'h0A0;
+  localparam offset_t OFFSET_ID = 15'h000;
+  localparam offset_t OFFSET_CTRL = 15'h004;
+  localparam offset_t OFFSET_STATUS = 15'h008;
+  localparam offset_t OFFSET_IRQ_STATUS = 15'h00C;
+  localparam offset_t OFFSET_IRQ_ENABLE = 15'h010;
+  localparam offset_t OFFSET_KVALID = 15'h014;
+  localparam offset_t OFFSET_ERR_CAUSE = 15'h018;
+  localparam offset_t OFFSET_ERR_ADDR = 15'h01C;
+  localparam offset_t OFFSET_WIDTH = 15'h020;
+  localparam offset_t OFFSET_HEIGHT = 15'h024;
+  localparam offset_t OFFSET_VAR_THRESHOLD = 15'h028;
+  localparam offset_t OFFSET_COH_THRESHOLD = 15'h02C;
+  localparam offset_t OFFSET_TARGET_DEV = 15'h030;
+  localparam offset_t OFFSET_DEFAULT_FREQ = 15'h034;
+  localparam offset_t OFFSET_OUT_SHIFT = 15'h038;
+  localparam offset_t OFFSET_OUT_OFFSET = 15'h03C;
+  localparam offset_t OFFSET_FILL_VALUE = 15'h040;
+  localparam offset_t OFFSET_FRAME_BASE = 15'h044;
+  localparam offset_t OFFSET_IMAGE_BASE = 15'h048;
+  localparam offset_t OFFSET_MAP_BASE = 15'h04C;
+  localparam offset_t OFFSET_KERNEL_BASE = 15'h050;
+  localparam offset_t OFFSET_MODE = 15'h054;
+  localparam offset_t OFFSET_LOAD_WAITS = 15'h0A0;
 
   // Counter and window regions
   localparam int CYCLE_COUNTERS = 8;
   localparam int ENABLE_COUNTERS = UNIT_COUNT + 2;
   localparam int COUNTER_WIDTH = 32;
-  localparam offset_t CYCLE_BASE = 14'h080;
-  localparam offset_t ENABLE_BASE = 14'h0C0;
+  localparam offset_t CYCLE_BASE = 15'h080;
+  localparam offset_t ENABLE_BASE = 15'h0C0;
   localparam int WINDOW_OFFSET_WIDTH = 13;
   localparam logic [WINDOW_OFFSET_WIDTH-1:0] WINDOW_BYTES = 13'h1900;
 
@@ -132,6 +135,7 @@ module ngb_csr
   logic                                ctrl_write;
   logic                                command_error;
   logic                                kvalid_error;
+  logic                                window_space;
   logic                                window_hit;
   logic                                window_first;
   logic                                window_issue;
@@ -168,6 +172,11 @@ module ngb_csr
   assign o_abort = ctrl_write && command == COMMAND_ABORT;
   assign o_kload = ctrl_write && command == COMMAND_KLOAD && commands_allowed && !SENSOR_BUILD;
 
+  // Load no odd kernels yet
+  assign o_kload_odd = 1'b0;
+  assign o_odd_kernel_base = '0;
+  assign o_odd_kernels_valid = 1'b0;
+
   always_comb begin
     command_error = 1'b0;
     if (ctrl_write) begin
@@ -184,7 +193,8 @@ module ngb_csr
   assign kvalid_error = write_access && offset == OFFSET_KVALID && !commands_allowed;
 
   // Decode the kernel window
-  assign window_hit = i_paddr[APB_ADDR_WIDTH-1] && i_paddr[WINDOW_OFFSET_WIDTH-1:0] < WINDOW_BYTES;
+  assign window_space = i_paddr[APB_ADDR_WIDTH-1:WINDOW_OFFSET_WIDTH] == 2'b01;
+  assign window_hit = window_space && i_paddr[WINDOW_OFFSET_WIDTH-1:0] < WINDOW_BYTES;
   assign window_first = access && i_rst_n && window_hit && !window_pending_r;
   assign window_issue = window_first && SENSOR_BUILD && commands_allowed;
   assign window_error = window_first && !(SENSOR_BUILD && commands_allowed);
@@ -198,7 +208,7 @@ module ngb_csr
   // Select read data
   always_comb begin
     read_data = '0;
-    if (i_paddr[APB_ADDR_WIDTH-1]) begin
+    if (window_space) begin
       if (window_pending_r) begin
         read_data = i_window_read_data;
       end
@@ -436,7 +446,7 @@ module ngb_csr
   always_ff @(posedge i_clk) begin
     if (window_issue) begin
       window_write_r        <= i_pwrite;
-      window_address_r      <= i_paddr[WINDOW_OFFSET_WIDTH-1:2];
+      window_address_r      <= WINDOW_WORD_WIDTH'(i_paddr[WINDOW_OFFSET_WIDTH-1:2]);
       window_write_data_r   <= i_pwdata;
       window_write_strobe_r <= i_pwrite ? i_pstrb : 4'b0000;
     end

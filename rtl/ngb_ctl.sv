@@ -15,9 +15,12 @@ module ngb_ctl
     input  logic                               i_start,
     input  logic                               i_abort,
     input  logic                               i_kload,
+    input  logic                               i_kload_odd,
     input  job_config_t                        i_config,
     input  logic          [AXI_ADDR_WIDTH-1:0] i_kernel_base,
+    input  logic          [AXI_ADDR_WIDTH-1:0] i_odd_kernel_base,
     input  logic                               i_kernels_valid,
+    input  logic                               i_odd_kernels_valid,
     input  logic                               i_window_active,
     input  logic                               i_status_pending,
     input  logic                               i_apb_access,
@@ -39,6 +42,7 @@ module ngb_ctl
     output logic                               o_abort,
     output logic                               o_fill_start,
     output logic                               o_fill_kload_start,
+    output logic                               o_fill_kload_odd,
     input  logic                               i_fill_busy,
     input  logic                               i_fill_error_valid,
     input  error_report_t                      i_fill_error,
@@ -140,7 +144,7 @@ module ngb_ctl
     end
   end
 
-  assign unused_inputs = ^{i_config.blend, i_config.variance_threshold, i_config.coherence_threshold,
+  assign unused_inputs = ^{i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base, i_config.variance_threshold, i_config.coherence_threshold,
                            i_config.target_deviation, i_config.default_frequency,
                            i_config.output_shift, i_config.output_offset, i_config.fill_value,
                            i_config.frame_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
@@ -312,6 +316,11 @@ module ngb_ctl
   // Pulse starts in the first cycle of a phase
   assign o_fill_start = state_r == PHASE_FILL && first_cycle_r;
   assign o_fill_kload_start = state_r == PHASE_KLOAD && first_cycle_r && !kload_failed_r;
+
+  // Run no odd kernel load yet
+  assign o_fill_kload_odd = 1'b0;
+  logic unused_odd_inputs;
+  assign unused_odd_inputs = ^{i_kload_odd, i_odd_kernel_base, i_odd_kernels_valid};
   assign o_grad_start = state_r == PHASE_PASS1 && first_cycle_r;
   assign o_orient_start = o_grad_start;
   assign o_segm_start = o_grad_start;

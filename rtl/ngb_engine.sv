@@ -45,6 +45,7 @@ module ngb_engine
     output logic                                 o_fill_clk,
     output logic                                 o_fill_start,
     output logic                                 o_fill_kload_start,
+    output logic                                 o_fill_kload_odd,
     output logic                                 o_fill_abort,
     output job_config_t                          o_fill_config,
     output logic          [  AXI_ADDR_WIDTH-1:0] o_kernel_base,
@@ -66,7 +67,11 @@ module ngb_engine
   logic                                                         start_command;
   logic                                                         abort_command;
   logic                                                         kload_command;
+  logic                                                         kload_odd_command;
+  logic           [    AXI_ADDR_WIDTH-1:0]                      kernel_base;
+  logic           [    AXI_ADDR_WIDTH-1:0]                      odd_kernel_base;
   logic                                                         kernels_valid;
+  logic                                                         odd_kernels_valid;
   logic                                                         window_active;
   logic                                                         status_pending;
   logic                                                         apb_access;
@@ -165,6 +170,10 @@ module ngb_engine
   logic                                                         pixel_valid;
   logic           [       PIXEL_WIDTH-1:0]                      pixel;
   logic                                                         credit_return;
+  logic                                                         odd_valid;
+  logic           [       PIXEL_WIDTH-1:0]                      odd_pixel;
+  logic                                                         odd_credit_return;
+  logic                                                         pool_read_odd;
   logic                                                         tree_enable;
   logic                                                         norm_enable;
 
@@ -219,9 +228,12 @@ module ngb_engine
       .o_start              (start_command),
       .o_abort              (abort_command),
       .o_kload              (kload_command),
+      .o_kload_odd          (kload_odd_command),
       .o_config             (config_shadow),
-      .o_kernel_base        (o_kernel_base),
+      .o_kernel_base        (kernel_base),
+      .o_odd_kernel_base    (odd_kernel_base),
       .o_kernels_valid      (kernels_valid),
+      .o_odd_kernels_valid  (odd_kernels_valid),
       .o_window_active      (window_active),
       .o_status_pending     (status_pending),
       .o_apb_access         (apb_access),
@@ -252,59 +264,66 @@ module ngb_engine
   ngb_ctl #(
       .SENSOR_BUILD(SENSOR_BUILD)
   ) u_ctl (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_qreqn_sync      (qreqn_sync),
-      .o_qacceptn        (o_qacceptn),
-      .o_qdeny           (o_qdeny),
-      .o_qactive         (o_qactive),
-      .i_start           (start_command),
-      .i_abort           (abort_command),
-      .i_kload           (kload_command),
-      .i_config          (config_shadow),
-      .i_kernel_base     (o_kernel_base),
-      .i_kernels_valid   (kernels_valid),
-      .i_window_active   (window_active),
-      .i_status_pending  (status_pending),
-      .i_apb_access      (apb_access),
-      .o_busy            (job_busy),
-      .o_kload_busy      (kload_busy),
-      .o_stopped         (stopped),
-      .o_phase           (phase),
-      .o_job_done        (job_done),
-      .o_job_error       (job_error),
-      .o_job_aborted     (job_aborted),
-      .o_kload_done      (kload_done),
-      .o_kload_ok        (kload_ok),
-      .o_error_valid     (error_valid),
-      .o_error           (error_report),
-      .o_unit_enables    (unit_enables),
-      .o_abort           (unit_abort),
-      .o_fill_start      (o_fill_start),
-      .o_fill_kload_start(o_fill_kload_start),
-      .i_fill_busy       (i_fill_busy),
-      .i_fill_error_valid(i_fill_error_valid),
-      .i_fill_error      (i_fill_error),
-      .o_grad_start      (grad_start),
-      .i_grad_busy       (grad_busy),
-      .o_orient_start    (orient_start),
-      .i_orient_busy     (orient_busy),
-      .o_segm_start      (segm_start),
-      .i_segm_busy       (segm_busy),
-      .o_freq_start      (freq_start),
-      .i_freq_busy       (freq_busy),
-      .i_freq_fill_in    (freq_fill_in),
-      .o_kbank_start     (kbank_start),
-      .o_gabor_start     (gabor_start),
-      .i_gabor_busy      (gabor_busy),
-      .o_wdma_start      (wdma_start),
-      .o_wdma_map_start  (wdma_map_start),
-      .i_wdma_busy       (wdma_busy),
-      .i_wdma_error_valid(wdma_error_valid),
-      .i_wdma_error      (wdma_error)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_qreqn_sync       (qreqn_sync),
+      .o_qacceptn         (o_qacceptn),
+      .o_qdeny            (o_qdeny),
+      .o_qactive          (o_qactive),
+      .i_start            (start_command),
+      .i_abort            (abort_command),
+      .i_kload            (kload_command),
+      .i_kload_odd        (kload_odd_command),
+      .i_config           (config_shadow),
+      .i_kernel_base      (kernel_base),
+      .i_odd_kernel_base  (odd_kernel_base),
+      .i_kernels_valid    (kernels_valid),
+      .i_odd_kernels_valid(odd_kernels_valid),
+      .i_window_active    (window_active),
+      .i_status_pending   (status_pending),
+      .i_apb_access       (apb_access),
+      .o_busy             (job_busy),
+      .o_kload_busy       (kload_busy),
+      .o_stopped          (stopped),
+      .o_phase            (phase),
+      .o_job_done         (job_done),
+      .o_job_error        (job_error),
+      .o_job_aborted      (job_aborted),
+      .o_kload_done       (kload_done),
+      .o_kload_ok         (kload_ok),
+      .o_error_valid      (error_valid),
+      .o_error            (error_report),
+      .o_unit_enables     (unit_enables),
+      .o_abort            (unit_abort),
+      .o_fill_start       (o_fill_start),
+      .o_fill_kload_start (o_fill_kload_start),
+      .o_fill_kload_odd   (o_fill_kload_odd),
+      .i_fill_busy        (i_fill_busy),
+      .i_fill_error_valid (i_fill_error_valid),
+      .i_fill_error       (i_fill_error),
+      .o_grad_start       (grad_start),
+      .i_grad_busy        (grad_busy),
+      .o_orient_start     (orient_start),
+      .i_orient_busy      (orient_busy),
+      .o_segm_start       (segm_start),
+      .i_segm_busy        (segm_busy),
+      .o_freq_start       (freq_start),
+      .i_freq_busy        (freq_busy),
+      .i_freq_fill_in     (freq_fill_in),
+      .o_kbank_start      (kbank_start),
+      .o_gabor_start      (gabor_start),
+      .i_gabor_busy       (gabor_busy),
+      .o_wdma_start       (wdma_start),
+      .o_wdma_map_start   (wdma_map_start),
+      .i_wdma_busy        (wdma_busy),
+      .i_wdma_error_valid (wdma_error_valid),
+      .i_wdma_error       (wdma_error)
   );
 
   assign o_fill_abort  = unit_abort;
+
+  // Give the fill unit the base of the running kernel load
+  assign o_kernel_base = o_fill_kload_odd ? odd_kernel_base : kernel_base;
   assign o_fill_config = config_shadow;
 
   // Select tile client by phase
@@ -447,6 +466,7 @@ module ngb_engine
       .i_start              (kbank_start),
       .i_abort              (unit_abort),
       .i_blend              (config_shadow.blend),
+      .i_quad               (config_shadow.quad),
       .i_load_valid         (i_kernel_write_valid),
       .i_load_address       (i_kernel_write_address),
       .i_load_data          (i_kernel_write_data),
@@ -470,6 +490,7 @@ module ngb_engine
       .i_release            (pool_release),
       .o_file_valid         (pool_file_valid),
       .i_read_file          (pool_read_file),
+      .i_read_odd           (pool_read_odd),
       .o_coefficients       (coefficients)
   );
 
@@ -507,50 +528,57 @@ module ngb_engine
       .o_release            (pool_release),
       .i_file_valid         (pool_file_valid),
       .o_read_file          (pool_read_file),
+      .o_read_odd           (pool_read_odd),
       .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (credit_return),
+      .o_odd_valid          (odd_valid),
+      .o_odd_pixel          (odd_pixel),
+      .i_odd_credit_return  (odd_credit_return),
       .o_tree_enable        (tree_enable),
       .o_norm_enable        (norm_enable)
   );
 
   ngb_wdma u_wdma (
-      .i_clk            (unit_clocks[UNIT_WDMA]),
-      .i_rst_n          (i_rst_n),
-      .i_start          (wdma_start),
-      .i_map_start      (wdma_map_start),
-      .i_abort          (unit_abort),
-      .i_config         (config_shadow),
-      .o_busy           (wdma_busy),
-      .o_error_valid    (wdma_error_valid),
-      .o_error          (wdma_error),
-      .i_pixel_valid    (pixel_valid),
-      .i_pixel          (pixel),
-      .o_credit_return  (credit_return),
-      .o_bmap_valid     (bmap_valid[BMAP_WDMA]),
-      .o_bmap_request   (bmap_request[BMAP_WDMA]),
-      .i_bmap_grant     (bmap_grant[BMAP_WDMA]),
-      .i_bmap_read_valid(bmap_read_valid[BMAP_WDMA]),
-      .i_bmap_read_data (bmap_read_data),
-      .o_awid           (o_awid),
-      .o_awaddr         (o_awaddr),
-      .o_awlen          (o_awlen),
-      .o_awsize         (o_awsize),
-      .o_awburst        (o_awburst),
-      .o_awcache        (o_awcache),
-      .o_awprot         (o_awprot),
-      .o_awvalid        (o_awvalid),
-      .i_awready        (i_awready),
-      .o_wdata          (o_wdata),
-      .o_wstrb          (o_wstrb),
-      .o_wlast          (o_wlast),
-      .o_wvalid         (o_wvalid),
-      .i_wready         (i_wready),
-      .i_bid            (i_bid),
-      .i_bresp          (i_bresp),
-      .i_bvalid         (i_bvalid),
-      .o_bready         (o_bready)
+      .i_clk              (unit_clocks[UNIT_WDMA]),
+      .i_rst_n            (i_rst_n),
+      .i_start            (wdma_start),
+      .i_map_start        (wdma_map_start),
+      .i_abort            (unit_abort),
+      .i_config           (config_shadow),
+      .o_busy             (wdma_busy),
+      .o_error_valid      (wdma_error_valid),
+      .o_error            (wdma_error),
+      .i_pixel_valid      (pixel_valid),
+      .i_pixel            (pixel),
+      .o_credit_return    (credit_return),
+      .i_odd_valid        (odd_valid),
+      .i_odd_pixel        (odd_pixel),
+      .o_odd_credit_return(odd_credit_return),
+      .o_bmap_valid       (bmap_valid[BMAP_WDMA]),
+      .o_bmap_request     (bmap_request[BMAP_WDMA]),
+      .i_bmap_grant       (bmap_grant[BMAP_WDMA]),
+      .i_bmap_read_valid  (bmap_read_valid[BMAP_WDMA]),
+      .i_bmap_read_data   (bmap_read_data),
+      .o_awid             (o_awid),
+      .o_awaddr           (o_awaddr),
+      .o_awlen            (o_awlen),
+      .o_awsize           (o_awsize),
+      .o_awburst          (o_awburst),
+      .o_awcache          (o_awcache),
+      .o_awprot           (o_awprot),
+      .o_awvalid          (o_awvalid),
+      .i_awready          (i_awready),
+      .o_wdata            (o_wdata),
+      .o_wstrb            (o_wstrb),
+      .o_wlast            (o_wlast),
+      .o_wvalid           (o_wvalid),
+      .i_wready           (i_wready),
+      .i_bid              (i_bid),
+      .i_bresp            (i_bresp),
+      .i_bvalid           (i_bvalid),
+      .o_bready           (o_bready)
   );
 
 `ifndef SYNTHESIS

@@ -9,6 +9,7 @@ module ngb_fill_axi
     // Control
     input  logic                                 i_start,
     input  logic                                 i_kload_start,
+    input  logic                                 i_kload_odd,
     input  logic                                 i_abort,
     input  job_config_t                          i_config,
     input  logic          [  AXI_ADDR_WIDTH-1:0] i_kernel_base,
@@ -49,7 +50,7 @@ module ngb_fill_axi
   localparam int MAX_BURST_BEATS = 16;
   localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int BEAT_COUNT_WIDTH = 10;
-  localparam int KERNEL_BEATS = KSRAM_DEPTH * KSRAM_DATA_WIDTH / AXI_DATA_WIDTH;
+  localparam int KERNEL_BEATS = KERNEL_SET_WORDS * KSRAM_DATA_WIDTH / AXI_DATA_WIDTH;
   localparam int FIFO_COUNT_WIDTH = $clog2(MAX_OUTSTANDING + 1);
   localparam int BURST_INDEX_WIDTH = $clog2(MAX_BURST_BEATS);
 
@@ -361,7 +362,7 @@ module ngb_fill_axi
 
   // Inputs not used by the read master
   logic unused_inputs;
-  assign unused_inputs = ^{i_rid, i_rresp[0], i_config.blend, i_config.variance_threshold,
+  assign unused_inputs = ^{i_kload_odd, i_rid, i_rresp[0], i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base, i_config.variance_threshold,
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.image_base,

@@ -141,6 +141,9 @@ module ngb_freq
   logic unused_inputs;
   assign unused_inputs = ^{
     i_config.blend,
+    i_config.quad,
+    i_config.odd_shift,
+    i_config.odd_base,
     i_config.variance_threshold,
     i_config.coherence_threshold,
     i_config.target_deviation,

@@ -46,11 +46,16 @@ module ngb_gabor
     output logic          [        POOL_FILES-1:0]                      o_release,
     input  logic          [        POOL_FILES-1:0]                      i_file_valid,
     output logic          [  POOL_INDEX_WIDTH-1:0]                      o_read_file,
+    output logic                                                        o_read_odd,
     output logic                                                        o_load_wait,
     // Output bytes to the write master
     output logic                                                        o_pixel_valid,
     output logic          [       PIXEL_WIDTH-1:0]                      o_pixel,
     input  logic                                                        i_credit_return,
+    // Odd bytes to the write master
+    output logic                                                        o_odd_valid,
+    output logic          [       PIXEL_WIDTH-1:0]                      o_odd_pixel,
+    input  logic                                                        i_odd_credit_return,
     // Inner clock enables, for the counters
     output logic                                                        o_tree_enable,
     output logic                                                        o_norm_enable
@@ -129,6 +134,8 @@ module ngb_gabor
   logic blend_pixel_valid;
   logic [PIXEL_WIDTH-1:0] blend_pixel;
   logic blend_pixel_last;
+  logic blend_odd_valid;
+  logic [PIXEL_WIDTH-1:0] blend_odd_pixel;
   logic blend_empty;
   // The weight stage's enable is not counted
   // verilator lint_off UNUSEDSIGNAL
@@ -351,17 +358,28 @@ module ngb_gabor
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_abort),
+      .i_quad         (i_config.quad),
       .i_output_shift (i_config.output_shift),
       .i_output_offset(i_config.output_offset),
       .i_fill_value   (i_config.fill_value),
+      .i_odd_shift    (i_config.odd_shift),
       .i_pass         (blend_pass),
       .i_acc          (tree_acc),
       .o_pixel_valid  (blend_pixel_valid),
       .o_pixel        (blend_pixel),
       .o_pixel_last   (blend_pixel_last),
+      .o_odd_valid    (blend_odd_valid),
+      .o_odd_pixel    (blend_odd_pixel),
       .o_enable       (blend_enable),
       .o_empty        (blend_empty)
   );
+
+  // Send no odd bytes yet
+  logic unused_odd_inputs;
+  assign unused_odd_inputs = ^{i_odd_credit_return, blend_odd_valid, blend_odd_pixel};
+  assign o_read_odd = 1'b0;
+  assign o_odd_valid = 1'b0;
+  assign o_odd_pixel = '0;
 
   // Take bytes from the tree in plain mode and from the weight stage in blend mode
   assign o_pixel_valid = i_config.blend ? blend_pixel_valid : tree_pixel_valid;

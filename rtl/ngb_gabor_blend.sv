@@ -6,9 +6,11 @@ module ngb_gabor_blend
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic                                 i_flush,
+    input  logic                                 i_quad,
     input  logic        [OUTPUT_SHIFT_WIDTH-1:0] i_output_shift,
     input  logic        [       PIXEL_WIDTH-1:0] i_output_offset,
     input  logic        [       PIXEL_WIDTH-1:0] i_fill_value,
+    input  logic        [OUTPUT_SHIFT_WIDTH-1:0] i_odd_shift,
     // Tree pass entering the tree
     input  blend_pass_t                          i_pass,
     // Tree result of that pass, TREE_STAGES cycles later
@@ -17,6 +19,8 @@ module ngb_gabor_blend
     output logic                                 o_pixel_valid,
     output logic        [       PIXEL_WIDTH-1:0] o_pixel,
     output logic                                 o_pixel_last,
+    output logic                                 o_odd_valid,
+    output logic        [       PIXEL_WIDTH-1:0] o_odd_pixel,
     output logic                                 o_enable,
     output logic                                 o_empty
 );
@@ -191,6 +195,12 @@ module ngb_gabor_blend
   assign o_pixel_valid = pixel_valid_r;
   assign o_pixel = pixel_r;
   assign o_pixel_last = pixel_last_r;
+
+  // Send no odd bytes yet
+  logic unused_odd_inputs;
+  assign unused_odd_inputs = ^{i_quad, i_odd_shift, i_pass.odd, i_pass.negate};
+  assign o_odd_valid = 1'b0;
+  assign o_odd_pixel = '0;
 
   always_comb begin
     stages_busy = product_pass_r.valid || sum_pass_r.valid || pixel_valid_r;

@@ -70,10 +70,13 @@ package ngb_gabor_pkg;
   localparam int ISSUE_TO_SHIFT = ISSUE_TO_COLUMN + 3;
   localparam int ISSUE_TO_TREE = ISSUE_TO_SHIFT + 1;
 
-  // One tree pass of a blended column step
+  // One tree pass of a blended column step. An odd pass feeds the odd sums,
+  // and a negated one subtracts its weighted term.
   typedef struct packed {
     logic                    valid;
     logic                    foreground;
+    logic                    odd;
+    logic                    negate;
     logic                    second;
     logic                    first;
     logic                    final_term;
@@ -89,6 +92,7 @@ package ngb_gabor_pkg;
     logic [BLEND_COUNT_WIDTH-1:0]                   kernels;
     logic [BLEND_KERNELS-1:0][POOL_INDEX_WIDTH-1:0] files;
     logic [BLEND_KERNELS-1:0][BLEND_BLOCKS-1:0]     blocks;
+    logic [BLEND_KERNELS-1:0]                       negate;
   } group_plan_t;
 
   // Mean and gain of one block

@@ -7,6 +7,7 @@ module ngb_kbank
     input  logic                                                 i_start,
     input  logic                                                 i_abort,
     input  logic                                                 i_blend,
+    input  logic                                                 i_quad,
     // Kernel load port
     input  logic                                                 i_load_valid,
     input  logic        [  KSRAM_ADDR_WIDTH-1:0]                 i_load_address,
@@ -34,6 +35,7 @@ module ngb_kbank
     input  logic        [        POOL_FILES-1:0]                 i_release,
     output logic        [        POOL_FILES-1:0]                 o_file_valid,
     input  logic        [  POOL_INDEX_WIDTH-1:0]                 i_read_file,
+    input  logic                                                 i_read_odd,
     output logic signed [        COEF_COUNT-1:0][COEF_WIDTH-1:0] o_coefficients
 );
 
@@ -518,6 +520,10 @@ module ngb_kbank
   end
 
   assign o_coefficients = coefficients_r;
+
+  // Inputs not used yet
+  logic unused_inputs;
+  assign unused_inputs = ^{i_quad, i_read_odd};
 
 `ifndef SYNTHESIS
   // Check loader never writes the active file in plain mode

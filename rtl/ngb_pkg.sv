@@ -36,15 +36,19 @@ package ngb_pkg;
   localparam int KERNEL_COUNT = 40;
   localparam int KERNEL_INDEX_WIDTH = 6;
   localparam int KERNEL_WORDS = 10;
-  localparam int KSRAM_DEPTH = KERNEL_COUNT * KERNEL_WORDS;
-  localparam int KSRAM_ADDR_WIDTH = 9;
+  localparam int KERNEL_SETS = 2;
+  localparam int KERNEL_SET_WORDS = KERNEL_COUNT * KERNEL_WORDS;
+  localparam int ODD_FIRST_WORD = KERNEL_SET_WORDS;
+  localparam int KSRAM_DEPTH = KERNEL_SETS * KERNEL_SET_WORDS;
+  localparam int KSRAM_ADDR_WIDTH = 10;
   localparam int KSRAM_DATA_WIDTH = 128;
   localparam int COEF_WIDTH = 10;
   localparam int COEF_COUNT = 113;
+  localparam int ODD_COEF_COUNT = COEF_COUNT - 1;
   localparam int COEFS_PER_WORD = 12;
   localparam int KERNEL_TAPS = 15;
   localparam int TRANSFORM_WIDTH = 3;
-  localparam int WINDOW_WORD_WIDTH = 11;
+  localparam int WINDOW_WORD_WIDTH = 12;
   localparam int POOL_FILES = 6;
   localparam int POOL_INDEX_WIDTH = 3;
 
@@ -60,12 +64,12 @@ package ngb_pkg;
   localparam int ORIENT_BIN_WIDTH = 4;
   localparam int FREQ_BIN_WIDTH = 3;
 
-  // Image write buffer, one credit return frees this many bytes
+  // Write buffer of each image, one credit return frees this many bytes
   localparam int IMAGE_BUFFER_BYTES = 512;
   localparam int CREDIT_RETURN_BYTES = 8;
 
   // Bus widths
-  localparam int APB_ADDR_WIDTH = 14;
+  localparam int APB_ADDR_WIDTH = 15;
   localparam int APB_DATA_WIDTH = 32;
   localparam int AXI_ADDR_WIDTH = 32;
   localparam int AXI_DATA_WIDTH = 64;
@@ -133,6 +137,7 @@ package ngb_pkg;
 
   // Shadowed job configuration
   typedef struct packed {
+    logic                       quad;
     logic                       blend;
     logic [SIZE_WIDTH-1:0]      width;
     logic [SIZE_WIDTH-1:0]      height;
@@ -143,9 +148,11 @@ package ngb_pkg;
     logic [4:0]                 output_shift;
     logic [7:0]                 output_offset;
     logic [7:0]                 fill_value;
+    logic [4:0]                 odd_shift;
     logic [AXI_ADDR_WIDTH-1:0]  frame_base;
     logic [AXI_ADDR_WIDTH-1:0]  image_base;
     logic [AXI_ADDR_WIDTH-1:0]  map_base;
+    logic [AXI_ADDR_WIDTH-1:0]  odd_base;
   } job_config_t;
 
   // Block record, also the map format in memory

@@ -62,6 +62,7 @@ module ngb_top_mem
   logic                                 fill_clk;
   logic                                 fill_start;
   logic                                 fill_kload_start;
+  logic                                 fill_kload_odd;
   logic                                 fill_abort;
   job_config_t                          fill_config;
   logic          [  AXI_ADDR_WIDTH-1:0] kernel_base;
@@ -132,6 +133,7 @@ module ngb_top_mem
       .o_fill_clk            (fill_clk),
       .o_fill_start          (fill_start),
       .o_fill_kload_start    (fill_kload_start),
+      .o_fill_kload_odd      (fill_kload_odd),
       .o_fill_abort          (fill_abort),
       .o_fill_config         (fill_config),
       .o_kernel_base         (kernel_base),
@@ -152,6 +154,7 @@ module ngb_top_mem
       .i_rst_n               (i_rst_n),
       .i_start               (fill_start),
       .i_kload_start         (fill_kload_start),
+      .i_kload_odd           (fill_kload_odd),
       .i_abort               (fill_abort),
       .i_config              (fill_config),
       .i_kernel_base         (kernel_base),

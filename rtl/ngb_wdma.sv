@@ -18,6 +18,10 @@ module ngb_wdma
     input  logic                               i_pixel_valid,
     input  logic          [   PIXEL_WIDTH-1:0] i_pixel,
     output logic                               o_credit_return,
+    // Odd bytes from the filter
+    input  logic                               i_odd_valid,
+    input  logic          [   PIXEL_WIDTH-1:0] i_odd_pixel,
+    output logic                               o_odd_credit_return,
     // Block map reads
     output logic                               o_bmap_valid,
     output bmap_request_t                      o_bmap_request,
@@ -571,7 +575,11 @@ module ngb_wdma
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.frame_base,
-                           i_config.height[0], input_strip_r, write_burst_full};
+                           i_config.height[0], input_strip_r, write_burst_full, i_config.quad,
+                           i_config.odd_shift, i_config.odd_base, i_odd_valid, i_odd_pixel};
+
+  // Write no odd image yet
+  assign o_odd_credit_return = 1'b0;
 
 `ifndef SYNTHESIS
   // Count bytes and credits for the checks

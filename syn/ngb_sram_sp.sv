@@ -45,9 +45,9 @@ module ngb_sram_sp #(
         .A_BIST_DIN ('0),
         .A_BIST_BM  ('0)
     );
-  end else if (DEPTH == 400 && WIDTH == 2 * MACRO_WIDTH) begin : g_2x512x64
+  end else if (DEPTH == 800 && WIDTH == 2 * MACRO_WIDTH) begin : g_2x1024x64
     for (genvar slice = 0; slice < 2; slice++) begin : g_slice
-      RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
+      RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
           .A_CLK      (i_clk),
           .A_MEN      (i_enable),
           .A_WEN      (write_enable),

@@ -12,25 +12,25 @@ module tb_ctl
   localparam int SEED = 7;
 
   // Register offsets
-  localparam logic [APB_ADDR_WIDTH-1:0] ID = 14'h000;
-  localparam logic [APB_ADDR_WIDTH-1:0] CTRL = 14'h004;
-  localparam logic [APB_ADDR_WIDTH-1:0] STATUS = 14'h008;
-  localparam logic [APB_ADDR_WIDTH-1:0] IRQ_STATUS = 14'h00C;
-  localparam logic [APB_ADDR_WIDTH-1:0] IRQ_ENABLE = 14'h010;
-  localparam logic [APB_ADDR_WIDTH-1:0] KVALID = 14'h014;
-  localparam logic [APB_ADDR_WIDTH-1:0] ERR_CAUSE = 14'h018;
-  localparam logic [APB_ADDR_WIDTH-1:0] ERR_ADDR = 14'h01C;
-  localparam logic [APB_ADDR_WIDTH-1:0] WIDTH = 14'h020;
-  localparam logic [APB_ADDR_WIDTH-1:0] HEIGHT = 14'h024;
-  localparam logic [APB_ADDR_WIDTH-1:0] FRAME_BASE = 14'h044;
-  localparam logic [APB_ADDR_WIDTH-1:0] IMAGE_BASE = 14'h048;
-  localparam logic [APB_ADDR_WIDTH-1:0] MAP_BASE = 14'h04C;
-  localparam logic [APB_ADDR_WIDTH-1:0] KERNEL_BASE = 14'h050;
-  localparam logic [APB_ADDR_WIDTH-1:0] MODE = 14'h054;
-  localparam logic [APB_ADDR_WIDTH-1:0] LOAD_WAITS = 14'h0A0;
-  localparam logic [APB_ADDR_WIDTH-1:0] CYCLES = 14'h080;
-  localparam logic [APB_ADDR_WIDTH-1:0] ENABLES = 14'h0C0;
-  localparam logic [APB_ADDR_WIDTH-1:0] WINDOW = 14'h2000;
+  localparam logic [APB_ADDR_WIDTH-1:0] ID = 15'h000;
+  localparam logic [APB_ADDR_WIDTH-1:0] CTRL = 15'h004;
+  localparam logic [APB_ADDR_WIDTH-1:0] STATUS = 15'h008;
+  localparam logic [APB_ADDR_WIDTH-1:0] IRQ_STATUS = 15'h00C;
+  localparam logic [APB_ADDR_WIDTH-1:0] IRQ_ENABLE = 15'h010;
+  localparam logic [APB_ADDR_WIDTH-1:0] KVALID = 15'h014;
+  localparam logic [APB_ADDR_WIDTH-1:0] ERR_CAUSE = 15'h018;
+  localparam logic [APB_ADDR_WIDTH-1:0] ERR_ADDR = 15'h01C;
+  localparam logic [APB_ADDR_WIDTH-1:0] WIDTH = 15'h020;
+  localparam logic [APB_ADDR_WIDTH-1:0] HEIGHT = 15'h024;
+  localparam logic [APB_ADDR_WIDTH-1:0] FRAME_BASE = 15'h044;
+  localparam logic [APB_ADDR_WIDTH-1:0] IMAGE_BASE = 15'h048;
+  localparam logic [APB_ADDR_WIDTH-1:0] MAP_BASE = 15'h04C;
+  localparam logic [APB_ADDR_WIDTH-1:0] KERNEL_BASE = 15'h050;
+  localparam logic [APB_ADDR_WIDTH-1:0] MODE = 15'h054;
+  localparam logic [APB_ADDR_WIDTH-1:0] LOAD_WAITS = 15'h0A0;
+  localparam logic [APB_ADDR_WIDTH-1:0] CYCLES = 15'h080;
+  localparam logic [APB_ADDR_WIDTH-1:0] ENABLES = 15'h0C0;
+  localparam logic [APB_ADDR_WIDTH-1:0] WINDOW = 15'h2000;
 
   // Command and interrupt bits
   localparam logic [31:0] START = 32'h1;
@@ -92,9 +92,12 @@ module tb_ctl
   logic start_command;
   logic abort_command;
   logic kload_command;
+  logic kload_odd_command;
   job_config_t config_shadow;
   logic [AXI_ADDR_WIDTH-1:0] kernel_base;
+  logic [AXI_ADDR_WIDTH-1:0] odd_kernel_base;
   logic kernels_valid;
+  logic odd_kernels_valid;
   logic window_active;
   logic status_pending;
   logic apb_access;
@@ -127,6 +130,7 @@ module tb_ctl
   logic unit_abort;
   logic fill_start;
   logic fill_kload_start;
+  logic fill_kload_odd;
   logic grad_start;
   logic orient_start;
   logic segm_start;
@@ -189,9 +193,12 @@ module tb_ctl
       .o_start              (start_command),
       .o_abort              (abort_command),
       .o_kload              (kload_command),
+      .o_kload_odd          (kload_odd_command),
       .o_config             (config_shadow),
       .o_kernel_base        (kernel_base),
+      .o_odd_kernel_base    (odd_kernel_base),
       .o_kernels_valid      (kernels_valid),
+      .o_odd_kernels_valid  (odd_kernels_valid),
       .o_window_active      (window_active),
       .o_status_pending     (status_pending),
       .o_apb_access         (apb_access),
@@ -222,56 +229,60 @@ module tb_ctl
   ngb_ctl #(
       .SENSOR_BUILD(SENSOR_BUILD)
   ) u_ctl (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_qreqn_sync      (qreqn_sync),
-      .o_qacceptn        (qacceptn),
-      .o_qdeny           (qdeny),
-      .o_qactive         (qactive),
-      .i_start           (start_command),
-      .i_abort           (abort_command),
-      .i_kload           (kload_command),
-      .i_config          (config_shadow),
-      .i_kernel_base     (kernel_base),
-      .i_kernels_valid   (kernels_valid),
-      .i_window_active   (window_active),
-      .i_status_pending  (status_pending),
-      .i_apb_access      (apb_access),
-      .o_busy            (job_busy),
-      .o_kload_busy      (kload_busy),
-      .o_stopped         (stopped),
-      .o_phase           (phase),
-      .o_job_done        (job_done),
-      .o_job_error       (job_error),
-      .o_job_aborted     (job_aborted),
-      .o_kload_done      (kload_done),
-      .o_kload_ok        (kload_ok),
-      .o_error_valid     (error_valid),
-      .o_error           (error_report),
-      .o_unit_enables    (unit_enables),
-      .o_abort           (unit_abort),
-      .o_fill_start      (fill_start),
-      .o_fill_kload_start(fill_kload_start),
-      .i_fill_busy       (stand_busy[STAND_FILL]),
-      .i_fill_error_valid(stand_error_valid[STAND_FILL]),
-      .i_fill_error      (stand_error[STAND_FILL]),
-      .o_grad_start      (grad_start),
-      .i_grad_busy       (stand_busy[STAND_GRAD]),
-      .o_orient_start    (orient_start),
-      .i_orient_busy     (stand_busy[STAND_ORIENT]),
-      .o_segm_start      (segm_start),
-      .i_segm_busy       (stand_busy[STAND_SEGM]),
-      .o_freq_start      (freq_start),
-      .i_freq_busy       (stand_busy[STAND_FREQ]),
-      .i_freq_fill_in    (freq_fill_in),
-      .o_kbank_start     (kbank_start),
-      .o_gabor_start     (gabor_start),
-      .i_gabor_busy      (stand_busy[STAND_GABOR]),
-      .o_wdma_start      (wdma_start),
-      .o_wdma_map_start  (wdma_map_start),
-      .i_wdma_busy       (stand_busy[STAND_WDMA]),
-      .i_wdma_error_valid(stand_error_valid[STAND_WDMA]),
-      .i_wdma_error      (stand_error[STAND_WDMA])
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_qreqn_sync       (qreqn_sync),
+      .o_qacceptn         (qacceptn),
+      .o_qdeny            (qdeny),
+      .o_qactive          (qactive),
+      .i_start            (start_command),
+      .i_abort            (abort_command),
+      .i_kload            (kload_command),
+      .i_kload_odd        (kload_odd_command),
+      .i_config           (config_shadow),
+      .i_kernel_base      (kernel_base),
+      .i_odd_kernel_base  (odd_kernel_base),
+      .i_kernels_valid    (kernels_valid),
+      .i_odd_kernels_valid(odd_kernels_valid),
+      .i_window_active    (window_active),
+      .i_status_pending   (status_pending),
+      .i_apb_access       (apb_access),
+      .o_busy             (job_busy),
+      .o_kload_busy       (kload_busy),
+      .o_stopped          (stopped),
+      .o_phase            (phase),
+      .o_job_done         (job_done),
+      .o_job_error        (job_error),
+      .o_job_aborted      (job_aborted),
+      .o_kload_done       (kload_done),
+      .o_kload_ok         (kload_ok),
+      .o_error_valid      (error_valid),
+      .o_error            (error_report),
+      .o_unit_enables     (unit_enables),
+      .o_abort            (unit_abort),
+      .o_fill_start       (fill_start),
+      .o_fill_kload_start (fill_kload_start),
+      .o_fill_kload_odd   (fill_kload_odd),
+      .i_fill_busy        (stand_busy[STAND_FILL]),
+      .i_fill_error_valid (stand_error_valid[STAND_FILL]),
+      .i_fill_error       (stand_error[STAND_FILL]),
+      .o_grad_start       (grad_start),
+      .i_grad_busy        (stand_busy[STAND_GRAD]),
+      .o_orient_start     (orient_start),
+      .i_orient_busy      (stand_busy[STAND_ORIENT]),
+      .o_segm_start       (segm_start),
+      .i_segm_busy        (stand_busy[STAND_SEGM]),
+      .o_freq_start       (freq_start),
+      .i_freq_busy        (stand_busy[STAND_FREQ]),
+      .i_freq_fill_in     (freq_fill_in),
+      .o_kbank_start      (kbank_start),
+      .o_gabor_start      (gabor_start),
+      .i_gabor_busy       (stand_busy[STAND_GABOR]),
+      .o_wdma_start       (wdma_start),
+      .o_wdma_map_start   (wdma_map_start),
+      .i_wdma_busy        (stand_busy[STAND_WDMA]),
+      .i_wdma_error_valid (stand_error_valid[STAND_WDMA]),
+      .i_wdma_error       (stand_error[STAND_WDMA])
   );
 
   assign stand_start[STAND_FILL]   = fill_start || fill_kload_start;
@@ -843,14 +854,14 @@ module tb_ctl
     logic error;
     logic [31:0] data;
     logic [APB_ADDR_WIDTH-1:0] unmapped[8] = '{
-        14'h058,
-        14'h07C,
-        14'h0A4,
-        14'h0F0,
-        14'h100,
-        14'h1FFC,
-        14'h3900,
-        14'h3FFC
+        15'h058,
+        15'h07C,
+        15'h0A4,
+        15'h0F0,
+        15'h100,
+        15'h1FFC,
+        15'h3900,
+        15'h3FFC
     };
     begin_test("register_access");
 
@@ -861,20 +872,20 @@ module tb_ctl
     expect_reg(WIDTH, 32'h1FF);
     write_ok(HEIGHT, 32'hFFFF_FFFF);
     expect_reg(HEIGHT, 32'h1FF);
-    write_ok(14'h028, 32'hFFFF_FFFF);
-    expect_reg(14'h028, 32'hFFFF);
-    write_ok(14'h02C, 32'hFFFF_FFFF);
-    expect_reg(14'h02C, 32'hFF);
-    write_ok(14'h030, 32'hFFFF_FFFF);
-    expect_reg(14'h030, 32'hFF);
-    write_ok(14'h034, 32'hFFFF_FFFF);
-    expect_reg(14'h034, 32'h7);
-    write_ok(14'h038, 32'hFFFF_FFFF);
-    expect_reg(14'h038, 32'h1F);
-    write_ok(14'h03C, 32'hFFFF_FFFF);
-    expect_reg(14'h03C, 32'hFF);
-    write_ok(14'h040, 32'hFFFF_FFFF);
-    expect_reg(14'h040, 32'hFF);
+    write_ok(15'h028, 32'hFFFF_FFFF);
+    expect_reg(15'h028, 32'hFFFF);
+    write_ok(15'h02C, 32'hFFFF_FFFF);
+    expect_reg(15'h02C, 32'hFF);
+    write_ok(15'h030, 32'hFFFF_FFFF);
+    expect_reg(15'h030, 32'hFF);
+    write_ok(15'h034, 32'hFFFF_FFFF);
+    expect_reg(15'h034, 32'h7);
+    write_ok(15'h038, 32'hFFFF_FFFF);
+    expect_reg(15'h038, 32'h1F);
+    write_ok(15'h03C, 32'hFFFF_FFFF);
+    expect_reg(15'h03C, 32'hFF);
+    write_ok(15'h040, 32'hFFFF_FFFF);
+    expect_reg(15'h040, 32'hFF);
     write_ok(FRAME_BASE, 32'h1234_5678);
     expect_reg(FRAME_BASE, SENSOR_BUILD ? 32'h0 : 32'h1234_5678);
     write_ok(IMAGE_BASE, 32'h9ABC_DEF0);
@@ -913,8 +924,8 @@ module tb_ctl
     expect_reg(ERR_ADDR, 0);
     write_ok(CYCLES, 32'h5);
     expect_reg(CYCLES, 0);
-    write_ok(ENABLES + 14'h2C, 32'h5);
-    expect_reg(ENABLES + 14'h2C, 0);
+    write_ok(ENABLES + 15'h2C, 32'h5);
+    expect_reg(ENABLES + 15'h2C, 0);
     write_ok(LOAD_WAITS, 32'h5);
     expect_reg(LOAD_WAITS, 0);
     foreach (unmapped[index]) begin
@@ -924,7 +935,7 @@ module tb_ctl
     end
 
     // Ignore the low address bits
-    expect_reg(IMAGE_BASE + 14'h3, 32'h9A22_DEF0);
+    expect_reg(IMAGE_BASE + 15'h3, 32'h9A22_DEF0);
 
     // Read CTRL as zero
     expect_reg(CTRL, 0);
@@ -1017,8 +1028,8 @@ module tb_ctl
     default_units();
     long_units();
     configure_good();
-    write_ok(14'h028, 32'h1234);
-    write_ok(14'h040, 32'h55);
+    write_ok(15'h028, 32'h1234);
+    write_ok(15'h040, 32'h55);
     write_ok(MODE, 32'h1);
     start_job();
     first = config_shadow;
@@ -1030,20 +1041,20 @@ module tb_ctl
     // Write every job register during the job
     write_ok(WIDTH, 32'd256);
     write_ok(HEIGHT, 32'd400);
-    write_ok(14'h028, 32'hBEEF);
-    write_ok(14'h02C, 32'h11);
-    write_ok(14'h030, 32'h22);
-    write_ok(14'h034, 32'h3);
-    write_ok(14'h038, 32'h4);
-    write_ok(14'h03C, 32'h66);
-    write_ok(14'h040, 32'h77);
+    write_ok(15'h028, 32'hBEEF);
+    write_ok(15'h02C, 32'h11);
+    write_ok(15'h030, 32'h22);
+    write_ok(15'h034, 32'h3);
+    write_ok(15'h038, 32'h4);
+    write_ok(15'h03C, 32'h66);
+    write_ok(15'h040, 32'h77);
     write_ok(FRAME_BASE, 32'h1111_1110);
     write_ok(IMAGE_BASE, 32'h2222_2220);
     write_ok(MAP_BASE, 32'h3333_3330);
     write_ok(MODE, 32'h0);
     check(config_shadow == first, "shadow changed during the job");
     expect_reg(WIDTH, 256);
-    expect_reg(14'h028, 32'hBEEF);
+    expect_reg(15'h028, 32'hBEEF);
     while (job_busy) begin
       @(negedge clk);
       check(config_shadow == first, "shadow changed during the job");
@@ -1490,7 +1501,7 @@ module tb_ctl
     if (!SENSOR_BUILD) begin
       apb_at(0, 1'b1, WINDOW, 32'h1234, 4'hF, data, error);
       check(error && apb_waits == 0, "window write not refused in the memory build");
-      apb_at(0, 1'b0, WINDOW + 14'h18FC, 32'h0, 4'h0, data, error);
+      apb_at(0, 1'b0, WINDOW + 15'h18FC, 32'h0, 4'h0, data, error);
       check(error && apb_waits == 0, "window read not refused in the memory build");
       check(!window_active, "window active in the memory build");
       end_test();
@@ -1517,8 +1528,8 @@ module tb_ctl
     end
 
     // Honour strobes
-    apb_at(0, 1'b1, WINDOW + 14'h8, 32'hAABB_CCDD, 4'b0101, data, error);
-    apb_at(0, 1'b0, WINDOW + 14'h8, 32'h0, 4'h0, data, error);
+    apb_at(0, 1'b1, WINDOW + 15'h8, 32'hAABB_CCDD, 4'b0101, data, error);
+    apb_at(0, 1'b0, WINDOW + 15'h8, 32'h0, 4'h0, data, error);
     check(data == {expected[2][31:24], 8'hBB, expected[2][15:8], 8'hDD}, "window strobes");
 
     // Leave KVALID alone
@@ -1539,7 +1550,7 @@ module tb_ctl
 
     // Wait long for a slow kernel bank
     window_delay = 40;
-    apb_at(0, 1'b0, WINDOW + 14'h4, 32'h0, 4'h0, data, error);
+    apb_at(0, 1'b0, WINDOW + 15'h4, 32'h0, 4'h0, data, error);
     check(!error && data == expected[1] && apb_waits == 42, "slow window read");
     default_units();
     end_test();

@@ -55,6 +55,7 @@ module tb_fill_axi;
       .i_rst_n               (rst_n),
       .i_start               (start),
       .i_kload_start         (kload_start),
+      .i_kload_odd           (1'b0),
       .i_abort               (abort),
       .i_config              (job_config),
       .i_kernel_base         (kernel_base),

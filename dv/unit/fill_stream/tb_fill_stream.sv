@@ -42,6 +42,7 @@ module tb_fill_stream;
       .i_rst_n               (rst_n),
       .i_start               (start),
       .i_kload_start         (kload_start),
+      .i_kload_odd           (1'b0),
       .i_abort               (abort),
       .i_config              (job_config),
       .i_kernel_base         (32'h1234_0000),

@@ -205,10 +205,14 @@ module tb_gabor;
       .o_release            (release_files),
       .i_file_valid         (file_valid),
       .o_read_file          (read_file),
+      .o_read_odd           (),
       .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (credit_return),
+      .o_odd_valid          (),
+      .o_odd_pixel          (),
+      .i_odd_credit_return  (1'b0),
       .o_tree_enable        (tree_enable),
       .o_norm_enable        (norm_enable)
   );
@@ -220,6 +224,7 @@ module tb_gabor;
       .i_start              (start),
       .i_abort              (abort),
       .i_blend              (1'b0),
+      .i_quad               (1'b0),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -243,6 +248,7 @@ module tb_gabor;
       .i_release            ('0),
       .o_file_valid         (bank_file_valid),
       .i_read_file          ('0),
+      .i_read_odd           (1'b0),
       .o_coefficients       (bank_coefficients)
   );
 

@@ -71,11 +71,14 @@ module tb_gabor_blend;
       .i_output_shift (output_shift),
       .i_output_offset(output_offset),
       .i_fill_value   (fill_value),
+      .i_odd_shift    ('0),
       .i_pass         (pass),
       .i_acc          (acc),
       .o_pixel_valid  (pixel_valid),
       .o_pixel        (pixel),
       .o_pixel_last   (pixel_last),
+      .o_odd_valid    (),
+      .o_odd_pixel    (),
       .o_enable       (enable),
       .o_empty        (empty)
   );

@@ -70,6 +70,7 @@ module tb_kbank;
       .i_start              (start),
       .i_abort              (abort),
       .i_blend              (blend),
+      .i_quad               (1'b0),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -93,6 +94,7 @@ module tb_kbank;
       .i_release            (release_files),
       .o_file_valid         (file_valid),
       .i_read_file          (read_file),
+      .i_read_odd           (1'b0),
       .o_coefficients       (coefficients)
   );
 
@@ -126,7 +128,7 @@ module tb_kbank;
   endtask
 
   task automatic load_random_kernels();
-    for (int word = 0; word < KSRAM_DEPTH; word++) begin
+    for (int word = 0; word < KERNEL_SET_WORDS; word++) begin
       logic [KSRAM_DATA_WIDTH-1:0] data;
       for (int lane = 0; lane < KERNEL_LANES; lane++) begin
         data[32*lane+:32] = $urandom;
@@ -360,7 +362,7 @@ module tb_kbank;
       logic [31:0] model;
       logic [ 3:0] strobe;
       logic [31:0] read_data;
-      address = int'($urandom_range(KSRAM_DEPTH * KERNEL_LANES - 1));
+      address = int'($urandom_range(KERNEL_SET_WORDS * KERNEL_LANES - 1));
       word    = address / KERNEL_LANES;
       lane    = address % KERNEL_LANES;
       model   = ref_get_kernel_lane(word, lane);

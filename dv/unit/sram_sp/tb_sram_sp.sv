@@ -5,7 +5,7 @@ module tb_sram_sp;
 
   localparam int SHAPES = 3;
   localparam int MAX_WIDTH = 128;
-  localparam int DEPTHS[SHAPES] = '{800, 400, 400};
+  localparam int DEPTHS[SHAPES] = '{800, 800, 400};
   localparam int WIDTHS[SHAPES] = '{64, 128, 32};
   localparam int CYCLES = 20000;
 
