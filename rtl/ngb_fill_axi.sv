@@ -66,6 +66,7 @@ module ngb_fill_axi
   // Control state
   logic                                 busy_r;
   logic                                 kernel_mode_r;
+  logic                                 kernel_odd_r;
   logic                                 stopping_r;
   logic                                 issue_done_r;
   logic                                 burst_failed_r;
@@ -114,6 +115,7 @@ module ngb_fill_axi
   logic                                 stop_now;
   logic                                 write_allowed;
   logic                                 drained;
+  logic          [KSRAM_ADDR_WIDTH-1:0] kernel_first_word;
   logic                                 finishing;
   burst_t                               issue_burst;
   burst_t                               head_burst;
@@ -203,6 +205,7 @@ module ngb_fill_axi
     if (!i_rst_n) begin
       busy_r            <= 1'b0;
       kernel_mode_r     <= 1'b0;
+      kernel_odd_r      <= 1'b0;
       stopping_r        <= 1'b0;
       issue_done_r      <= 1'b0;
       burst_failed_r    <= 1'b0;
@@ -211,6 +214,7 @@ module ngb_fill_axi
       if (i_start || i_kload_start) begin
         busy_r            <= 1'b1;
         kernel_mode_r     <= i_kload_start;
+        kernel_odd_r      <= i_kload_start && i_kload_odd;
         stopping_r        <= 1'b0;
         issue_done_r      <= 1'b0;
         burst_failed_r    <= 1'b0;
@@ -288,6 +292,9 @@ module ngb_fill_axi
   assign o_arprot  = '0;
   assign o_arvalid = arvalid_r;
 
+  // Place the odd set after the even one
+  assign kernel_first_word = kernel_odd_r ? KSRAM_ADDR_WIDTH'(ODD_FIRST_WORD) : '0;
+
   // Count received beats
   always_ff @(posedge i_clk) begin
     if (!busy_r) begin
@@ -321,7 +328,7 @@ module ngb_fill_axi
       fbuf_write_row_r       <= receive_row_r;
       fbuf_write_col_word_r  <= receive_word_r;
       fbuf_write_data_r      <= i_rdata;
-      kernel_write_address_r <= KSRAM_ADDR_WIDTH'(receive_beat_r >> 1);
+      kernel_write_address_r <= KSRAM_ADDR_WIDTH'(receive_beat_r >> 1) + kernel_first_word;
       kernel_write_data_r    <= {i_rdata, kernel_low_r};
       if (!receive_beat_r[0]) begin
         kernel_low_r <= i_rdata;
@@ -362,7 +369,8 @@ module ngb_fill_axi
 
   // Inputs not used by the read master
   logic unused_inputs;
-  assign unused_inputs = ^{i_kload_odd, i_rid, i_rresp[0], i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base, i_config.variance_threshold,
+  assign unused_inputs = ^{i_rid, i_rresp[0], i_config.blend, i_config.quad, i_config.odd_shift,
+                           i_config.odd_base, i_config.variance_threshold,
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.image_base,
@@ -433,6 +441,13 @@ module ngb_fill_axi
   // Check no new address after error or abort
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stopping_r || stop_now) |-> !issue)
   else $error("ngb_fill_axi: burst issued after error or abort");
+
+  // Check kernel words stay inside the set of the load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_kernel_write_valid |-> (o_kernel_write_address >= kernel_first_word &&
+                                             32'(o_kernel_write_address) <
+                                             32'(kernel_first_word) + KERNEL_SET_WORDS))
+  else $error("ngb_fill_axi: kernel word outside the set of the load");
 
   // Check idle outputs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

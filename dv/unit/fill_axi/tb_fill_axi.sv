@@ -6,7 +6,7 @@ module tb_fill_axi;
   import ngb_unit_axi_pkg::*;
 
   localparam int SEED = 7;
-  localparam int KERNEL_BEATS = 800;
+  localparam int KERNEL_BEATS = KERNEL_SET_WORDS * 2;
   localparam int MAX_BURSTS = 64;
   localparam int WATCHDOG_CYCLES = 200000;
 
@@ -14,6 +14,7 @@ module tb_fill_axi;
   logic                                  rst_n;
   logic                                  start;
   logic                                  kload_start;
+  logic                                  kload_odd;
   logic                                  abort;
   job_config_t                           job_config;
   logic           [  AXI_ADDR_WIDTH-1:0] kernel_base;
@@ -55,7 +56,7 @@ module tb_fill_axi;
       .i_rst_n               (rst_n),
       .i_start               (start),
       .i_kload_start         (kload_start),
-      .i_kload_odd           (1'b0),
+      .i_kload_odd           (kload_odd),
       .i_abort               (abort),
       .i_config              (job_config),
       .i_kernel_base         (kernel_base),
@@ -270,6 +271,7 @@ module tb_fill_axi;
   logic [63:0] fbuf_words[MAX_FRAME_HEIGHT][32];
   logic fbuf_written[MAX_FRAME_HEIGHT][32];
   logic kernel_written[KSRAM_DEPTH];
+  int kernel_first_word;
   ngb_unit_errors write_errors = new("write error");
   int unsigned fbuf_writes;
   int unsigned kernel_writes;
@@ -311,11 +313,16 @@ module tb_fill_axi;
         logic [127:0] expected;
         kernel_writes++;
         expected = {
-          memory_beat(kernel_base + 32'(kernel_write_address) * 16 + 8),
-          memory_beat(kernel_base + 32'(kernel_write_address) * 16)
+          memory_beat(kernel_base + 32'(int'(kernel_write_address) - kernel_first_word) * 16 + 8),
+          memory_beat(kernel_base + 32'(int'(kernel_write_address) - kernel_first_word) * 16)
         };
-        if (32'(kernel_write_address) >= KSRAM_DEPTH) begin
-          write_errors.add_at(cycle, "kernel write outside");
+        if (int'(kernel_write_address) < kernel_first_word
+            || int'(kernel_write_address) >= kernel_first_word + KERNEL_SET_WORDS) begin
+          write_errors.add_at(cycle, $sformatf(
+                              "kernel word %0d outside the set from word %0d",
+                              kernel_write_address,
+                              kernel_first_word
+                              ));
         end else begin
           if (kernel_written[kernel_write_address]) begin
             write_errors.add_at(cycle, "kernel word written twice");
@@ -383,9 +390,11 @@ module tb_fill_axi;
   endtask
 
   // Start a frame or kernel load and wait for busy to fall
+  // The odd flag is held through a load, as the sequencer holds it.
   task automatic run_job(input logic kernel, input int width, input int height,
                          input logic [AXI_ADDR_WIDTH-1:0] base, input int abort_cycle,
-                         output longint unsigned cycles, output logic timed_out);
+                         output longint unsigned cycles, output logic timed_out,
+                         input logic odd = 1'b0);
     longint unsigned start_cycle;
     job_config = '0;
     job_config.width = SIZE_WIDTH'(width);
@@ -394,9 +403,11 @@ module tb_fill_axi;
     frame_base = base;
     kernel_base = base;
     expected_address = base;
+    kernel_first_word = (kernel && odd) ? ODD_FIRST_WORD : 0;
     @(negedge clk);
     start = !kernel;
     kload_start = kernel;
+    kload_odd = odd;
     start_cycle = cycle;
     @(negedge clk);
     start = 1'b0;
@@ -418,6 +429,7 @@ module tb_fill_axi;
       end
     end
     cycles = cycle - start_cycle;
+    kload_odd = 1'b0;
     repeat (3) @(negedge clk);
   endtask
 
@@ -425,7 +437,7 @@ module tb_fill_axi;
   function automatic int missing_words(input logic kernel, input int width, input int height);
     int missing = 0;
     if (kernel) begin
-      for (int word = 0; word < KSRAM_DEPTH; word++) begin
+      for (int word = kernel_first_word; word < kernel_first_word + KERNEL_SET_WORDS; word++) begin
         missing += int'(!kernel_written[word]);
       end
     end else begin
@@ -472,25 +484,35 @@ module tb_fill_axi;
           ));
   endtask
 
-  // Load kernels and check every word
-  task automatic test_kernel(input string name, input logic [AXI_ADDR_WIDTH-1:0] base);
+  // Load one kernel set and check every word, and that the other set is untouched
+  task automatic test_kernel(input string name, input logic [AXI_ADDR_WIDTH-1:0] base,
+                             input logic odd = 1'b0);
     longint unsigned cycles;
     logic timed_out;
     int missing;
     clear_scoreboards();
-    run_job(1'b1, 64, 64, base, -1, cycles, timed_out);
+    run_job(1'b1, 64, 64, base, -1, cycles, timed_out, odd);
     missing = missing_words(1'b1, 0, 0);
     judge(name,
           !timed_out && missing == 0 && error_reports == 0 && fbuf_writes == 0 &&
-          kernel_writes == KSRAM_DEPTH,
-          $sformatf("base %h, %0d cycles, %0d bursts, %0d missing", base, cycles, ar_count, missing
+          kernel_writes == KERNEL_SET_WORDS,
+          $sformatf(
+          "%s set, base %h, words %0d to %0d, %0d cycles, %0d bursts, %0d missing",
+          odd ? string'("odd") : string'("even"),
+          base,
+          kernel_first_word,
+          kernel_first_word + KERNEL_SET_WORDS - 1,
+          cycles,
+          ar_count,
+          missing
           ));
   endtask
 
   // Fail one or more bursts while others are in flight
   task automatic test_error(input string name, input logic kernel, input int width,
                             input int height, input logic [AXI_ADDR_WIDTH-1:0] base,
-                            input int unsigned error_offsets[$], input logic [1:0] response);
+                            input int unsigned error_offsets[$], input logic [1:0] response,
+                            input logic odd = 1'b0);
     longint unsigned cycles;
     logic timed_out;
     logic ok;
@@ -500,7 +522,7 @@ module tb_fill_axi;
       error_address.push_back(base + error_offsets[entry]);
       error_response.push_back(response);
     end
-    run_job(kernel, width, height, base, -1, cycles, timed_out);
+    run_job(kernel, width, height, base, -1, cycles, timed_out, odd);
     ok = !timed_out && outstanding == 0 && reports.size() >= 1 && ar_after_stop <= 1;
     // The first report names the burst of the first failing beat
     if (reports.size() >= 1) begin
@@ -536,7 +558,7 @@ module tb_fill_axi;
     int count = 0;
     if (kernel) begin
       for (int word = 0; word < KSRAM_DEPTH; word++) begin
-        if ((word < beats / 2) != beyond) begin
+        if ((word >= kernel_first_word && word < kernel_first_word + beats / 2) != beyond) begin
           count += int'(kernel_written[word]);
         end
       end
@@ -556,7 +578,7 @@ module tb_fill_axi;
   task automatic test_protocol(input string name, input logic kernel, input int width,
                                input int height, input logic [AXI_ADDR_WIDTH-1:0] base,
                                input fault_e kind, input int unsigned fault_position,
-                               input logic [1:0] response);
+                               input logic [1:0] response, input logic odd = 1'b0);
     longint unsigned cycles;
     logic timed_out;
     logic ok;
@@ -573,7 +595,7 @@ module tb_fill_axi;
     end else begin
       fault_address = base + fault_position;
     end
-    run_job(kernel, width, height, base, -1, cycles, timed_out);
+    run_job(kernel, width, height, base, -1, cycles, timed_out, odd);
     // Beats up to the faulty one are written, none after it
     if (kind == FAULT_STRAY) begin
       written_beats   = int'(beats_before_stray);
@@ -667,6 +689,8 @@ module tb_fill_axi;
     cycle = 0;
     start = 1'b0;
     kload_start = 1'b0;
+    kload_odd = 1'b0;
+    kernel_first_word = 0;
     abort = 1'b0;
     job_config = '0;
     kernel_base = '0;
@@ -690,6 +714,11 @@ module tb_fill_axi;
     test_kernel("kernel_page", 32'h2000_0FF0);
     set_slave(100, 100, 0, 0);
     test_kernel("kernel_ready", 32'h0000_0000);
+    set_slave(60, 70, 1, 12);
+    test_kernel("kernel_odd_page", 32'h3000_0FF0, 1'b1);
+    set_slave(100, 100, 0, 0);
+    test_kernel("kernel_odd_ready", 32'h0000_0000, 1'b1);
+    test_kernel("kernel_even_after_odd", 32'h0000_2000);
 
     $display("Read errors");
     set_slave(70, 80, 1, 20);
@@ -697,6 +726,8 @@ module tb_fill_axi;
     test_error("frame_decerr_first_beat", 1'b0, 64, 64, 32'h0003_0000, '{0}, 2'b11);
     test_error("frame_two_failing_bursts", 1'b0, 256, 64, 32'h0005_0000, '{4000, 4136}, 2'b10);
     test_error("kernel_decerr", 1'b1, 64, 64, 32'h0006_0100, '{3208}, 2'b11);
+    test_error("kernel_odd_slverr", 1'b1, 64, 64, 32'h0006_0200, '{1032}, 2'b10, 1'b1);
+    test_error("kernel_odd_slverr_last_beat", 1'b1, 64, 64, 32'h0006_4000, '{6392}, 2'b10, 1'b1);
     set_slave(100, 100, 8, 8);
     test_error("frame_slverr_ready", 1'b0, 256, 400, 32'h0007_0000, '{40000}, 2'b10);
     test_frame("frame_after_error", 64, 64, 32'h0000_0000);
@@ -721,7 +752,11 @@ module tb_fill_axi;
     test_protocol("kernel_missing_last", 1'b1, 64, 64, 32'h000A_0FF0, FAULT_MISSING_LAST, 2056,
                   2'b00);
     test_protocol("kernel_stray", 1'b1, 64, 64, 32'h000B_0000, FAULT_STRAY, 12, 2'b00);
+    test_protocol("kernel_odd_early_last", 1'b1, 64, 64, 32'h0009_0200, FAULT_EARLY_LAST, 4016,
+                  2'b00, 1'b1);
+    test_protocol("kernel_odd_stray", 1'b1, 64, 64, 32'h000B_1000, FAULT_STRAY, 20, 2'b00, 1'b1);
     test_kernel("kernel_after_protocol_error", 32'h0000_0000);
+    test_kernel("kernel_odd_after_protocol_error", 32'h0000_0000, 1'b1);
     set_slave(100, 100, 8, 8);
     test_protocol("frame_early_last_ready", 1'b0, 256, 400, 32'h000C_0000, FAULT_EARLY_LAST, 40008,
                   2'b00);
