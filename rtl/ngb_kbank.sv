@@ -43,7 +43,10 @@ module ngb_kbank
   localparam int LANE_INDEX_WIDTH = $clog2(WINDOW_LANES);
   localparam int BYTE_WIDTH = 8;
   localparam int STROBE_WIDTH = APB_DATA_WIDTH / BYTE_WIDTH;
-  localparam int WORD_INDEX_WIDTH = $clog2(KERNEL_WORDS + 1);
+  localparam int QUAD_LOAD_WORDS = 2 * KERNEL_WORDS;
+  localparam int WORD_INDEX_WIDTH = $clog2(QUAD_LOAD_WORDS + 1);
+  // Read words 10 to 19 of a quad load come from the odd set
+  localparam int ODD_WORD_OFFSET = ODD_FIRST_WORD - KERNEL_WORDS;
   localparam int TRANSFORM_COUNT = 2 ** TRANSFORM_WIDTH;
   // Counts reach seven. At most four half blocks name one file at a time, two
   // planned, one issuing and one waiting for its release.
@@ -51,6 +54,7 @@ module ngb_kbank
   localparam logic [COUNT_WIDTH-1:0] COUNT_MAX = '1;
   localparam int LAST_COEF = COEF_COUNT - 1;
   localparam int MIRROR_SUM = 2 * LAST_COEF;
+  localparam int TRANSFORM_SIGN_PERIOD = 4;
 
   typedef enum logic [1:0] {
     LOADER_IDLE,
@@ -58,7 +62,7 @@ module ngb_kbank
     LOADER_LOADED
   } loader_state_e;
 
-  // Map a transformed raster index to its canonical coefficient
+  // Map a transformed raster index to its canonical raster index
   function automatic int source_index(input int transform, input int index);
     int dr;
     int dc;
@@ -102,9 +106,6 @@ module ngb_kbank
       end
     endcase
     source = KERNEL_TAPS * (sr + KERNEL_TAPS / 2) + (sc + KERNEL_TAPS / 2);
-    if (source > LAST_COEF) begin
-      source = MIRROR_SUM - source;
-    end
     return source;
   endfunction
 
@@ -140,6 +141,9 @@ module ngb_kbank
   logic [TRANSFORM_WIDTH-1:0] load_transform_r;
   logic load_skip_r;
   logic load_blend_r;
+  logic load_quad_r;
+  logic [WORD_INDEX_WIDTH-1:0] load_words;
+  logic [KSRAM_ADDR_WIDTH-1:0] read_address;
   logic [POOL_INDEX_WIDTH-1:0] load_target_r;
   logic [WORD_INDEX_WIDTH-1:0] read_word_r;
   logic loader_reading;
@@ -147,6 +151,7 @@ module ngb_kbank
   logic [KSRAM_ADDR_WIDTH-1:0] kernel_base;
   logic word_valid_r;
   logic [WORD_INDEX_WIDTH-1:0] word_index_r;
+  logic word_odd;
   logic load_done;
   logic stop;
   logic accept;
@@ -181,10 +186,17 @@ module ngb_kbank
 
   // Coefficient files and registered select
   logic [POOL_FILES-1:0] file_write;
+  logic [POOL_FILES-1:0] file_write_even;
+  logic [POOL_FILES-1:0] file_write_odd;
   logic [COEF_COUNT-1:0] coefficient_match;
   logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficient_value;
+  logic [ODD_COEF_COUNT-1:0] odd_match;
+  logic [ODD_COEF_COUNT-1:0][COEF_WIDTH-1:0] odd_value;
   logic [POOL_FILES-1:0][COEF_COUNT-1:0][COEF_WIDTH-1:0] file_values;
+  logic [POOL_FILES-1:0][ODD_COEF_COUNT-1:0][COEF_WIDTH-1:0] file_odd_values;
   logic [POOL_INDEX_WIDTH-1:0] read_index;
+  logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] read_even_value;
+  logic [ODD_COEF_COUNT-1:0][COEF_WIDTH-1:0] read_odd_value;
   logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] read_value;
   logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficients_r;
 
@@ -224,8 +236,18 @@ module ngb_kbank
   assign window_issue = window_request && !i_load_valid;
   assign kernel_base = KSRAM_ADDR_WIDTH'(load_kernel_r) * KSRAM_ADDR_WIDTH'(KERNEL_WORDS);
   assign loader_reading = (loader_state_r == LOADER_READ);
-  assign read_issue = loader_reading && (read_word_r < WORD_INDEX_WIDTH'(KERNEL_WORDS)) &&
-      !i_load_valid && !window_request;
+  assign load_words = load_quad_r ? WORD_INDEX_WIDTH'(QUAD_LOAD_WORDS) :
+      WORD_INDEX_WIDTH'(KERNEL_WORDS);
+  assign read_issue = loader_reading && (read_word_r < load_words) && !i_load_valid &&
+      !window_request;
+
+  // Read the even words, then the odd words of the same kernel
+  always_comb begin
+    read_address = kernel_base + KSRAM_ADDR_WIDTH'(read_word_r);
+    if (read_word_r >= WORD_INDEX_WIDTH'(KERNEL_WORDS)) begin
+      read_address = read_address + KSRAM_ADDR_WIDTH'(ODD_WORD_OFFSET);
+    end
+  end
 
   always_comb begin
     ram_enable     = 1'b0;
@@ -245,7 +267,7 @@ module ngb_kbank
       ram_write_mask = window_mask;
     end else if (read_issue) begin
       ram_enable  = 1'b1;
-      ram_address = kernel_base + KSRAM_ADDR_WIDTH'(read_word_r);
+      ram_address = read_address;
     end
   end
 
@@ -301,7 +323,8 @@ module ngb_kbank
   assign swap = i_advance && (loader_state_r == LOADER_LOADED) && !load_skip_r;
   assign ram_written = ram_enable && ram_write;
   assign stop = i_start || i_abort;
-  assign load_done = word_valid_r && (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));
+  assign load_done = word_valid_r && (word_index_r == load_words - 1'b1);
+  assign word_odd = (word_index_r >= WORD_INDEX_WIDTH'(KERNEL_WORDS));
 
   // Drop a load at start or abort, so its file stays invalid
   always_ff @(posedge i_clk) begin
@@ -309,6 +332,7 @@ module ngb_kbank
       loader_state_r <= LOADER_IDLE;
       load_skip_r    <= 1'b0;
       load_blend_r   <= 1'b0;
+      load_quad_r    <= 1'b0;
       load_target_r  <= POOL_INDEX_WIDTH'(1);
       read_word_r    <= '0;
       word_valid_r   <= 1'b0;
@@ -329,12 +353,14 @@ module ngb_kbank
           if (accept) begin
             load_skip_r <= tag_match;
             load_blend_r <= 1'b0;
+            load_quad_r <= i_quad;
             load_target_r <= POOL_INDEX_WIDTH'(!active_r);
             read_word_r <= '0;
             loader_state_r <= tag_match ? LOADER_LOADED : LOADER_READ;
           end else if (take_load) begin
             load_skip_r <= 1'b0;
             load_blend_r <= 1'b1;
+            load_quad_r <= i_quad;
             load_target_r <= free_file;
             read_word_r <= '0;
             loader_state_r <= LOADER_READ;
@@ -471,7 +497,8 @@ module ngb_kbank
     logic [TRANSFORM_COUNT-1:0][COEF_WIDTH-1:0] transform_value;
 
     for (genvar transform = 0; transform < TRANSFORM_COUNT; transform++) begin : g_transform
-      localparam int SOURCE = source_index(transform, index);
+      localparam int RASTER = source_index(transform, index);
+      localparam int SOURCE = (RASTER > LAST_COEF) ? MIRROR_SUM - RASTER : RASTER;
       localparam int SOURCE_WORD = SOURCE / COEFS_PER_WORD;
       localparam int SOURCE_LANE = SOURCE % COEFS_PER_WORD;
       assign transform_match[transform] = (word_index_r == WORD_INDEX_WIDTH'(SOURCE_WORD));
@@ -482,22 +509,57 @@ module ngb_kbank
     assign coefficient_value[index] = transform_value[load_transform_r];
   end
 
+  // Take each odd coefficient from the lane of its even one
+  // A coefficient reached through its mirror is negated, and transforms 1 and 2 negate the whole
+  // odd kernel. Transforms 4 to 7 take the sign of transforms 0 to 3.
+  for (genvar index = 0; index < ODD_COEF_COUNT; index++) begin : g_odd_coefficient
+    logic [TRANSFORM_COUNT-1:0] transform_match;
+    logic [TRANSFORM_COUNT-1:0] transform_negate;
+
+    for (genvar transform = 0; transform < TRANSFORM_COUNT; transform++) begin : g_transform
+      localparam int RASTER = source_index(transform, index);
+      localparam bit MIRRORED = RASTER > LAST_COEF;
+      localparam int SOURCE = MIRRORED ? MIRROR_SUM - RASTER : RASTER;
+      localparam int SOURCE_WORD = KERNEL_WORDS + SOURCE / COEFS_PER_WORD;
+      localparam int SIGN_PHASE = transform % TRANSFORM_SIGN_PERIOD;
+      localparam bit FLIPPED = (SIGN_PHASE == 1) || (SIGN_PHASE == 2);
+      assign transform_match[transform]  = (word_index_r == WORD_INDEX_WIDTH'(SOURCE_WORD));
+      assign transform_negate[transform] = MIRRORED ^ FLIPPED;
+    end
+
+    assign odd_match[index] = transform_match[load_transform_r];
+    assign odd_value[index] = transform_negate[load_transform_r] ?
+        -coefficient_value[index] : coefficient_value[index];
+  end
+
   // Write the file of the running load only
   // Each file is its own register, because synthesis would turn an array of six into a RAM.
   for (genvar file = 0; file < POOL_FILES; file++) begin : g_file
-    logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] file_r;
+    logic [    COEF_COUNT-1:0][COEF_WIDTH-1:0] file_r;
+    logic [ODD_COEF_COUNT-1:0][COEF_WIDTH-1:0] file_odd_r;
 
     assign file_write[file] = word_valid_r && !stop && (load_target_r == POOL_INDEX_WIDTH'(file));
+    assign file_write_even[file] = file_write[file] && !word_odd;
+    assign file_write_odd[file] = file_write[file] && word_odd;
 
     always_ff @(posedge i_clk) begin
       for (int index = 0; index < COEF_COUNT; index++) begin
-        if (file_write[file] && coefficient_match[index]) begin
+        if (file_write_even[file] && coefficient_match[index]) begin
           file_r[index] <= coefficient_value[index];
         end
       end
     end
 
+    always_ff @(posedge i_clk) begin
+      for (int index = 0; index < ODD_COEF_COUNT; index++) begin
+        if (file_write_odd[file] && odd_match[index]) begin
+          file_odd_r[index] <= odd_value[index];
+        end
+      end
+    end
+
     assign file_values[file] = file_r;
+    assign file_odd_values[file] = file_odd_r;
   end
 
   // Register the file select ahead of the multipliers
@@ -507,13 +569,18 @@ module ngb_kbank
   assign read_index  = i_blend ? i_read_file : POOL_INDEX_WIDTH'(active_next);
 
   always_comb begin
-    read_value = '0;
+    read_even_value = '0;
+    read_odd_value  = '0;
     for (int file = 0; file < POOL_FILES; file++) begin
       if (read_index == POOL_INDEX_WIDTH'(file)) begin
-        read_value = file_values[file];
+        read_even_value = file_values[file];
+        read_odd_value  = file_odd_values[file];
       end
     end
   end
+
+  // Show the odd half with a zero centre
+  assign read_value = i_read_odd ? {COEF_WIDTH'(0), read_odd_value} : read_even_value;
 
   always_ff @(posedge i_clk) begin
     coefficients_r <= read_value;
@@ -521,15 +588,15 @@ module ngb_kbank
 
   assign o_coefficients = coefficients_r;
 
-  // Inputs not used yet
-  logic unused_inputs;
-  assign unused_inputs = ^{i_quad, i_read_odd};
-
 `ifndef SYNTHESIS
-  // Check loader never writes the active file in plain mode
+  // Check loader never writes a half of the active file in plain mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(file_write[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r))
-  else $error("ngb_kbank: loader wrote the active coefficient file");
+                   !(file_write_even[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r))
+  else $error("ngb_kbank: loader wrote the even half of the active coefficient file");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(file_write_odd[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r))
+  else $error("ngb_kbank: loader wrote the odd half of the active coefficient file");
 
   // Check swap only when loaded
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_next_loaded)
@@ -543,8 +610,17 @@ module ngb_kbank
   // Check load ends within one block. A request accepted in the cycle of an
   // abort starts no load, because the abort has priority in the loader.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && !i_abort |-> ##[1:16] (o_next_loaded || i_start || i_abort))
+                   accept && !i_abort && !i_quad |-> ##[1:16] (o_next_loaded || i_start || i_abort))
   else $error("ngb_kbank: load took more than 16 cycles");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && !i_abort && i_quad |-> ##[1:26] (o_next_loaded || i_start || i_abort))
+  else $error("ngb_kbank: quad load took more than 26 cycles");
+
+  // Check odd words only in a quad load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (word_valid_r && word_odd) |-> load_quad_r)
+  else $error("ngb_kbank: odd kernel word read by a load without quad mode");
 
   // Check request data stable while waiting, an abort may withdraw it
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
@@ -568,9 +644,10 @@ module ngb_kbank
                    take_load |-> (file_count_r[free_file] == '0))
   else $error("ngb_kbank: load took a file with a non-zero count");
 
-  // Check a counted file is written only by its own load, before it is valid
+  // Check a counted file is written only by its own load, before it is valid, in either half
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (file_write & file_counted & ~(file_loading & ~file_valid_r)) == '0)
+                   ((file_write_even | file_write_odd) & file_counted &
+                    ~(file_loading & ~file_valid_r)) == '0)
   else $error("ngb_kbank: coefficient write to a file that steps may read");
 
   // Check the file being loaded is in the pool and not valid
@@ -630,6 +707,67 @@ module ngb_kbank
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_written |=> (file_valid_r == '0))
   else $error("ngb_kbank: valid bit left after a kernel write");
+
+  // Check window addresses inside both kernel sets
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   window_issue |->
+                   (32'(window_request_address) < WINDOW_LANES * KSRAM_DEPTH))
+  else $error("ngb_kbank: window address %0d outside the kernel SRAM", window_request_address);
+
+  // Track the halves each file holds since its load was taken
+  logic                  check_quad_r;
+  logic [POOL_FILES-1:0] check_even_done_r;
+  logic [POOL_FILES-1:0] check_odd_done_r;
+  logic                  check_plain_take;
+  logic [POOL_FILES-1:0] check_taken;
+  logic [POOL_FILES-1:0] check_even_last;
+  logic [POOL_FILES-1:0] check_odd_last;
+  logic [POOL_FILES-1:0] check_halves;
+
+  assign check_plain_take = accept && !tag_match && !i_abort;
+
+  for (genvar file = 0; file < POOL_FILES; file++) begin : g_check_half
+    assign check_taken[file] = (take_load && !i_abort && (free_file == POOL_INDEX_WIDTH'(file))) ||
+        (check_plain_take && (file == (active_r ? 0 : 1)));
+    assign check_even_last[file] = file_write_even[file] &&
+        (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));
+    assign check_odd_last[file] = file_write_odd[file] &&
+        (word_index_r == WORD_INDEX_WIDTH'(QUAD_LOAD_WORDS - 1));
+    assign check_halves[file] = check_even_done_r[file] &&
+        (check_odd_done_r[file] || !check_quad_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_quad_r      <= 1'b0;
+      check_even_done_r <= '0;
+      check_odd_done_r  <= '0;
+    end else begin
+      if (i_start) begin
+        check_quad_r <= i_quad;
+      end
+      check_even_done_r <= (check_even_done_r & ~check_taken) | check_even_last;
+      check_odd_done_r  <= (check_odd_done_r & ~check_taken) | check_odd_last;
+    end
+  end
+
+  // Check a valid file holds its even half, and in a quad job its odd half too
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (file_valid_r & ~check_halves) == '0)
+  else
+    $error("ngb_kbank: valid files %b miss a half of their kernel", file_valid_r & ~check_halves);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_next_loaded |->
+                   check_halves[load_skip_r ? POOL_INDEX_WIDTH'(active_r) : load_target_r])
+  else $error("ngb_kbank: plain kernel loaded without both halves of a quad job");
+
+  // Check a quad job reads odd words in quad loads only
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   loader_reading && !i_start |-> (load_quad_r == check_quad_r))
+  else
+    $error(
+        "ngb_kbank: load in quad mode %0b during a job in quad mode %0b", load_quad_r, check_quad_r
+    );
 `endif
 
 `ifdef FORMAL
@@ -643,8 +781,11 @@ module ngb_kbank
   logic loader_state_illegal;
   logic plain_target_outside;
   logic tag_resident_twice;
+  logic odd_word_outside_quad;
+  logic plain_words_outside;
 
-  assign active_file_written = i_rst_n && file_write[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r;
+  assign active_file_written = i_rst_n && !load_blend_r &&
+      (file_write_even[POOL_INDEX_WIDTH'(active_r)] || file_write_odd[POOL_INDEX_WIDTH'(active_r)]);
   assign read_target_active = i_rst_n && (loader_state_r == LOADER_READ) && !load_blend_r &&
       (load_target_r == POOL_INDEX_WIDTH'(active_r));
   assign word_outside_read = i_rst_n && word_valid_r && (loader_state_r != LOADER_READ);
@@ -653,6 +794,9 @@ module ngb_kbank
       ((file_write & file_counted & ~(file_loading & ~file_valid_r)) != '0);
   assign loading_file_valid = i_rst_n && ((file_loading & file_valid_r) != '0);
   assign plain_target_outside = i_rst_n && !load_blend_r && (load_target_r > POOL_INDEX_WIDTH'(1));
+  assign odd_word_outside_quad = i_rst_n && word_valid_r && word_odd && !load_quad_r;
+  assign plain_words_outside = i_rst_n && !load_quad_r &&
+      (read_word_r > WORD_INDEX_WIDTH'(KERNEL_WORDS));
   assign loader_state_illegal = i_rst_n && (loader_state_r != LOADER_IDLE) &&
       (loader_state_r != LOADER_READ) && (loader_state_r != LOADER_LOADED);
 
@@ -683,6 +827,8 @@ module ngb_kbank
   assert property (@(posedge i_clk) !loader_state_illegal);
   assert property (@(posedge i_clk) !plain_target_outside);
   assert property (@(posedge i_clk) !tag_resident_twice);
+  assert property (@(posedge i_clk) !odd_word_outside_quad);
+  assert property (@(posedge i_clk) !plain_words_outside);
 `endif
 
 endmodule

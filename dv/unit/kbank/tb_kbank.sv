@@ -27,6 +27,20 @@ module tb_kbank;
   localparam int WATCHDOG_CYCLES = 100;
   localparam int COUNT_LIMIT = 7;
   localparam int SETTLE = 1;
+  localparam int SIGN_TRANSFORMS = 4;
+  localparam int QUAD_LOAD_WORDS = 2 * KERNEL_WORDS;
+  localparam int WINDOW_EDGES[4] = '{
+      0,
+      KERNEL_SET_WORDS * KERNEL_LANES - 1,
+      ODD_FIRST_WORD * KERNEL_LANES,
+      KSRAM_DEPTH * KERNEL_LANES - 1
+  };
+  // Cycles from the accepting edge to loaded, as the design notes give them
+  localparam int PLAIN_LOAD_CYCLES = 11;
+  localparam int QUAD_LOAD_CYCLES = PLAIN_LOAD_CYCLES + KERNEL_WORDS;
+  localparam int BLEND_LOAD_CYCLES = 11;
+  localparam int BLEND_QUAD_LOAD_CYCLES = BLEND_LOAD_CYCLES + KERNEL_WORDS;
+  localparam int ODD_MAX = 2 ** (COEF_WIDTH - 1) - 1;
 
   logic clk;
   logic rst_n;
@@ -56,6 +70,8 @@ module tb_kbank;
   logic signed [COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficients;
   logic abort;
   logic blend;
+  logic quad;
+  logic read_odd;
   logic assign_valid;
   kernel_tag_t assign_tag;
   logic assign_ready;
@@ -70,7 +86,7 @@ module tb_kbank;
       .i_start              (start),
       .i_abort              (abort),
       .i_blend              (blend),
-      .i_quad               (1'b0),
+      .i_quad               (quad),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -94,7 +110,7 @@ module tb_kbank;
       .i_release            (release_files),
       .o_file_valid         (file_valid),
       .i_read_file          (read_file),
-      .i_read_odd           (1'b0),
+      .i_read_odd           (read_odd),
       .o_coefficients       (coefficients)
   );
 
@@ -113,6 +129,100 @@ module tb_kbank;
     tally.judge(what, ok);
   endtask
 
+  // Odd kernel words, words 400 to 799 of the kernel SRAM
+  logic [APB_DATA_WIDTH-1:0] odd_lanes[KERNEL_SET_WORDS][KERNEL_LANES];
+  int odd_wrapped;
+
+  function automatic void set_lane(input int word, input int lane, input logic [31:0] value);
+    if (word < ODD_FIRST_WORD) begin
+      ref_set_kernel_lane(word, lane, int'(value));
+    end else begin
+      odd_lanes[word-ODD_FIRST_WORD][lane] = value;
+    end
+  endfunction
+
+  function automatic logic [31:0] get_lane(input int word, input int lane);
+    if (word < ODD_FIRST_WORD) begin
+      return ref_get_kernel_lane(word, lane);
+    end
+    return odd_lanes[word-ODD_FIRST_WORD][lane];
+  endfunction
+
+  // Odd canonical coefficient s of kernel q
+  function automatic int odd_canonical(input int q, input int s);
+    logic [KSRAM_DATA_WIDTH-1:0] word;
+    logic signed [COEF_WIDTH-1:0] field;
+    for (int lane = 0; lane < KERNEL_LANES; lane++) begin
+      word[32*lane+:32] = odd_lanes[KERNEL_WORDS*q+s/COEFS_PER_WORD][lane];
+    end
+    field = word[COEF_WIDTH*(s%COEFS_PER_WORD)+:COEF_WIDTH];
+    return int'(field);
+  endfunction
+
+  // Odd coefficient i of the file for kernel q under transform t, by the rule of the
+  // specification: sigma(t) C(s) with C negated through the mirror and 0 at the centre
+  function automatic int odd_reference(input int q, input int t, input int i);
+    int dr;
+    int dc;
+    int sr;
+    int sc;
+    int s;
+    int c;
+    int sigma;
+    dr = i / KERNEL_TAPS - KERNEL_TAPS / 2;
+    dc = i % KERNEL_TAPS - KERNEL_TAPS / 2;
+    case (t)
+      0: begin
+        sr = dr;
+        sc = dc;
+      end
+      1: begin
+        sr = dc;
+        sc = dr;
+      end
+      2: begin
+        sr = dc;
+        sc = -dr;
+      end
+      default: begin
+        sr = -dr;
+        sc = dc;
+      end
+    endcase
+    s = KERNEL_TAPS * (sr + KERNEL_TAPS / 2) + (sc + KERNEL_TAPS / 2);
+    if (s < COEF_COUNT - 1) c = odd_canonical(q, s);
+    else if (s == COEF_COUNT - 1) c = 0;
+    else c = -odd_canonical(q, 2 * (COEF_COUNT - 1) - s);
+    sigma = (t == 1 || t == 2) ? -1 : 1;
+    return sigma * c;
+  endfunction
+
+  // Compare the shown odd half with the reference, a value of 512 shows modulo 2^10
+  function automatic int odd_errors(input int q, input int t, input bit verbose = 1'b1);
+    int                                      errors;
+    int                                      expected;
+    logic        [COEF_COUNT*COEF_WIDTH-1:0] flat;
+    logic signed [           COEF_WIDTH-1:0] value;
+    errors = 0;
+    flat   = coefficients;
+    for (int index = 0; index < COEF_COUNT; index++) begin
+      value = flat[COEF_WIDTH*index+:COEF_WIDTH];
+      expected = (index < ODD_COEF_COUNT) ? odd_reference(q, t, index) : 0;
+      if (expected > ODD_MAX) begin
+        if (verbose) odd_wrapped++;
+        expected -= 2 ** COEF_WIDTH;
+      end
+      if (int'(value) != expected) begin
+        errors++;
+        if (verbose && errors <= 3) begin
+          $display("  odd kernel %0d transform %0d coefficient %0d seen %0d expected %0d", q, t,
+                   index, value, expected);
+        end
+      end
+    end
+    return errors;
+  endfunction
+
   // Write one word through the load port
   // Inputs change at the falling edge, outputs are sampled there too
   task automatic load_word(input int word, input logic [KSRAM_DATA_WIDTH-1:0] data);
@@ -123,12 +233,12 @@ module tb_kbank;
     @(negedge clk);
     load_valid = 1'b0;
     for (int lane = 0; lane < KERNEL_LANES; lane++) begin
-      ref_set_kernel_lane(word, lane, int'(data[32*lane+:32]));
+      set_lane(word, lane, data[32*lane+:32]);
     end
   endtask
 
   task automatic load_random_kernels();
-    for (int word = 0; word < KERNEL_SET_WORDS; word++) begin
+    for (int word = 0; word < KSRAM_DEPTH; word++) begin
       logic [KSRAM_DATA_WIDTH-1:0] data;
       for (int lane = 0; lane < KERNEL_LANES; lane++) begin
         data[32*lane+:32] = $urandom;
@@ -138,7 +248,7 @@ module tb_kbank;
   endtask
 
   // Compare the active file with the reference
-  function automatic int file_errors(input int q, input int t);
+  function automatic int file_errors(input int q, input int t, input bit verbose = 1'b1);
     int                                      errors;
     logic        [COEF_COUNT*COEF_WIDTH-1:0] flat;
     logic signed [           COEF_WIDTH-1:0] value;
@@ -148,7 +258,7 @@ module tb_kbank;
       value = flat[COEF_WIDTH*index+:COEF_WIDTH];
       if (int'(value) != ref_coefficient(q, t, index)) begin
         errors++;
-        if (errors <= 3) begin
+        if (verbose && errors <= 3) begin
           $display("  kernel %0d transform %0d coefficient %0d seen %0d expected %0d", q, t, index,
                    value, ref_coefficient(q, t, index));
         end
@@ -189,10 +299,11 @@ module tb_kbank;
     reads   = ram_reads - reads_before;
   endtask
 
-  // Start a job in plain or blend mode
-  task automatic start_job(input bit mode);
+  // Start a job in plain or blend mode, with or without the odd halves
+  task automatic start_job(input bit mode, input bit quad_mode = 1'b0);
     @(negedge clk);
     blend = mode;
+    quad  = quad_mode;
     start = 1'b1;
     @(negedge clk);
     start = 1'b0;
@@ -229,6 +340,32 @@ module tb_kbank;
     int waited;
     assign_kernel(q, t, file, waited);
     wait_file(file, waited);
+  endtask
+
+  // Assign a new tag at once and count the cycles until its file is valid
+  task automatic assign_timed(input int q, input int t, output int file, output int cycles);
+    int waited;
+    assign_kernel(q, t, file, waited);
+    wait_file(file, cycles);
+    cycles += waited;
+  endtask
+
+  // Show the odd, then the even half of the file named one cycle ahead, and check that
+  // neither shows in the cycle it is named
+  task automatic odd_check(input int file, input int q, input int t, output int errors,
+                           output bit early);
+    @(negedge clk);
+    read_file = POOL_INDEX_WIDTH'(file);
+    read_odd  = 1'b1;
+    #SETTLE;
+    early = odd_errors(q, t, 1'b0) == 0;
+    @(negedge clk);
+    errors   = odd_errors(q, t);
+    read_odd = 1'b0;
+    #SETTLE;
+    if (file_errors(q, t, 1'b0) == 0) early = 1'b1;
+    @(negedge clk);
+    errors += file_errors(q, t);
   endtask
 
   // Take one off the count of a file
@@ -294,6 +431,9 @@ module tb_kbank;
     advance             = 1'b0;
     abort               = 1'b0;
     blend               = 1'b0;
+    quad                = 1'b0;
+    read_odd            = 1'b0;
+    odd_wrapped         = 0;
     assign_valid        = 1'b0;
     assign_tag          = '0;
     release_files       = '0;
@@ -306,20 +446,38 @@ module tb_kbank;
     @(negedge clk);
     start = 1'b1;
     @(negedge clk);
-    start  = 1'b0;
+    start = 1'b0;
 
     // Every kernel under every transform
-    errors = 0;
-    worst  = 0;
-    for (int q = 0; q < KERNEL_COUNT; q++) begin
-      for (int t = 0; t < TRANSFORMS; t++) begin
-        select_kernel(q, t, cycles, reads);
-        errors += file_errors(q, t);
-        if (cycles > worst) worst = cycles;
+    begin
+      int fastest;
+      int slowest_reads;
+      errors = 0;
+      worst = 0;
+      fastest = WATCHDOG_CYCLES;
+      slowest_reads = 0;
+      for (int q = 0; q < KERNEL_COUNT; q++) begin
+        for (int t = 0; t < TRANSFORMS; t++) begin
+          select_kernel(q, t, cycles, reads);
+          errors += file_errors(q, t);
+          if (cycles > worst) worst = cycles;
+          if (cycles < fastest) fastest = cycles;
+          if (int'(reads) > slowest_reads) slowest_reads = int'(reads);
+        end
       end
+      check(errors == 0, "transforms");
+      check(worst <= LOAD_LIMIT, $sformatf("load took %0d cycles", worst));
+      check(
+          worst == PLAIN_LOAD_CYCLES && fastest == PLAIN_LOAD_CYCLES &&
+            slowest_reads == KERNEL_WORDS,
+          $sformatf(
+          "plain load with QUAD clear took %0d to %0d cycles and %0d reads, expected %0d",
+          fastest,
+          worst,
+          slowest_reads,
+          PLAIN_LOAD_CYCLES
+          ));
     end
-    check(errors == 0, "transforms");
-    check(worst <= LOAD_LIMIT, $sformatf("load took %0d cycles", worst));
     $display("  transforms: 40 kernels x 8 transforms, %0d errors, load in %0d cycles", errors,
              worst);
 
@@ -362,10 +520,10 @@ module tb_kbank;
       logic [31:0] model;
       logic [ 3:0] strobe;
       logic [31:0] read_data;
-      address = int'($urandom_range(KERNEL_SET_WORDS * KERNEL_LANES - 1));
+      address = int'($urandom_range(KSRAM_DEPTH * KERNEL_LANES - 1));
       word    = address / KERNEL_LANES;
       lane    = address % KERNEL_LANES;
-      model   = ref_get_kernel_lane(word, lane);
+      model   = get_lane(word, lane);
       if ($urandom_range(1) == 1) begin
         data   = $urandom;
         strobe = 4'($urandom_range(15));
@@ -373,7 +531,7 @@ module tb_kbank;
         for (int byte_index = 0; byte_index < 4; byte_index++) begin
           if (strobe[byte_index]) model[8*byte_index+:8] = data[8*byte_index+:8];
         end
-        ref_set_kernel_lane(word, lane, int'(model));
+        set_lane(word, lane, model);
       end else begin
         window_access(1'b0, address, '0, '0, read_data, latency);
         if (read_data != model) begin
@@ -388,6 +546,33 @@ module tb_kbank;
     check(errors == 0 && worst < WATCHDOG_CYCLES, "window accesses");
     $display("  window: %0d accesses, %0d errors, done after %0d cycles", WINDOW_ACCESSES, errors,
              worst);
+
+    // Window at the first and last lane of each kernel set
+    begin
+      int edge_errors;
+      int latency;
+      logic [31:0] data;
+      logic [31:0] read_data;
+      edge_errors = 0;
+      foreach (WINDOW_EDGES[edge_index]) begin
+        data = $urandom;
+        window_access(1'b1, WINDOW_EDGES[edge_index], data, 4'hF, read_data, latency);
+        set_lane(WINDOW_EDGES[edge_index] / KERNEL_LANES, WINDOW_EDGES[edge_index] % KERNEL_LANES,
+                 data);
+      end
+      foreach (WINDOW_EDGES[edge_index]) begin
+        window_access(1'b0, WINDOW_EDGES[edge_index], '0, '0, read_data, latency);
+        if (read_data != get_lane(
+                WINDOW_EDGES[edge_index] / KERNEL_LANES, WINDOW_EDGES[edge_index] % KERNEL_LANES
+            )) begin
+          edge_errors++;
+          $display("  window edge %0d seen %08x expected %08x", WINDOW_EDGES[edge_index],
+                   read_data, get_lane(WINDOW_EDGES[edge_index] / KERNEL_LANES,
+                                       WINDOW_EDGES[edge_index] % KERNEL_LANES));
+        end
+      end
+      check(edge_errors == 0, "window words 0, 399, 400 and 799");
+    end
 
     // Window request while the load port holds the RAM
     begin
@@ -441,15 +626,25 @@ module tb_kbank;
       reads_before = ram_reads;
       errors = 0;
       distinct = 1'b1;
+      worst = 0;
       for (int slot = 0; slot < POOL_FILES; slot++) begin
         tags[slot][0] = 5 * slot + 2;
         tags[slot][1] = (slot + 3) % TRANSFORMS;
-        assign_loaded(tags[slot][0], tags[slot][1], files[slot]);
+        assign_timed(tags[slot][0], tags[slot][1], files[slot], cycles);
+        if (slot == 0 || cycles != worst) begin
+          $display("  file %0d valid %0d cycles after its assignment", files[slot], cycles);
+        end
+        if (cycles > worst) worst = cycles;
         for (int other = 0; other < slot; other++) begin
           if (files[other] == files[slot]) distinct = 1'b0;
         end
       end
       check(distinct && file_valid == '1, "six tags fill six distinct files");
+      check(worst == BLEND_LOAD_CYCLES, $sformatf(
+            "blend load with QUAD clear valid after %0d cycles, expected %0d",
+            worst,
+            BLEND_LOAD_CYCLES
+            ));
       check(ram_reads - reads_before == POOL_FILES * KERNEL_WORDS, $sformatf(
             "six loads read %0d words", ram_reads - reads_before));
       for (int slot = 0; slot < POOL_FILES; slot++) begin
@@ -633,6 +828,165 @@ module tb_kbank;
       check(reads == KERNEL_WORDS && file_errors(7, 1) == 0 && file_valid == '0,
             "plain load leaves the pool tags invalid");
       $display("  plain loads and skip as before");
+    end
+
+
+    // Quad mode in plain jobs: both halves of every kernel under transforms 0 to 3
+    begin
+      int even_errors;
+      int odd_seen_errors;
+      int late;
+      int fastest;
+      int word_count_errors;
+      bit early;
+      $display("quad mode, plain jobs");
+      start_job(1'b0, 1'b1);
+      even_errors = 0;
+      odd_seen_errors = 0;
+      late = 0;
+      worst = 0;
+      fastest = WATCHDOG_CYCLES;
+      word_count_errors = 0;
+      for (int q = 0; q < KERNEL_COUNT; q++) begin
+        for (int t = 0; t < SIGN_TRANSFORMS; t++) begin
+          int seen;
+          select_kernel(q, t, cycles, reads);
+          if (reads != QUAD_LOAD_WORDS) word_count_errors++;
+          if (cycles > worst) worst = cycles;
+          if (cycles < fastest) fastest = cycles;
+          even_errors += file_errors(q, t);
+          odd_check(0, q, t, seen, early);
+          odd_seen_errors += seen;
+          if (early) late++;
+        end
+      end
+      check(even_errors == 0 && odd_seen_errors == 0, $sformatf(
+            "quad plain: 40 kernels x 4 transforms, %0d even and %0d odd errors",
+            even_errors,
+            odd_seen_errors
+            ));
+      check(late == 0, "quad plain: the half select shows one cycle after it is named");
+      check(word_count_errors == 0 && worst == QUAD_LOAD_CYCLES && fastest == QUAD_LOAD_CYCLES,
+            $sformatf(
+            "quad plain load took %0d to %0d cycles, expected %0d, %0d loads not of 20 words",
+            fastest,
+            worst,
+            QUAD_LOAD_CYCLES,
+            word_count_errors
+            ));
+      $display("  odd coefficients of value 512 shown as -512: %0d", odd_wrapped);
+
+      // Skip an unchanged kernel in a quad job
+      select_kernel(22, 3, cycles, reads);
+      select_kernel(22, 3, cycles, reads);
+      odd_check(0, 22, 3, errors, early);
+      check(reads == 0 && errors == 0 && file_errors(22, 3) == 0, $sformatf(
+            "quad plain skip read %0d words", reads));
+
+      // Abort a quad load after the even half, the next load reads both halves again
+      @(negedge clk);
+      next_valid     = 1'b1;
+      next_kernel    = KERNEL_INDEX_WIDTH'(9);
+      next_transform = TRANSFORM_WIDTH'(1);
+      while (!next_ready) @(negedge clk);
+      @(negedge clk);
+      next_valid = 1'b0;
+      repeat (KERNEL_WORDS + 3) @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      check(!next_loaded && file_errors(22, 3) == 0, "quad plain abort keeps the active file");
+      odd_check(0, 22, 3, errors, early);
+      check(errors == 0, "quad plain abort keeps the odd half of the active file");
+      select_kernel(9, 1, cycles, reads);
+      odd_check(0, 9, 1, errors, early);
+      check(reads == QUAD_LOAD_WORDS && errors == 0 && file_errors(9, 1) == 0, $sformatf(
+            "quad plain load after an abort read %0d words", reads));
+    end
+
+    // Quad mode in blend jobs: a file is valid once both halves are loaded
+    begin
+      int files[POOL_FILES];
+      int tags[POOL_FILES][2];
+      int unsigned reads_before;
+      int seen;
+      int latency;
+      bit early;
+      logic [31:0] read_data;
+      logic [31:0] data;
+      $display("quad mode, blend jobs");
+      start_job(1'b1, 1'b1);
+      reads_before = ram_reads;
+      errors = 0;
+      worst = 0;
+      for (int slot = 0; slot < POOL_FILES; slot++) begin
+        tags[slot][0] = 7 * slot + 3;
+        tags[slot][1] = slot % SIGN_TRANSFORMS;
+        assign_timed(tags[slot][0], tags[slot][1], files[slot], cycles);
+        if (cycles > worst) worst = cycles;
+      end
+      check(file_valid == '1 && worst == BLEND_QUAD_LOAD_CYCLES, $sformatf(
+            "quad blend: six files valid %0d cycles after assignment, expected %0d",
+            worst,
+            BLEND_QUAD_LOAD_CYCLES
+            ));
+      check(ram_reads - reads_before == POOL_FILES * QUAD_LOAD_WORDS, $sformatf(
+            "quad blend: six loads read %0d words", ram_reads - reads_before));
+      for (int slot = 0; slot < POOL_FILES; slot++) begin
+        odd_check(files[slot], tags[slot][0], tags[slot][1], seen, early);
+        errors += seen;
+        if (early) errors++;
+      end
+      check(errors == 0, "quad blend: both halves of every file, registered half select");
+
+      // Write an odd word through the load port, every valid bit clears
+      for (int slot = 0; slot < POOL_FILES; slot++) release_file(files[slot]);
+      load_word(ODD_FIRST_WORD + KERNEL_WORDS * tags[2][0] + 4, {4{$urandom}});
+      check(file_valid == '0, "quad blend: load-port write of an odd word clears every valid bit");
+      reads_before = ram_reads;
+      assign_loaded(tags[2][0], tags[2][1], files[2]);
+      odd_check(files[2], tags[2][0], tags[2][1], errors, early);
+      check(ram_reads - reads_before == QUAD_LOAD_WORDS && errors == 0 && !early,
+            "quad blend: tag loaded again with the new odd word");
+      release_file(files[2]);
+
+      // Write an odd word through the window, every valid bit clears
+      data = $urandom;
+      window_access(1'b1, KERNEL_LANES * (ODD_FIRST_WORD + KERNEL_WORDS * tags[2][0] + 9) + 1, data,
+                    4'hF, read_data, latency);
+      set_lane(ODD_FIRST_WORD + KERNEL_WORDS * tags[2][0] + 9, 1, data);
+      check(file_valid == '0, "quad blend: window write of an odd word clears every valid bit");
+      reads_before = ram_reads;
+      assign_loaded(tags[2][0], tags[2][1], files[2]);
+      odd_check(files[2], tags[2][0], tags[2][1], errors, early);
+      check(ram_reads - reads_before == QUAD_LOAD_WORDS && errors == 0 && !early,
+            "quad blend: tag loaded again with the new window word");
+      release_file(files[2]);
+
+      // Window reads of odd words leave the valid bits
+      window_access(1'b0, KERNEL_LANES * ODD_FIRST_WORD, '0, '0, read_data, latency);
+      check(file_valid[files[2]] && read_data == get_lane(ODD_FIRST_WORD, 0),
+            "quad blend: window read of an odd word keeps the valid bits");
+
+      // An even write clears the valid bits of a quad job too
+      load_word(KERNEL_WORDS * tags[2][0], {4{$urandom}});
+      check(file_valid == '0, "quad blend: load-port write of an even word clears every valid bit");
+      $display("  odd coefficients of value 512 shown as -512: %0d", odd_wrapped);
+    end
+
+    // QUAD clear after quad jobs keeps the even timing
+    begin
+      int file_plain;
+      $display("QUAD clear after quad jobs");
+      start_job(1'b0, 1'b0);
+      select_kernel(31, 2, cycles, reads);
+      check(cycles == PLAIN_LOAD_CYCLES && reads == KERNEL_WORDS && file_errors(31, 2) == 0,
+            $sformatf("plain load after quad jobs took %0d cycles and %0d reads", cycles, reads));
+      start_job(1'b1, 1'b0);
+      assign_timed(31, 2, file_plain, cycles);
+      read_errors(file_plain, 31, 2, errors);
+      check(cycles == BLEND_LOAD_CYCLES && errors == 0, $sformatf(
+            "blend load after quad jobs valid after %0d cycles", cycles));
     end
 
     tally.finish();
