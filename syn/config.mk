@@ -48,7 +48,6 @@ endif
 NGB_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 NGB_SRAM_MACROS = \
   RM_IHPSG13_1P_1024x64_c2_bm_bist \
-  RM_IHPSG13_1P_512x64_c2_bm_bist \
   RM_IHPSG13_1P_512x32_c2_bm_bist
 
 export ADDITIONAL_LEFS = $(foreach macro,$(NGB_SRAM_MACROS),$(NGB_SRAM_DIR)/lef/$(macro).lef)

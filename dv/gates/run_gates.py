@@ -36,7 +36,6 @@ SRAM_DIR = "ihp-sg13g2/libs.ref/sg13g2_sram"
 STDCELL_LIB = "lib/sg13g2_stdcell_slow_1p08V_125C.lib"
 SRAM_MACROS = (
     "RM_IHPSG13_1P_1024x64_c2_bm_bist",
-    "RM_IHPSG13_1P_512x64_c2_bm_bist",
     "RM_IHPSG13_1P_512x32_c2_bm_bist",
 )
 CLOCK_GATE_CELL = "sg13g2_lgcp_1"

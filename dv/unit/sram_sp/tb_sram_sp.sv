@@ -15,6 +15,8 @@ module tb_sram_sp;
   logic done;
   int checks[SHAPES];
   int mismatches[SHAPES];
+  int sweep_mismatches[SHAPES];
+  bit sweep_done[SHAPES];
 
   // Free clock, the RAM has no reset
   ngb_unit_clock u_clock (
@@ -88,10 +90,11 @@ module tb_sram_sp;
         end
         checks[shape]++;
 
-        // Pick the next access, biased to a small address window so reads hit writes
+        // Pick the next access, biased to a small address window so reads hit writes. The
+        // window walks over the whole depth during the run.
         enable = ($urandom_range(3) != 0);
         write  = 1'($urandom_range(1));
-        addr   = ADDR_WIDTH'($urandom_range(31) + (cycle / 2000) * 32 % DEPTH);
+        addr   = ADDR_WIDTH'(($urandom_range(31) + cycle * (DEPTH - 32) / CYCLES) % DEPTH);
         if ($urandom_range(15) == 0) begin
           addr = ADDR_WIDTH'(DEPTH - 1);
         end
@@ -113,6 +116,34 @@ module tb_sram_sp;
           expected_known = model_known[addr];
         end
       end
+
+      // Write every word, then read every word back, so that an address that aliases another
+      // shows as a mismatch
+      sweep_mismatches[shape] = 0;
+      for (int index = 0; index < DEPTH; index++) begin
+        @(negedge clk);
+        enable = 1'b1;
+        write = 1'b1;
+        addr = ADDR_WIDTH'(index);
+        wdata = random_word();
+        wmask = '1;
+        model[index] = wdata;
+      end
+      for (int index = 0; index <= DEPTH; index++) begin
+        @(negedge clk);
+        if (index > 0 && rdata !== model[index-1]) begin
+          sweep_mismatches[shape]++;
+          if (sweep_mismatches[shape] <= 5) begin
+            $display("  sweep mismatch shape %0dx%0d word %0d: read %h expected %h", DEPTH, WIDTH,
+                     index - 1, rdata, model[index-1]);
+          end
+        end
+        enable = index < DEPTH;
+        write  = 1'b0;
+        addr   = ADDR_WIDTH'(index % DEPTH);
+      end
+      enable = 1'b0;
+      sweep_done[shape] = 1'b1;
     end
   end
 
@@ -120,12 +151,18 @@ module tb_sram_sp;
   ngb_unit_tally tally = new("RAM wrapper");
 
   initial begin
+    sweep_done = '{default: 1'b0};
     repeat (CYCLES + 2) @(posedge clk);
+    wait (sweep_done.and() == 1'b1);
     for (int shape = 0; shape < SHAPES; shape++) begin
       tally.judge($sformatf("%0d x %0d", DEPTHS[shape], WIDTHS[shape]),
                   mismatches[shape] == 0 && checks[shape] == CYCLES, $sformatf(
                   "%0d cycles checked", checks[shape]), $sformatf(
                   "%0d mismatches in %0d cycles checked", mismatches[shape], checks[shape]));
+      tally.judge($sformatf("%0d x %0d every word", DEPTHS[shape], WIDTHS[shape]),
+                  sweep_mismatches[shape] == 0, $sformatf(
+                  "%0d words written and read back", DEPTHS[shape]), $sformatf(
+                  "%0d of %0d words read back wrong", sweep_mismatches[shape], DEPTHS[shape]));
     end
     tally.finish();
   end
