@@ -108,6 +108,7 @@ module ngb_gabor
   logic tree_valid;
   logic tree_foreground;
   logic [SECOND_COPIES-1:0] tree_second;
+  logic [SECOND_COPIES-1:0] tree_odd;
   logic tree_last;
   logic pipeline_empty;
   logic signed [FBUF_BANKS-1:0][NORM_WIDTH-1:0] column;
@@ -116,6 +117,8 @@ module ngb_gabor
   logic tree_pixel_valid;
   logic [PIXEL_WIDTH-1:0] tree_pixel;
   logic tree_pixel_last;
+  logic tree_odd_valid;
+  logic [PIXEL_WIDTH-1:0] tree_odd_pixel;
   logic tree_empty;
   // Only the accumulator of the tree's last stage is blended
   logic signed [ngb_gabor_pkg::ACC_WIDTH-1:0] tree_acc;
@@ -282,6 +285,7 @@ module ngb_gabor
       .i_start            (i_start),
       .i_abort            (i_abort),
       .i_blend            (i_config.blend),
+      .i_quad             (i_config.quad),
       .i_width            (i_config.width),
       .i_height           (i_config.height),
       .o_busy             (strips_busy),
@@ -298,15 +302,18 @@ module ngb_gabor
       .o_group_take       (group_take),
       .i_file_valid       (i_file_valid),
       .o_read_file        (o_read_file),
+      .o_read_odd         (o_read_odd),
       .o_release          (o_release),
       .o_load_wait        (o_load_wait),
       .i_credit_return    (i_credit_return),
+      .i_odd_credit_return(i_odd_credit_return),
       .i_pipeline_empty   (pipeline_empty),
       .o_slot             (slot),
       .o_shift            (shift),
       .o_tree_valid       (tree_valid),
       .o_tree_foreground  (tree_foreground),
       .o_tree_second      (tree_second),
+      .o_tree_odd         (tree_odd),
       .o_tree_last        (tree_last),
       .o_advance          (o_advance),
       .o_blend_pass       (blend_pass)
@@ -336,18 +343,23 @@ module ngb_gabor
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_abort),
+      .i_quad         (i_config.quad),
       .i_output_shift (i_config.output_shift),
       .i_output_offset(i_config.output_offset),
       .i_fill_value   (i_config.fill_value),
+      .i_odd_shift    (i_config.odd_shift),
       .i_valid        (tree_valid),
       .i_foreground   (tree_foreground),
       .i_second       (tree_second),
+      .i_odd          (tree_odd),
       .i_last         (tree_last),
       .i_window       (window),
       .i_coefficients (i_coefficients),
       .o_pixel_valid  (tree_pixel_valid),
       .o_pixel        (tree_pixel),
       .o_pixel_last   (tree_pixel_last),
+      .o_odd_valid    (tree_odd_valid),
+      .o_odd_pixel    (tree_odd_pixel),
       .o_acc          (tree_acc),
       .o_enable       (o_tree_enable),
       .o_empty        (tree_empty)
@@ -374,16 +386,12 @@ module ngb_gabor
       .o_empty        (blend_empty)
   );
 
-  // Send no odd bytes yet
-  logic unused_odd_inputs;
-  assign unused_odd_inputs = ^{i_odd_credit_return, blend_odd_valid, blend_odd_pixel};
-  assign o_read_odd = 1'b0;
-  assign o_odd_valid = 1'b0;
-  assign o_odd_pixel = '0;
-
-  // Take bytes from the tree in plain mode and from the weight stage in blend mode
+  // Take bytes of both lanes from the tree in plain mode and from the weight
+  // stage in blend mode
   assign o_pixel_valid = i_config.blend ? blend_pixel_valid : tree_pixel_valid;
   assign o_pixel = i_config.blend ? blend_pixel : tree_pixel;
+  assign o_odd_valid = i_config.blend ? blend_odd_valid : tree_odd_valid;
+  assign o_odd_pixel = i_config.blend ? blend_odd_pixel : tree_odd_pixel;
   assign pixel_last = i_config.blend ? blend_pixel_last : tree_pixel_last;
   assign pipeline_empty = tree_empty && blend_empty;
 
@@ -408,6 +416,49 @@ module ngb_gabor
   // Check no byte after the job
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pixel_valid |-> o_busy)
   else $error("ngb_gabor: byte while not busy");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_odd_valid |-> o_busy)
+  else $error("ngb_gabor: odd byte while not busy");
+
+  // Check no odd byte without quad mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_config.quad |-> !o_odd_valid)
+  else $error("ngb_gabor: odd byte with quad mode clear");
+
+  // Count the bytes of each lane in the job
+  logic [SIZE_WIDTH*2-1:0] even_bytes_r;
+  logic [SIZE_WIDTH*2-1:0] odd_bytes_r;
+  logic                    busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      even_bytes_r <= '0;
+      odd_bytes_r  <= '0;
+    end else begin
+      even_bytes_r <= even_bytes_r + (SIZE_WIDTH * 2)'(o_pixel_valid);
+      odd_bytes_r  <= odd_bytes_r + (SIZE_WIDTH * 2)'(o_odd_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      busy_r <= 1'b0;
+    end else begin
+      busy_r <= o_busy;
+    end
+  end
+
+  // Check the odd lane in plain mode never leads the even lane and trails it
+  // by at most the two bytes of one step
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   i_config.quad && !i_config.blend |->
+                   (odd_bytes_r <= even_bytes_r) && (even_bytes_r - odd_bytes_r <=
+                                                     (SIZE_WIDTH * 2)'(BYTES_PER_STEP)))
+  else $error("ngb_gabor: odd lane at %0d bytes, even lane at %0d", odd_bytes_r, even_bytes_r);
+
+  // Check a quad job ends with as many odd bytes as even bytes
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   busy_r && !o_busy && i_config.quad |-> (odd_bytes_r == even_bytes_r))
+  else $error("ngb_gabor: job ended with %0d odd and %0d even bytes", odd_bytes_r, even_bytes_r);
 
   // Find the last block row that a strip tile reads
   logic signed [TILE_ROW_WIDTH:0] strips_tile_last_row;

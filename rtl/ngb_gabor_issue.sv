@@ -8,6 +8,7 @@ module ngb_gabor_issue
     input  logic                                                      i_start,
     input  logic                                                      i_abort,
     input  logic                                                      i_blend,
+    input  logic                                                      i_quad,
     input  logic          [      SIZE_WIDTH-1:0]                      i_width,
     // Only the strip count of the height is used
     // verilator lint_off UNUSEDSIGNAL
@@ -31,10 +32,12 @@ module ngb_gabor_issue
     output logic                                                      o_group_take,
     input  logic          [      POOL_FILES-1:0]                      i_file_valid,
     output logic          [POOL_INDEX_WIDTH-1:0]                      o_read_file,
+    output logic                                                      o_read_odd,
     output logic          [      POOL_FILES-1:0]                      o_release,
     output logic                                                      o_load_wait,
-    // Credits from the write master
+    // Credits from the write master, even and odd image
     input  logic                                                      i_credit_return,
+    input  logic                                                      i_odd_credit_return,
     // Pipeline behind the issue point
     input  logic                                                      i_pipeline_empty,
     output column_slot_t                                              o_slot,
@@ -42,6 +45,7 @@ module ngb_gabor_issue
     output logic                                                      o_tree_valid,
     output logic                                                      o_tree_foreground,
     output logic          [   SECOND_COPIES-1:0]                      o_tree_second,
+    output logic          [   SECOND_COPIES-1:0]                      o_tree_odd,
     output logic                                                      o_tree_last,
     output logic                                                      o_advance,
     output blend_pass_t                                               o_blend_pass
@@ -50,7 +54,7 @@ module ngb_gabor_issue
   localparam int LEAD_STEPS = KERNEL_RADIUS;
   localparam int FIRST_OUTPUT_STEP = 2 * KERNEL_RADIUS;
   localparam int CREDIT_CHECK_WIDTH = CREDIT_WIDTH + 2;
-  localparam int PASS_WIDTH = BLEND_INDEX_WIDTH + 1;
+  localparam int PASS_WIDTH = BLEND_INDEX_WIDTH + 2;
   localparam int ISSUE_TO_RELEASE = ISSUE_TO_TREE + 2;
 
   typedef enum logic [1:0] {
@@ -70,6 +74,7 @@ module ngb_gabor_issue
     logic take_column;
     logic output_valid;
     logic foreground;
+    logic quad;
     logic strip_last;
   } step_info_t;
 
@@ -81,6 +86,7 @@ module ngb_gabor_issue
   logic                                   holding;
   logic                                   final_pass;
   logic          [      CREDIT_WIDTH-1:0] credits_r;
+  logic          [      CREDIT_WIDTH-1:0] odd_credits_r;
   logic                                   kernel_pending_r;
   step_info_t                             info_r;
   logic                                   go;
@@ -106,6 +112,7 @@ module ngb_gabor_issue
   logic                                   step_last;
   logic                                   strip_last;
   logic                                   credits_ok;
+  logic                                   quad_step;
 
   // Half blocks and tree passes, blend mode
   group_plan_t                            group_r;
@@ -121,6 +128,8 @@ module ngb_gabor_issue
   logic                                   blend_step;
   logic          [        PASS_WIDTH-1:0] step_final_pass;
   logic          [        PASS_WIDTH-1:0] pass_index;
+  logic                                   pass_quad;
+  logic                                   pass_odd;
   logic          [ BLEND_INDEX_WIDTH-1:0] pass_kernel;
   logic          [       BLOCK_SHIFT-1:0] column_in_block_r;
   logic                                   group_end_r;
@@ -141,6 +150,7 @@ module ngb_gabor_issue
   tile_request_t                          tile_request_r;
   logic                                   pipeline_busy;
   logic          [CREDIT_CHECK_WIDTH-1:0] credits_next;
+  logic          [CREDIT_CHECK_WIDTH-1:0] odd_credits_next;
 
   assign strips = i_height[SIZE_WIDTH-1:1];
   assign width_steps = i_width;
@@ -213,13 +223,27 @@ module ngb_gabor_issue
     end
   end
 
-  assign group_ok = !group_first || (i_group_valid && group_files_ready);
+  assign group_ok   = !group_first || (i_group_valid && group_files_ready);
   assign blend_step = i_blend && has_output && output_foreground;
-  assign step_final_pass = blend_step ?
-      PASS_WIDTH'({step_group.kernels, 1'b0} - 1'b1) : PASS_WIDTH'(1);
+  assign quad_step  = i_quad && output_foreground;
 
-  // Issue a step when records, credits, kernel and files allow
-  assign credits_ok = !has_output || (credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP));
+  // Hold a foreground step two cycles per kernel, or four in quad mode
+  always_comb begin
+    if (blend_step && quad_step) begin
+      step_final_pass = PASS_WIDTH'({step_group.kernels, 2'b00} - 1'b1);
+    end else if (blend_step) begin
+      step_final_pass = {step_group.kernels, 1'b0} - 1'b1;
+    end else if (quad_step) begin
+      step_final_pass = PASS_WIDTH'(QUAD_PASSES - 1);
+    end else begin
+      step_final_pass = PASS_WIDTH'(PLAIN_PASSES - 1);
+    end
+  end
+
+  // Issue a step when records, credits, kernel and files allow. The odd
+  // counter counts in quad mode only.
+  assign credits_ok = !has_output || ((credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP)) &&
+                                      (!i_quad || (odd_credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP))));
   assign go = (state_r == ISSUE_RUN) && !holding && i_strip_ready && credits_ok &&
       (!need_kernel || (kernel_pending_r && i_next_loaded)) && group_ok;
   assign o_group_take = go && group_first;
@@ -285,13 +309,20 @@ module ngb_gabor_issue
       (i_credit_return ? CREDIT_CHECK_WIDTH'(CREDIT_RETURN_BYTES) : '0) -
       ((go && has_output) ? CREDIT_CHECK_WIDTH'(BYTES_PER_STEP) : '0);
 
+  assign odd_credits_next = CREDIT_CHECK_WIDTH'(odd_credits_r) +
+      (i_odd_credit_return ? CREDIT_CHECK_WIDTH'(CREDIT_RETURN_BYTES) : '0) -
+      ((go && has_output && i_quad) ? CREDIT_CHECK_WIDTH'(BYTES_PER_STEP) : '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credits_r <= '0;
+      credits_r     <= '0;
+      odd_credits_r <= '0;
     end else if (i_start) begin
-      credits_r <= CREDIT_WIDTH'(IMAGE_BUFFER_BYTES);
+      credits_r     <= CREDIT_WIDTH'(IMAGE_BUFFER_BYTES);
+      odd_credits_r <= CREDIT_WIDTH'(IMAGE_BUFFER_BYTES);
     end else begin
-      credits_r <= CREDIT_WIDTH'(credits_next);
+      credits_r     <= CREDIT_WIDTH'(credits_next);
+      odd_credits_r <= CREDIT_WIDTH'(odd_credits_next);
     end
   end
 
@@ -331,6 +362,7 @@ module ngb_gabor_issue
       info_r.take_column  <= column_step && needed;
       info_r.output_valid <= has_output;
       info_r.foreground   <= output_foreground;
+      info_r.quad         <= quad_step;
       info_r.strip_last   <= step_last;
     end
   end
@@ -350,6 +382,7 @@ module ngb_gabor_issue
     end else if (holding) begin
       event_now.valid        = 1'b1;
       event_now.second       = pass_r[0];
+      event_now.odd          = info_r.quad && pass_r[1];
       event_now.output_valid = info_r.output_valid;
       event_now.foreground   = info_r.foreground;
       event_now.strip_last   = info_r.strip_last && final_pass;
@@ -358,15 +391,20 @@ module ngb_gabor_issue
     end
   end
 
-  // Describe the tree pass for the weight stage and the file it reads
-  assign pass_index  = go ? '0 : pass_r;
-  assign pass_kernel = pass_index[PASS_WIDTH-1:1];
-  assign pass_group  = go ? step_group : group_r;
+  // Describe the tree pass for the weight stage and the file it reads. A quad
+  // step runs each kernel as even row r, even row r + 1, odd row r, odd row r + 1.
+  assign pass_index = go ? '0 : pass_r;
+  assign pass_quad = go ? quad_step : info_r.quad;
+  assign pass_odd = pass_quad && pass_index[1];
+  assign pass_kernel = pass_quad ? pass_index[PASS_WIDTH-1:2] : pass_index[PASS_WIDTH-2:1];
+  assign pass_group = go ? step_group : group_r;
 
   always_comb begin
     blend_now = '0;
     blend_now.file = pass_group.files[pass_kernel];
     blend_now.pass.foreground = event_now.foreground;
+    blend_now.pass.odd = pass_odd;
+    blend_now.pass.negate = pass_odd && pass_group.negate[pass_kernel];
     blend_now.pass.second = pass_index[0];
     blend_now.pass.first = (pass_kernel == '0);
     blend_now.pass.final_term = !event_now.foreground ||
@@ -438,6 +476,7 @@ module ngb_gabor_issue
 
   assign o_blend_pass = blend_r[ISSUE_TO_TREE].pass;
   assign o_read_file = blend_r[ISSUE_TO_TREE].file;
+  assign o_read_odd = event_r[ISSUE_TO_TREE].odd;
   assign o_release = release_r[ISSUE_TO_RELEASE];
 
   assign o_slot = slot_r[ISSUE_TO_COLUMN];
@@ -448,11 +487,13 @@ module ngb_gabor_issue
   assign o_tree_last = event_r[ISSUE_TO_TREE].strip_last;
   assign o_advance = event_r[ISSUE_TO_TREE].valid && event_r[ISSUE_TO_TREE].advance;
 
-  // Copy the row select at the tree stage, one flop per group of tree terms.
-  // A single flop would drive every pre-add mux of the tree. The keep
-  // attribute stops synthesis from merging the identical copies back.
+  // Copy the row select and the add or subtract select at the tree stage, one
+  // flop each per group of tree terms. A single flop would drive every pre-add
+  // mux of the tree. The keep attribute stops synthesis from merging the
+  // identical copies back.
   for (genvar copy = 0; copy < SECOND_COPIES; copy++) begin : g_second
     logic second_copy_r;
+    logic odd_copy_r;
 
     (* keep *)
     always_ff @(posedge i_clk) begin
@@ -463,7 +504,17 @@ module ngb_gabor_issue
       end
     end
 
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_abort) begin
+        odd_copy_r <= 1'b0;
+      end else begin
+        odd_copy_r <= event_r[ISSUE_TO_TREE-1].odd;
+      end
+    end
+
     assign o_tree_second[copy] = second_copy_r;
+    assign o_tree_odd[copy] = odd_copy_r;
   end
 
   // Request the tile of the step
@@ -523,6 +574,17 @@ module ngb_gabor_issue
                    (credits_next <= CREDIT_CHECK_WIDTH'(IMAGE_BUFFER_BYTES)))
   else $error("ngb_gabor_issue: credit count out of range");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || state_r == ISSUE_IDLE)
+                   !odd_credits_next[CREDIT_CHECK_WIDTH-1] &&
+                   (odd_credits_next <= CREDIT_CHECK_WIDTH'(IMAGE_BUFFER_BYTES)))
+  else $error("ngb_gabor_issue: odd credit count out of range");
+
+  // Check no odd credit spent and no odd pass without quad mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || state_r == ISSUE_IDLE)
+                   !i_quad |-> (odd_credits_r == CREDIT_WIDTH'(IMAGE_BUFFER_BYTES)) &&
+                   !event_now.odd && !o_read_odd && (o_tree_odd == '0))
+  else $error("ngb_gabor_issue: odd credit or odd pass with quad mode clear");
+
   // Check one kernel request ahead at most
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_request_sent |-> !kernel_pending_r)
   else $error("ngb_gabor_issue: second kernel request before the first block issued");
@@ -535,6 +597,16 @@ module ngb_gabor_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_tree_second == {SECOND_COPIES{event_r[ISSUE_TO_TREE].second}})
   else $error("ngb_gabor_issue: row select copies disagree");
+
+  // Check every add or subtract select copy equals the event flag
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tree_odd == {SECOND_COPIES{event_r[ISSUE_TO_TREE].odd}})
+  else $error("ngb_gabor_issue: add or subtract select copies disagree");
+
+  // Check the odd half is read only by the odd passes of a foreground step
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   event_now.odd |-> holding && info_r.quad && info_r.foreground && pass_r[1])
+  else $error("ngb_gabor_issue: odd pass outside the odd half of a quad step");
 
   // Check the state and the pass count in range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -549,9 +621,11 @@ module ngb_gabor_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) go |=> holding)
   else $error("ngb_gabor_issue: step issued without its later passes");
 
-  // Check two passes in plain mode and two per kernel in blend mode
+  // Check two passes in plain mode and two per kernel in blend mode, twice that
+  // for a foreground step in quad mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   go |-> (step_final_pass == PASS_WIDTH'(1)) ||
+                   go |-> (step_final_pass == PASS_WIDTH'(PLAIN_PASSES - 1)) && !quad_step ||
+                   (step_final_pass == PASS_WIDTH'(QUAD_PASSES - 1)) && quad_step && !blend_step ||
                    (blend_step && (step_group.kernels >= BLEND_COUNT_WIDTH'(1)) &&
                     (step_group.kernels <= BLEND_COUNT_WIDTH'(BLEND_KERNELS))))
   else $error("ngb_gabor_issue: step with %0d passes", step_final_pass + 1'b1);

@@ -46,8 +46,11 @@ package ngb_gabor_pkg;
   localparam int OUTPUT_AMOUNT_WIDTH = OUTPUT_SHIFT_WIDTH + 1;
   localparam int OUTPUT_ROUND_WIDTH = BLEND_SUM_WIDTH + OUTPUT_AMOUNT_WIDTH;
   localparam int PIXEL_MAX = 2 ** PIXEL_WIDTH - 1;
+  localparam int ODD_MIN = -(2 ** (PIXEL_WIDTH - 1));
+  localparam int ODD_MAX = 2 ** (PIXEL_WIDTH - 1) - 1;
 
-  // Copies of the row select, one for each group of tree terms
+  // Copies of the row select and of the add or subtract select, one for each
+  // group of tree terms
   localparam int SECOND_GROUP_TERMS = 3;
   localparam int SECOND_COPIES = (COEF_COUNT + SECOND_GROUP_TERMS - 1) / SECOND_GROUP_TERMS;
 
@@ -59,6 +62,8 @@ package ngb_gabor_pkg;
   localparam int BLOCK_ROW_COUNT_WIDTH = BLOCK_ROW_WIDTH + 1;
   localparam int CREDIT_WIDTH = $clog2(IMAGE_BUFFER_BYTES + 1);
   localparam int BYTES_PER_STEP = 2;
+  localparam int PLAIN_PASSES = 2;
+  localparam int QUAD_PASSES = 4;
   localparam int LOOKUPS = 3;
   localparam int LOOKUP_LOW = 0;
   localparam int LOOKUP_HIGH = 1;
@@ -119,6 +124,7 @@ package ngb_gabor_pkg;
   typedef struct packed {
     logic valid;
     logic second;
+    logic odd;
     logic shift;
     logic output_valid;
     logic foreground;
@@ -142,6 +148,29 @@ package ngb_gabor_pkg;
       result = '0;
     end else if (shifted > OUTPUT_ROUND_WIDTH'(PIXEL_MAX)) begin
       result = PIXEL_WIDTH'(PIXEL_MAX);
+    end else begin
+      result = PIXEL_WIDTH'(shifted);
+    end
+    return result;
+  endfunction
+
+  // Round, shift and saturate to a two's complement byte, with the rounding
+  // of output_byte and no offset
+  function automatic logic [PIXEL_WIDTH-1:0] odd_byte(
+      input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
+      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount);
+    logic signed [OUTPUT_ROUND_WIDTH-1:0] rounded;
+    logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
+    logic        [       PIXEL_WIDTH-1:0] result;
+    rounded = value;
+    if (amount != '0) begin
+      rounded = rounded + (OUTPUT_ROUND_WIDTH'(1) <<< (amount - 1'b1));
+    end
+    shifted = rounded >>> amount;
+    if (shifted < OUTPUT_ROUND_WIDTH'(ODD_MIN)) begin
+      result = PIXEL_WIDTH'(ODD_MIN);
+    end else if (shifted > OUTPUT_ROUND_WIDTH'(ODD_MAX)) begin
+      result = PIXEL_WIDTH'(ODD_MAX);
     end else begin
       result = PIXEL_WIDTH'(shifted);
     end

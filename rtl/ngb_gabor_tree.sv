@@ -9,9 +9,11 @@ module ngb_gabor_tree
     input  logic                                                                  i_clk,
     input  logic                                                                  i_rst_n,
     input  logic                                                                  i_flush,
+    input  logic                                                                  i_quad,
     input  logic        [OUTPUT_SHIFT_WIDTH-1:0]                                  i_output_shift,
     input  logic        [       PIXEL_WIDTH-1:0]                                  i_output_offset,
     input  logic        [       PIXEL_WIDTH-1:0]                                  i_fill_value,
+    input  logic        [OUTPUT_SHIFT_WIDTH-1:0]                                  i_odd_shift,
     // Output entering the tree
     input  logic                                                                  i_valid,
     input  logic                                                                  i_foreground,
@@ -19,6 +21,8 @@ module ngb_gabor_tree
     // the copies of the missing pairs unused
     // verilator lint_off UNUSEDSIGNAL
     input  logic        [     SECOND_COPIES-1:0]                                  i_second,
+    // Add or subtract select of the pairs, one copy per group of terms
+    input  logic        [     SECOND_COPIES-1:0]                                  i_odd,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                                                  i_last,
     input  logic signed [       WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] i_window,
@@ -30,6 +34,8 @@ module ngb_gabor_tree
     output logic                                                                  o_pixel_valid,
     output logic        [       PIXEL_WIDTH-1:0]                                  o_pixel,
     output logic                                                                  o_pixel_last,
+    output logic                                                                  o_odd_valid,
+    output logic        [       PIXEL_WIDTH-1:0]                                  o_odd_pixel,
     output logic signed [         ACC_WIDTH-1:0]                                  o_acc,
     output logic                                                                  o_enable,
     output logic                                                                  o_empty
@@ -54,6 +60,7 @@ module ngb_gabor_tree
   logic        [TREE_STAGES-1:0]                    stage_clk;
   logic        [TREE_STAGES-1:0]                    stage_valid_r;
   logic        [TREE_STAGES-1:0]                    stage_foreground_r;
+  logic        [TREE_STAGES-1:0]                    stage_odd_r;
   logic        [TREE_STAGES-1:0]                    stage_last_r;
 
   // Stage registers
@@ -77,6 +84,11 @@ module ngb_gabor_tree
   logic        [PIXEL_WIDTH-1:0]                    pixel_r;
   logic                                             pixel_last_r;
   logic        [PIXEL_WIDTH-1:0]                    pixel_filtered;
+  logic                                             even_out;
+  logic                                             odd_out;
+  logic                                             odd_valid_r;
+  logic        [PIXEL_WIDTH-1:0]                    odd_pixel_r;
+  logic        [PIXEL_WIDTH-1:0]                    odd_filtered;
 
   // Open each stage for the foreground output entering it
   assign stage_enable[0] = i_valid && i_foreground;
@@ -99,10 +111,12 @@ module ngb_gabor_tree
     if (!i_rst_n || i_flush) begin
       stage_valid_r      <= '0;
       stage_foreground_r <= '0;
+      stage_odd_r        <= '0;
       stage_last_r       <= '0;
     end else begin
       stage_valid_r      <= {stage_valid_r[TREE_STAGES-2:0], i_valid};
       stage_foreground_r <= {stage_foreground_r[TREE_STAGES-2:0], i_foreground};
+      stage_odd_r        <= {stage_odd_r[TREE_STAGES-2:0], i_odd[0]};
       stage_last_r       <= {stage_last_r[TREE_STAGES-2:0], i_last};
     end
   end
@@ -112,7 +126,8 @@ module ngb_gabor_tree
     $fatal(1, "ngb_gabor_tree: PAIRS must be 1 to %0d", FULL_PAIRS);
   end
 
-  // Pre-add symmetric pairs, rows 0 to 14 or 1 to 15
+  // Pre-add symmetric pairs, or pre-subtract them for an odd kernel, rows 0 to
+  // 14 or 1 to 15
   for (genvar index = 0; index < PAIRS; index++) begin : g_pair
     localparam int ROW = index / KERNEL_TAPS;
     localparam int COL = index % KERNEL_TAPS;
@@ -124,10 +139,12 @@ module ngb_gabor_tree
     assign tap = i_second[COPY] ? i_window[ROW+1][COL] : i_window[ROW][COL];
     assign mirror = i_second[COPY] ? i_window[MIRROR_ROW+1][MIRROR_COL] :
         i_window[MIRROR_ROW][MIRROR_COL];
-    assign pair[index] = PAIR_WIDTH'(tap) + PAIR_WIDTH'(mirror);
+    assign pair[index] = i_odd[COPY] ? PAIR_WIDTH'(tap) - PAIR_WIDTH'(mirror) :
+        PAIR_WIDTH'(tap) + PAIR_WIDTH'(mirror);
   end
 
-  assign pair[PAIRS] = PAIR_WIDTH'($signed(
+  // Take the centre term, zero for an odd kernel
+  assign pair[PAIRS] = i_odd[PAIRS/SECOND_GROUP_TERMS] ? '0 : PAIR_WIDTH'($signed(
       i_second[PAIRS/SECOND_GROUP_TERMS] ?
           i_window[KERNEL_RADIUS+1][KERNEL_RADIUS] : i_window[KERNEL_RADIUS][KERNEL_RADIUS]
   ));
@@ -230,28 +247,53 @@ module ngb_gabor_tree
       OUTPUT_ROUND_WIDTH'(acc_r), OUTPUT_AMOUNT_WIDTH'(i_output_shift), i_output_offset
   );
 
+  assign odd_filtered = odd_byte(OUTPUT_ROUND_WIDTH'(acc_r), OUTPUT_AMOUNT_WIDTH'(i_odd_shift));
+
+  // Send even passes to the even lane and odd passes to the odd lane. A
+  // background pass of a quad job gives both lanes a byte.
+  assign even_out = stage_valid_r[TREE_STAGES-1] && !stage_odd_r[TREE_STAGES-1];
+  assign odd_out = stage_valid_r[TREE_STAGES-1] &&
+      (stage_odd_r[TREE_STAGES-1] || (i_quad && !stage_foreground_r[TREE_STAGES-1]));
+
   // Take the fill value for background outputs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       pixel_valid_r <= 1'b0;
       pixel_last_r  <= 1'b0;
     end else begin
-      pixel_valid_r <= stage_valid_r[TREE_STAGES-1];
-      pixel_last_r  <= stage_valid_r[TREE_STAGES-1] && stage_last_r[TREE_STAGES-1];
+      pixel_valid_r <= even_out;
+      pixel_last_r  <= even_out && stage_last_r[TREE_STAGES-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[TREE_STAGES-1]) begin
+    if (even_out) begin
       pixel_r <= stage_foreground_r[TREE_STAGES-1] ? pixel_filtered : i_fill_value;
+    end
+  end
+
+  // Take zero for background odd outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      odd_valid_r <= 1'b0;
+    end else begin
+      odd_valid_r <= odd_out;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (odd_out) begin
+      odd_pixel_r <= stage_foreground_r[TREE_STAGES-1] ? odd_filtered : '0;
     end
   end
 
   assign o_pixel_valid = pixel_valid_r;
   assign o_pixel = pixel_r;
   assign o_pixel_last = pixel_last_r;
+  assign o_odd_valid = odd_valid_r;
+  assign o_odd_pixel = odd_pixel_r;
   assign o_acc = acc_r;
-  assign o_empty = !(|stage_valid_r) && !pixel_valid_r;
+  assign o_empty = !(|stage_valid_r) && !pixel_valid_r && !odd_valid_r;
 
 `ifndef SYNTHESIS
   // Check results in flight are never frozen
@@ -300,6 +342,20 @@ module ngb_gabor_tree
   // Check all copies of the row select agree
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (&i_second) || !(|i_second))
   else $error("ngb_gabor_tree: row select copies disagree");
+
+  // Check all copies of the add or subtract select agree
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&i_odd) || !(|i_odd))
+  else $error("ngb_gabor_tree: add or subtract select copies disagree");
+
+  // Check no odd pass and no odd byte without quad mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   !i_quad |-> !(i_valid && i_odd[0]) && !odd_out && !odd_valid_r)
+  else $error("ngb_gabor_tree: odd pass or odd byte with quad mode clear");
+
+  // Check an odd pass is a foreground pass
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   i_valid && i_odd[0] |-> i_foreground)
+  else $error("ngb_gabor_tree: odd pass of a background output");
 
   // Check foreground results are known
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
