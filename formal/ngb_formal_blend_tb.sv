@@ -1,9 +1,10 @@
 // Blend weight stage harness simulation
 
 // Drives the blend harness with random column steps of one to four kernels
-// and background steps, random stalls between passes, random tree results,
-// and a new fill value, output shift and offset after every flush or reset.
-// Some runs end with a flush or a reset in mid-step.
+// and background steps, random signs, random stalls between passes, random
+// tree results, and a new fill value, output and odd shifts, offset and quad
+// mode bit after every flush or reset. Some runs end with a flush or a reset
+// in mid-step.
 module ngb_formal_blend_tb;
   import ngb_pkg::*;
   import ngb_gabor_pkg::*;
@@ -19,6 +20,12 @@ module ngb_formal_blend_tb;
   logic        [                  4:0]                        output_shift;
   logic        [      PIXEL_WIDTH-1:0]                        output_offset;
   logic        [      PIXEL_WIDTH-1:0]                        fill_value;
+  logic                                                       quad;
+  logic        [                  4:0]                        odd_shift;
+  logic        [    BLEND_KERNELS-1:0]                        step_negate;
+  logic                                                       odd_valid;
+  logic        [      PIXEL_WIDTH-1:0]                        odd_pixel;
+  logic                                                       quad_mode;
   logic signed [        ACC_WIDTH-1:0]                        acc;
   logic                                                       step_request;
   logic                                                       step_foreground;
@@ -37,6 +44,7 @@ module ngb_formal_blend_tb;
 
   // Run state
   int unsigned                                                outputs;
+  int unsigned                                                odd_outputs;
   int unsigned                                                unsaturated;
   int unsigned                                                request_percent;
   int unsigned                                                stall_percent;
@@ -51,11 +59,14 @@ module ngb_formal_blend_tb;
       .i_output_shift   (output_shift),
       .i_output_offset  (output_offset),
       .i_fill_value     (fill_value),
+      .i_quad           (quad),
+      .i_odd_shift      (odd_shift),
       .i_acc            (acc),
       .i_step_request   (step_request),
       .i_step_foreground(step_foreground),
       .i_step_kernels   (step_kernels),
       .i_step_owners    (step_owners),
+      .i_step_negate    (step_negate),
       .i_step_row_pair  (step_row_pair),
       .i_step_column    (step_column),
       .i_step_last      (step_last),
@@ -65,6 +76,9 @@ module ngb_formal_blend_tb;
       .o_pixel_valid    (pixel_valid),
       .o_pixel          (pixel),
       .o_pixel_last     (pixel_last),
+      .o_odd_valid      (odd_valid),
+      .o_odd_pixel      (odd_pixel),
+      .o_quad           (quad_mode),
       .o_empty          (empty)
   );
 
@@ -75,6 +89,9 @@ module ngb_formal_blend_tb;
       if (u_harness.output_entry.pass.foreground && pixel != '0 && pixel != '1) begin
         unsaturated <= unsaturated + 1;
       end
+    end
+    if (rst_n && odd_valid) begin
+      odd_outputs <= odd_outputs + 1;
     end
   end
 
@@ -95,6 +112,7 @@ module ngb_formal_blend_tb;
     for (int block = 0; block < BLEND_BLOCKS; block++) begin
       step_owners[block] <= BLEND_INDEX_WIDTH'(random_below(kernels));
     end
+    step_negate   <= BLEND_KERNELS'(random_below(2 ** BLEND_KERNELS));
     step_row_pair <= (BLOCK_SHIFT - 1)'(random_below(2 ** (BLOCK_SHIFT - 1)));
     step_column   <= BLOCK_SHIFT'(random_below(BLOCK_SIZE));
     step_last     <= random_below(8) == 0;
@@ -108,6 +126,8 @@ module ngb_formal_blend_tb;
     output_shift  <= 5'(random_below(32));
     output_offset <= PIXEL_WIDTH'(random_below(256));
     fill_value    <= PIXEL_WIDTH'(random_below(256));
+    odd_shift     <= 5'(random_below(32));
+    quad          <= random_below(2) == 1;
     request_percent = 30 + random_below(71);
     stall_percent   = random_below(3) == 0 ? 0 : random_below(40);
   endtask
@@ -118,6 +138,7 @@ module ngb_formal_blend_tb;
     int cycles;
     random_seed(SEED);
     outputs = 0;
+    odd_outputs = 0;
     unsaturated = 0;
     rst_n = 1'b0;
     flush = 1'b0;
@@ -159,8 +180,9 @@ module ngb_formal_blend_tb;
     step_request <= 1'b0;
     stall <= 1'b0;
     repeat (20) @(posedge clk);
-    $display("blend harness: %0d outputs in all, %0d foreground bytes between 1 and 254", outputs,
-             unsaturated);
+    $display(
+        "blend harness: %0d outputs and %0d odd bytes in all, %0d foreground bytes between 1 and 254",
+        outputs, odd_outputs, unsaturated);
     u_harness.u_checks.report(passed, failed);
     $display("blend harness: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -29,6 +29,26 @@ module ngb_gabor_blend
   localparam int SPAN = 2 * BLOCK_SIZE;
   localparam int HALF_WIDTH = DISTANCE_WIDTH + 2;
   localparam int ROWS = 2;
+  localparam int ODD_MAX = 2 ** (PIXEL_WIDTH - 1) - 1;
+  localparam int ODD_MIN = -(2 ** (PIXEL_WIDTH - 1));
+
+  // Round, shift and clamp an odd sum to a two's complement byte. The shift
+  // is at least the weight scale, so a rounding bit is always added.
+  function automatic logic [PIXEL_WIDTH-1:0] odd_byte(
+      input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
+      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount);
+    logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
+    logic        [       PIXEL_WIDTH-1:0] result;
+    shifted = (value + (OUTPUT_ROUND_WIDTH'(1) <<< (amount - 1'b1))) >>> amount;
+    if (shifted < $signed(OUTPUT_ROUND_WIDTH'(ODD_MIN))) begin
+      result = PIXEL_WIDTH'(ODD_MIN);
+    end else if (shifted > $signed(OUTPUT_ROUND_WIDTH'(ODD_MAX))) begin
+      result = PIXEL_WIDTH'(ODD_MAX);
+    end else begin
+      result = PIXEL_WIDTH'(shifted);
+    end
+    return result;
+  endfunction
 
   // Pass descriptors, one per tree stage
   blend_pass_t                       pass_r              [            1:TREE_STAGES];
@@ -61,11 +81,20 @@ module ngb_gabor_blend
   logic signed [BLEND_SUM_WIDTH-1:0] product_r;
   logic signed [BLEND_SUM_WIDTH-1:0] sum;
   logic signed [BLEND_SUM_WIDTH-1:0] accumulator_r       [                     ROWS];
+  logic signed [BLEND_SUM_WIDTH-1:0] odd_base;
+  logic signed [BLEND_SUM_WIDTH-1:0] odd_sum;
+  logic signed [BLEND_SUM_WIDTH-1:0] odd_accumulator_r   [                     ROWS];
   logic signed [BLEND_SUM_WIDTH-1:0] total;
+  logic signed [BLEND_SUM_WIDTH-1:0] odd_total;
   logic        [    PIXEL_WIDTH-1:0] pixel_filtered;
+  logic        [    PIXEL_WIDTH-1:0] odd_filtered;
   logic                              pixel_valid_r;
   logic                              pixel_last_r;
   logic        [    PIXEL_WIDTH-1:0] pixel_r;
+  logic                              odd_valid_r;
+  logic        [    PIXEL_WIDTH-1:0] odd_pixel_r;
+  logic                              even_due;
+  logic                              odd_due;
   logic                              stages_busy;
 
   // Move the pass descriptors every cycle
@@ -153,8 +182,20 @@ module ngb_gabor_blend
   // Sum the kernels of each row
   assign sum = product_pass_r.first ? product_r : accumulator_r[product_pass_r.second] + product_r;
 
+  // Sum the odd kernels of each row, subtracting a negated term
+  assign odd_base = product_pass_r.first ? '0 : odd_accumulator_r[product_pass_r.second];
+  assign odd_sum = product_pass_r.negate ? odd_base - product_r : odd_base + product_r;
+
   always_ff @(posedge sum_clk) begin
-    accumulator_r[product_pass_r.second] <= sum;
+    if (!product_pass_r.odd) begin
+      accumulator_r[product_pass_r.second] <= sum;
+    end
+  end
+
+  always_ff @(posedge sum_clk) begin
+    if (product_pass_r.odd) begin
+      odd_accumulator_r[product_pass_r.second] <= odd_sum;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -175,19 +216,32 @@ module ngb_gabor_blend
       i_output_offset
   );
 
+  // Round, shift by the odd shift and the weight scale, clamp
+  assign odd_total = odd_accumulator_r[sum_pass_r.second];
+  assign odd_filtered = odd_byte(
+      OUTPUT_ROUND_WIDTH'(odd_total),
+      OUTPUT_AMOUNT_WIDTH'(i_odd_shift) + OUTPUT_AMOUNT_WIDTH'(WEIGHT_SHIFT)
+  );
+
+  // Close the even row of an even pass, and the odd row of an odd pass or, in
+  // quad mode, of a background pass
+  assign even_due = sum_pass_r.valid && sum_pass_r.final_term && !sum_pass_r.odd;
+  assign odd_due = sum_pass_r.valid && sum_pass_r.final_term &&
+      (sum_pass_r.odd || (i_quad && !sum_pass_r.foreground));
+
   // Emit each row once its last kernel is summed, fill for background
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       pixel_valid_r <= 1'b0;
       pixel_last_r  <= 1'b0;
     end else begin
-      pixel_valid_r <= sum_pass_r.valid && sum_pass_r.final_term;
-      pixel_last_r  <= sum_pass_r.valid && sum_pass_r.final_term && sum_pass_r.last;
+      pixel_valid_r <= even_due;
+      pixel_last_r  <= even_due && sum_pass_r.last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sum_pass_r.valid && sum_pass_r.final_term) begin
+    if (even_due) begin
       pixel_r <= sum_pass_r.foreground ? pixel_filtered : i_fill_value;
     end
   end
@@ -196,14 +250,26 @@ module ngb_gabor_blend
   assign o_pixel = pixel_r;
   assign o_pixel_last = pixel_last_r;
 
-  // Send no odd bytes yet
-  logic unused_odd_inputs;
-  assign unused_odd_inputs = ^{i_quad, i_odd_shift, i_pass.odd, i_pass.negate};
-  assign o_odd_valid = 1'b0;
-  assign o_odd_pixel = '0;
+  // Emit the odd byte of each row, zero for background
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      odd_valid_r <= 1'b0;
+    end else begin
+      odd_valid_r <= odd_due;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (odd_due) begin
+      odd_pixel_r <= sum_pass_r.foreground ? odd_filtered : '0;
+    end
+  end
+
+  assign o_odd_valid = odd_valid_r;
+  assign o_odd_pixel = odd_pixel_r;
 
   always_comb begin
-    stages_busy = product_pass_r.valid || sum_pass_r.valid || pixel_valid_r;
+    stages_busy = product_pass_r.valid || sum_pass_r.valid || pixel_valid_r || odd_valid_r;
     for (int stage = 1; stage <= TREE_STAGES; stage++) begin
       stages_busy |= pass_r[stage].valid;
     end
@@ -212,53 +278,61 @@ module ngb_gabor_blend
   assign o_empty = !stages_busy;
 
 `ifndef SYNTHESIS
+  // Name each of the four row sums by lane and row
+  localparam int SUMS = 2 * ROWS;
+  localparam int SUM_INDEX_WIDTH = $clog2(SUMS);
+  localparam int LANE_GAP_WIDTH = 4;
+
+  // Only the flags and the row are checked
+  // verilator lint_off UNUSEDSIGNAL
+  blend_pass_t                       multiply_pass;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [SUM_INDEX_WIDTH-1:0] multiply_sum;
+
+  assign multiply_pass = pass_r[TREE_STAGES];
+  assign multiply_sum  = {multiply_pass.odd, multiply_pass.second};
+
   // Track the weights and open sums of each row
-  logic [ROWS-1:0] row_open_r;
-  logic [WEIGHT_WIDTH+1:0] weight_total_r[ROWS];
+  logic [SUMS-1:0] row_open_r;
+  logic [WEIGHT_WIDTH+1:0] weight_total_r[SUMS];
   logic [WEIGHT_WIDTH+1:0] weight_total;
 
-  assign weight_total = (pass_r[TREE_STAGES].first ? '0 :
-                         weight_total_r[pass_r[TREE_STAGES].second]) +
+  assign weight_total = (multiply_pass.first ? '0 : weight_total_r[multiply_sum]) +
       (WEIGHT_WIDTH + 2)'(weight_r[TREE_STAGES]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       row_open_r <= '0;
-    end else if (pass_r[TREE_STAGES].valid) begin
-      row_open_r[pass_r[TREE_STAGES].second] <= !pass_r[TREE_STAGES].final_term;
-      weight_total_r[pass_r[TREE_STAGES].second] <= weight_total;
+    end else if (multiply_pass.valid) begin
+      row_open_r[multiply_sum] <= !multiply_pass.final_term;
+      weight_total_r[multiply_sum] <= weight_total;
     end
   end
 
   // Check each row sum opens with its first kernel and closes with its last
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   pass_r[TREE_STAGES].valid |->
-                   (pass_r[TREE_STAGES].first == !row_open_r[pass_r[TREE_STAGES].second]))
-  else $error("ngb_gabor_blend: kernel term out of order for row %0d", pass_r[TREE_STAGES].second);
+                   multiply_pass.valid |-> (multiply_pass.first == !row_open_r[multiply_sum]))
+  else $error("ngb_gabor_blend: kernel term out of order for sum %0d", multiply_sum);
 
   // Check the weights of a foreground output add up to one
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   pass_r[TREE_STAGES].valid && pass_r[TREE_STAGES].foreground &&
-                   pass_r[TREE_STAGES].final_term |->
+                   multiply_pass.valid && multiply_pass.foreground && multiply_pass.final_term |->
                    (weight_total == (WEIGHT_WIDTH + 2)'(2 ** WEIGHT_SHIFT)))
   else $error("ngb_gabor_blend: weights of one output add up to %0d", weight_total);
 
   // Check every block counted in exactly one kernel of the output
-  logic [BLEND_BLOCKS-1:0] blocks_seen_r[ROWS];
+  logic [BLEND_BLOCKS-1:0] blocks_seen_r[SUMS];
 
   always_ff @(posedge i_clk) begin
-    if (pass_r[TREE_STAGES].valid) begin
-      blocks_seen_r[pass_r[TREE_STAGES].second] <=
-          (pass_r[TREE_STAGES].first ? '0 : blocks_seen_r[pass_r[TREE_STAGES].second]) |
-          pass_r[TREE_STAGES].blocks;
+    if (multiply_pass.valid) begin
+      blocks_seen_r[multiply_sum] <= (multiply_pass.first ? '0 : blocks_seen_r[multiply_sum]) |
+          multiply_pass.blocks;
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   pass_r[TREE_STAGES].valid && pass_r[TREE_STAGES].foreground &&
-                   !pass_r[TREE_STAGES].first |->
-                   ((blocks_seen_r[pass_r[TREE_STAGES].second] &
-                     pass_r[TREE_STAGES].blocks) == '0))
+                   multiply_pass.valid && multiply_pass.foreground && !multiply_pass.first |->
+                   ((blocks_seen_r[multiply_sum] & multiply_pass.blocks) == '0))
   else $error("ngb_gabor_blend: a block weighted twice in one output");
 
   // Check foreground results are known
@@ -268,12 +342,83 @@ module ngb_gabor_blend
   ))
   else $error("ngb_gabor_blend: unknown tree result or weight on a foreground pass");
 
-  // Check at most one byte per cycle, each from a closed row
+  // Check at most one byte per cycle on each lane, each from a closed row
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
                    sum_pass_r.valid && sum_pass_r.final_term |->
                    !(product_pass_r.valid && product_pass_r.final_term &&
+                     (product_pass_r.odd == sum_pass_r.odd) &&
                      (product_pass_r.second == sum_pass_r.second)))
   else $error("ngb_gabor_blend: one row closed in two cycles in a row");
+
+  // Check odd and negated passes only on foreground steps of a quad job
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   i_pass.valid && i_pass.odd |-> i_quad && i_pass.foreground)
+  else $error("ngb_gabor_blend: odd pass outside a quad foreground step");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   i_pass.valid && i_pass.negate |-> i_pass.odd)
+  else $error("ngb_gabor_blend: negated even pass");
+
+  // Check no odd byte with QUAD clear
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_quad |-> !o_odd_valid)
+  else $error("ngb_gabor_blend: odd byte with QUAD clear");
+
+  // Check the odd sums open in the step that opened the even ones. A quad
+  // foreground step opens both sums of each row, the even one first.
+  logic [ROWS-1:0] even_opened_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      even_opened_r <= '0;
+    end else if (multiply_pass.valid && multiply_pass.foreground && multiply_pass.first) begin
+      even_opened_r[multiply_pass.second] <= !multiply_pass.odd && i_quad;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   multiply_pass.valid && multiply_pass.foreground && multiply_pass.first |->
+                   (multiply_pass.odd == even_opened_r[multiply_pass.second]))
+  else
+    $error(
+        "ngb_gabor_blend: odd sum of row %0d not opened with its even sum", multiply_pass.second
+    );
+
+  // Check each lane gives its bytes in row order, row r before row r + 1
+  logic even_row_r;
+  logic odd_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      even_row_r <= 1'b0;
+      odd_row_r  <= 1'b0;
+    end else begin
+      if (even_due) even_row_r <= !sum_pass_r.second;
+      if (odd_due) odd_row_r <= !sum_pass_r.second;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   even_due |-> (sum_pass_r.second == even_row_r))
+  else $error("ngb_gabor_blend: even byte of row %0d out of order", sum_pass_r.second);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   odd_due |-> (sum_pass_r.second == odd_row_r))
+  else $error("ngb_gabor_blend: odd byte of row %0d out of order", sum_pass_r.second);
+
+  // Check the odd lane trails the even lane by at most the two bytes of one step
+  logic signed [LANE_GAP_WIDTH-1:0] lane_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      lane_gap_r <= '0;
+    end else if (i_quad) begin
+      lane_gap_r <= lane_gap_r + LANE_GAP_WIDTH'(even_due) - LANE_GAP_WIDTH'(odd_due);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   i_quad |-> (lane_gap_r >= 0) && (lane_gap_r <= 2))
+  else $error("ngb_gabor_blend: even lane %0d bytes ahead of the odd lane", lane_gap_r);
 `endif
 
 endmodule
