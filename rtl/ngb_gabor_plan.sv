@@ -33,8 +33,47 @@ module ngb_gabor_plan
 );
 
   localparam int GROUP_WIDTH = BLOCK_COL_WIDTH + 1;
-  localparam int PLAN_BITS = $bits(group_plan_t);
   localparam int FIFO_COUNT_WIDTH = $clog2(PLAN_GROUPS + 1);
+  localparam int ORIENT_BINS = 2 ** ORIENT_BIN_WIDTH;
+  localparam int BIN_DIFFERENCE_WIDTH = ORIENT_BIN_WIDTH + 1;
+  localparam int SIGN_LIMIT = ORIENT_BINS / 2;
+  // Background half blocks queued ahead of a plan, two strips of them at most
+  localparam int GAP_WIDTH = GROUP_WIDTH + 2;
+  localparam logic [GAP_WIDTH-1:0] GAP_MAX = '1;
+
+  // Foreground plan with the background half blocks that precede it
+  typedef struct packed {
+    logic [GAP_WIDTH-1:0] gap;
+    group_plan_t          plan;
+  } queue_entry_t;
+
+  localparam int ENTRY_BITS = $bits(queue_entry_t);
+
+  // Find the orientation bin of a kernel tag
+  function automatic logic [ORIENT_BIN_WIDTH-1:0] bin_of(input kernel_tag_t tag);
+    logic [ORIENT_BIN_WIDTH-1:0] canonical;
+    logic [ORIENT_BIN_WIDTH-1:0] bin;
+    canonical = ORIENT_BIN_WIDTH'(tag.kernel[KERNEL_INDEX_WIDTH-1:FREQ_BIN_WIDTH]);
+    case (tag.transform[1:0])
+      2'd0: bin = canonical;
+      2'd1: bin = ORIENT_BIN_WIDTH'(SIGN_LIMIT) - canonical;
+      2'd2: bin = ORIENT_BIN_WIDTH'(SIGN_LIMIT) + canonical;
+      default: bin = '0 - canonical;
+    endcase
+    return bin;
+  endfunction
+
+  // Negate a term whose bin lies more than 8 bins from the own bin
+  function automatic logic sign_flips(input logic [ORIENT_BIN_WIDTH-1:0] bin,
+                                      input logic [ORIENT_BIN_WIDTH-1:0] own_bin);
+    logic signed [BIN_DIFFERENCE_WIDTH-1:0] difference;
+    difference = $signed({1'b0, bin}) - $signed({1'b0, own_bin});
+    return (difference > $signed(
+        BIN_DIFFERENCE_WIDTH'(SIGN_LIMIT)
+    )) || (difference < -$signed(
+        BIN_DIFFERENCE_WIDTH'(SIGN_LIMIT)
+    ));
+  endfunction
 
   typedef enum logic [1:0] {
     PLAN_IDLE,
@@ -43,37 +82,51 @@ module ngb_gabor_plan
     PLAN_DONE
   } plan_state_e;
 
-  plan_state_e                         state_r;
-  logic        [      STRIP_WIDTH-1:0] strip_r;
-  logic        [      GROUP_WIDTH-1:0] group_r;
-  logic        [BLEND_INDEX_WIDTH-1:0] assign_index_r;
-  logic        [      STRIP_WIDTH-1:0] strips;
-  logic        [      GROUP_WIDTH-1:0] groups;
-  logic                                group_last;
-  logic                                strip_last;
-  logic                                right_half;
-  logic                                lookup;
-  logic                                advance;
+  plan_state_e                          state_r;
+  logic         [      STRIP_WIDTH-1:0] strip_r;
+  logic         [      GROUP_WIDTH-1:0] group_r;
+  logic         [BLEND_INDEX_WIDTH-1:0] assign_index_r;
+  logic         [      STRIP_WIDTH-1:0] strips;
+  logic         [      GROUP_WIDTH-1:0] groups;
+  logic                                 group_last;
+  logic                                 strip_last;
+  logic                                 right_half;
+  logic                                 lookup;
+  logic                                 advance;
 
   // Kernel set of the half block being looked up
-  kernel_tag_t [     BLEND_BLOCKS-1:0] tags;
-  logic        [     BLEND_BLOCKS-1:0] present;
-  logic        [     BLEND_BLOCKS-1:0] fresh;
-  group_plan_t                         found;
-  kernel_tag_t [    BLEND_KERNELS-1:0] found_tags;
+  kernel_tag_t  [     BLEND_BLOCKS-1:0] tags;
+  logic         [     BLEND_BLOCKS-1:0] present;
+  logic         [     BLEND_BLOCKS-1:0] fresh;
+  logic         [     BLEND_BLOCKS-1:0] block_negate;
+  group_plan_t                          found;
+  kernel_tag_t  [    BLEND_KERNELS-1:0] found_tags;
 
   // Half block being assigned
-  group_plan_t                         pending_r;
-  kernel_tag_t [    BLEND_KERNELS-1:0] pending_tags_r;
-  group_plan_t                         push_plan;
-  logic                                push;
+  group_plan_t                          pending_r;
+  kernel_tag_t  [    BLEND_KERNELS-1:0] pending_tags_r;
+  group_plan_t                          push_plan;
+  logic                                 push;
+  logic                                 push_background;
+
+  // Queue of foreground plans, background half blocks counted between them
   // The queue count is not needed, full and empty are
   // verilator lint_off UNUSEDSIGNAL
-  logic        [ FIFO_COUNT_WIDTH-1:0] fifo_count;
+  logic         [ FIFO_COUNT_WIDTH-1:0] fifo_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                fifo_empty;
-  logic                                fifo_full;
-  logic        [        PLAN_BITS-1:0] fifo_head;
+  logic                                 fifo_empty;
+  logic                                 fifo_full;
+  logic         [       ENTRY_BITS-1:0] fifo_head;
+  queue_entry_t                         head_entry;
+  queue_entry_t                         push_entry;
+  group_plan_t                          background_plan;
+  logic         [        GAP_WIDTH-1:0] tail_r;
+  logic         [        GAP_WIDTH-1:0] tail_after_take;
+  logic         [        GAP_WIDTH-1:0] head_taken_r;
+  logic                                 offer_background;
+  logic                                 take_tail;
+  logic                                 take_head_gap;
+  logic                                 pop;
 
   assign strips = i_height[SIZE_WIDTH-1:1];
   assign groups = GROUP_WIDTH'(i_width[SIZE_WIDTH-1:GROUP_SHIFT]);
@@ -100,6 +153,13 @@ module ngb_gabor_plan
     end
   end
 
+  // Compare each block's bin with the own bin, equal for a missing neighbour
+  always_comb begin
+    for (int block = 0; block < BLEND_BLOCKS; block++) begin
+      block_negate[block] = sign_flips(bin_of(tags[block]), bin_of(tags[BLEND_OWN]));
+    end
+  end
+
   // Keep each kernel once, in block order, with the blocks that share it
   assign fresh[BLEND_OWN] = 1'b1;
   assign fresh[BLEND_HORIZONTAL] = (tags[BLEND_HORIZONTAL] != tags[BLEND_OWN]);
@@ -117,7 +177,8 @@ module ngb_gabor_plan
     found.foreground = i_plan_kernels[BLEND_OWN].foreground;
     for (int block = 0; block < BLEND_BLOCKS; block++) begin
       if (fresh[block]) begin
-        found_tags[count[BLEND_INDEX_WIDTH-1:0]] = tags[block];
+        found_tags[count[BLEND_INDEX_WIDTH-1:0]]   = tags[block];
+        found.negate[count[BLEND_INDEX_WIDTH-1:0]] = block_negate[block];
         for (int other = block; other < BLEND_BLOCKS; other++) begin
           found.blocks[count[BLEND_INDEX_WIDTH-1:0]][other] = (tags[other] == tags[block]);
         end
@@ -128,20 +189,24 @@ module ngb_gabor_plan
     if (!found.foreground) begin
       found.blocks = '0;
       found.blocks[0] = '1;
+      found.negate = '0;
     end
   end
 
-  // Look up a half block when the records are in and the queue has room
-  assign lookup = (state_r == PLAN_LOOKUP) && i_plan_ready && !fifo_full;
+  // Look up a half block when the records are in and the queue has room.
+  // Background half blocks take no queue entry, so the lead counts foreground
+  // half blocks only.
+  assign lookup = (state_r == PLAN_LOOKUP) && i_plan_ready && !fifo_full && (tail_r != GAP_MAX);
   assign o_assign_valid = (state_r == PLAN_ASSIGN);
   assign o_assign_tag = pending_tags_r[assign_index_r];
 
   always_comb begin
     push = 1'b0;
+    push_background = 1'b0;
     push_plan = pending_r;
     advance = 1'b0;
     if (lookup && !found.foreground) begin
-      push = 1'b1;
+      push_background = 1'b1;
       push_plan = found;
       advance = 1'b1;
     end else if (o_assign_valid && i_assign_ready &&
@@ -205,29 +270,68 @@ module ngb_gabor_plan
     end
   end
 
-  // Queue planned half blocks for the issue point
+  // Queue foreground plans, each after the background half blocks before it
+  assign push_entry.gap  = tail_after_take;
+  assign push_entry.plan = push_plan;
+
   ngb_fifo #(
-      .WIDTH(PLAN_BITS),
+      .WIDTH(ENTRY_BITS),
       .DEPTH(PLAN_GROUPS)
   ) u_groups (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n && !i_start && !i_abort),
       .i_push     (push),
-      .i_push_data(push_plan),
-      .i_pop      (i_group_take),
+      .i_push_data(push_entry),
+      .i_pop      (pop),
       .o_head     (fifo_head),
       .o_count    (fifo_count),
       .o_empty    (fifo_empty),
       .o_full     (fifo_full)
   );
 
-  assign o_group_valid = !fifo_empty;
-  assign o_group = group_plan_t'(fifo_head);
+  assign head_entry = queue_entry_t'(fifo_head);
+
+  // Offer a background half block while the head's gap or the tail has one
+  assign offer_background = fifo_empty ? (tail_r != '0) : (head_entry.gap != head_taken_r);
+  assign pop = i_group_take && !offer_background;
+  assign take_tail = i_group_take && offer_background && fifo_empty;
+  assign take_head_gap = i_group_take && offer_background && !fifo_empty;
+  assign tail_after_take = tail_r - GAP_WIDTH'(take_tail);
+
+  always_comb begin
+    background_plan = '0;
+    background_plan.kernels = BLEND_COUNT_WIDTH'(1);
+    background_plan.blocks[0] = '1;
+  end
+
+  // Count background half blocks after the last plan and those taken of the head's gap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      tail_r       <= '0;
+      head_taken_r <= '0;
+    end else begin
+      if (push) begin
+        tail_r <= '0;
+      end else if (push_background) begin
+        tail_r <= tail_after_take + 1'b1;
+      end else begin
+        tail_r <= tail_after_take;
+      end
+      if (pop) begin
+        head_taken_r <= '0;
+      end else if (take_head_gap) begin
+        head_taken_r <= head_taken_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_group_valid = offer_background || !fifo_empty;
+  assign o_group = offer_background ? background_plan : head_entry.plan;
 
 `ifndef SYNTHESIS
   // Check one to four kernels per foreground half block
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
-                   push |-> (push_plan.kernels >= BLEND_COUNT_WIDTH'(1)) &&
+                   push || push_background |-> (push_plan.kernels >= BLEND_COUNT_WIDTH'(1)) &&
                    (push_plan.kernels <= BLEND_COUNT_WIDTH'(BLEND_KERNELS)))
   else $error("ngb_gabor_plan: %0d kernels in a half block", push_plan.kernels);
 
@@ -258,7 +362,7 @@ module ngb_gabor_plan
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
-                   push |-> !counted_twice && (covered == '1))
+                   push || push_background |-> !counted_twice && (covered == '1))
   else $error("ngb_gabor_plan: blocks %b of a half block not split among its kernels", covered);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
@@ -266,7 +370,7 @@ module ngb_gabor_plan
   else $error("ngb_gabor_plan: two kernels of a half block share a file");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
-                   push |-> !file_outside)
+                   push || push_background |-> !file_outside)
   else $error("ngb_gabor_plan: half block names a file outside the pool");
 
   // Check the kernel being assigned is one of the half block's
@@ -282,14 +386,31 @@ module ngb_gabor_plan
   else $error("ngb_gabor_plan: assignment changed before it was taken");
 
   // Check no push into a full queue and no take from an empty one
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !fifo_full || i_group_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !fifo_full || pop)
   else $error("ngb_gabor_plan: half block pushed into a full queue");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_take |-> !fifo_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_take |-> o_group_valid)
   else $error("ngb_gabor_plan: half block taken from an empty queue");
 
+  // Check the background counts stay below their limit and the head's gap is not overdrawn
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   push_background |-> (tail_after_take != GAP_MAX))
+  else $error("ngb_gabor_plan: background count overflows");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   !fifo_empty |-> (head_taken_r <= head_entry.gap))
+  else
+    $error("ngb_gabor_plan: %0d background half blocks taken of %0d", head_taken_r, head_entry.gap);
+
+  // Check the own kernel comes first with a sign of +1, and no sign for a background plan
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
+                   push || push_background |-> !push_plan.negate[0] &&
+                   (push_plan.foreground || (push_plan.negate == '0)))
+  else $error("ngb_gabor_plan: own kernel or background plan negated");
+
   // Check nothing planned in plain mode
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_blend |-> !push && !o_assign_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_blend |-> !push && !push_background && !o_assign_valid && !o_group_valid)
   else $error("ngb_gabor_plan: planning in plain mode");
 `endif
 
