@@ -518,6 +518,19 @@ static void transform_offset(int t, int dr, int dc, int *sr, int *sc) {
   }
 }
 
+/* Number of the canonical coefficient at window offset (dr, dc) under transform t. Sets
+ * *mirrored when the offset is reached through its point-symmetric partner. */
+static int canonical_number(int t, int dr, int dc, int *mirrored) {
+  int sr;
+  int sc;
+  int s;
+
+  transform_offset(t, dr, dc, &sr, &sc);
+  s = 15 * (sr + 7) + (sc + 7);
+  *mirrored = s > 112;
+  return s > 112 ? 224 - s : s;
+}
+
 void ngb_transformed_kernel(const uint8_t *kernel_bytes, int q, int t,
                             int16_t coefficients[NGB_KERNEL_WINDOW]) {
   int16_t canonical[NGB_COEFFICIENTS];
@@ -527,15 +540,8 @@ void ngb_transformed_kernel(const uint8_t *kernel_bytes, int q, int t,
   ngb_canonical_coefficients(kernel_bytes, q, canonical);
   for (dr = -NGB_KERNEL_RADIUS; dr <= NGB_KERNEL_RADIUS; dr++) {
     for (dc = -NGB_KERNEL_RADIUS; dc <= NGB_KERNEL_RADIUS; dc++) {
-      int sr;
-      int sc;
-      int s;
-      transform_offset(t, dr, dc, &sr, &sc);
-      s = 15 * (sr + 7) + (sc + 7);
-      /* Fold the lower half onto its point-symmetric partner */
-      if (s > 112) {
-        s = 224 - s;
-      }
+      int mirrored;
+      int s = canonical_number(t, dr, dc, &mirrored);
       coefficients[(dr + 7) * 15 + (dc + 7)] = canonical[s];
     }
   }
@@ -649,6 +655,94 @@ uint32_t ngb_blend_output_pixel(int64_t sum, uint32_t output_shift, uint32_t out
   return (uint32_t)ngb_clamp(r + (int64_t)output_offset, 0, 255);
 }
 
+int ngb_odd_sign(int orientation_bin) {
+  int o;
+  int t;
+
+  /* Transforms 1 and 2 turn the canonical normal into the opposite of the bin's normal */
+  ngb_kernel_select(orientation_bin, &o, &t);
+  return (t == 1 || t == 2) ? -1 : 1;
+}
+
+void ngb_odd_canonical_coefficients(const uint8_t *odd_kernel_bytes, int q,
+                                    int16_t coefficients[NGB_COEFFICIENTS]) {
+  /* Take the centre as 0, whatever coefficient 112 holds */
+  ngb_canonical_coefficients(odd_kernel_bytes, q, coefficients);
+  coefficients[NGB_COEFFICIENTS - 1] = 0;
+}
+
+void ngb_odd_transformed_kernel(const uint8_t *odd_kernel_bytes, int q, int t,
+                                int16_t coefficients[NGB_KERNEL_WINDOW]) {
+  int16_t canonical[NGB_COEFFICIENTS];
+  int dr;
+  int dc;
+
+  ngb_odd_canonical_coefficients(odd_kernel_bytes, q, canonical);
+  for (dr = -NGB_KERNEL_RADIUS; dr <= NGB_KERNEL_RADIUS; dr++) {
+    for (dc = -NGB_KERNEL_RADIUS; dc <= NGB_KERNEL_RADIUS; dc++) {
+      int mirrored;
+      int s = canonical_number(t, dr, dc, &mirrored);
+      /* Negate a coefficient reached through its mirror */
+      coefficients[(dr + 7) * 15 + (dc + 7)] = (int16_t)(mirrored ? -canonical[s] : canonical[s]);
+    }
+  }
+}
+
+void ngb_odd_block_kernel(const uint8_t *odd_kernel_bytes, int orientation_bin,
+                          int frequency_bin, int16_t coefficients[NGB_KERNEL_WINDOW]) {
+  int o;
+  int t;
+  int sign = ngb_odd_sign(orientation_bin);
+  int i;
+
+  ngb_kernel_select(orientation_bin, &o, &t);
+  ngb_odd_transformed_kernel(odd_kernel_bytes, 8 * o + (frequency_bin & 7), t, coefficients);
+  for (i = 0; i < NGB_KERNEL_WINDOW; i++) {
+    coefficients[i] = (int16_t)(sign * coefficients[i]);
+  }
+}
+
+void ngb_odd_coefficient_file(const uint8_t *odd_kernel_bytes, int q, int t,
+                              int16_t file[NGB_COEFFICIENTS]) {
+  int16_t window[NGB_KERNEL_WINDOW];
+
+  ngb_odd_transformed_kernel(odd_kernel_bytes, q, t, window);
+  memcpy(file, window, sizeof(int16_t) * NGB_COEFFICIENTS);
+}
+
+int32_t ngb_odd_pixel(int64_t acc, uint32_t odd_shift) {
+  int64_t r = acc;
+
+  if (odd_shift != 0) {
+    r = ngb_shift_right(acc + ((int64_t)1 << (odd_shift - 1)), (int)odd_shift);
+  }
+  return (int32_t)ngb_clamp(r, NGB_ODD_MIN, NGB_ODD_MAX);
+}
+
+int32_t ngb_blend_odd_sign(int term_bin, int own_bin) {
+  int difference = (term_bin & 15) - (own_bin & 15);
+
+  return (difference > 8 || difference < -8) ? -1 : 1;
+}
+
+int64_t ngb_blend_odd_sum(const int64_t acc[NGB_BLEND_TERMS],
+                          const int32_t weights[NGB_BLEND_TERMS],
+                          const int32_t signs[NGB_BLEND_TERMS]) {
+  int64_t sum = 0;
+  int j;
+
+  for (j = 0; j < NGB_BLEND_TERMS; j++) {
+    sum += (int64_t)signs[j] * weights[j] * acc[j];
+  }
+  return sum;
+}
+
+int32_t ngb_blend_odd_pixel(int64_t sum, uint32_t odd_shift) {
+  int shift = (int)odd_shift + NGB_BLEND_WEIGHT_SHIFT;
+  int64_t r = ngb_shift_right(sum + ((int64_t)1 << (shift - 1)), shift);
+  return (int32_t)ngb_clamp(r, NGB_ODD_MIN, NGB_ODD_MAX);
+}
+
 uint32_t ngb_record(int orientation_bin, int frequency_bin, int foreground, uint32_t coherence,
                     uint32_t mean, uint32_t gain) {
   return ((uint32_t)(orientation_bin & 15) << NGB_RECORD_ORIENTATION_SHIFT) |
@@ -662,6 +756,7 @@ uint32_t ngb_record(int orientation_bin, int frequency_bin, int foreground, uint
 typedef struct {
   ngb_trace_t values;
   int16_t kernel[NGB_MAX_BLOCKS][NGB_KERNEL_WINDOW];
+  int16_t odd_kernel[NGB_MAX_BLOCKS][NGB_KERNEL_WINDOW];
   int8_t normalized[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
 } job_state_t;
 
@@ -671,6 +766,17 @@ static int size_valid(uint32_t size, uint32_t low, uint32_t high) {
 
 int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t *kernel_bytes,
                 uint32_t *records, uint8_t *image, ngb_trace_t *trace) {
+  ngb_config_t even_only = *config;
+
+  even_only.quad = 0;
+  return ngb_run_quad_job(&even_only, frame, kernel_bytes, NULL, records, image, NULL, NULL,
+                          trace);
+}
+
+int ngb_run_quad_job(const ngb_config_t *config, const uint8_t *frame,
+                     const uint8_t *kernel_bytes, const uint8_t *odd_kernel_bytes,
+                     uint32_t *records, uint8_t *image, uint8_t *odd_image, int64_t *odd_sums,
+                     ngb_trace_t *trace) {
   /* Take the register field bits */
   uint32_t width = config->width & 0x1FF;
   uint32_t height = config->height & 0x1FF;
@@ -682,6 +788,8 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
   uint32_t output_offset = config->output_offset & 0xFF;
   uint32_t fill_value = config->fill_value & 0xFF;
   uint32_t blend = config->blend & 0x1;
+  uint32_t quad = config->quad & 0x1;
+  uint32_t odd_shift = config->odd_shift & 0x1F;
   job_state_t *state;
   ngb_trace_t *values;
   int w;
@@ -696,6 +804,9 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
   if (!size_valid(width, NGB_MIN_WIDTH, NGB_MAX_WIDTH) ||
       !size_valid(height, NGB_MIN_HEIGHT, NGB_MAX_HEIGHT)) {
     return NGB_ERROR_SIZE;
+  }
+  if (quad && (!odd_kernel_bytes || !odd_image)) {
+    return -1;
   }
   w = (int)width;
   h = (int)height;
@@ -758,11 +869,15 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
     }
   }
 
-  /* Choose each foreground block's kernel */
+  /* Choose each foreground block's kernels */
   for (b = 0; b < blocks; b++) {
     if (values->final_mask[b]) {
       ngb_block_kernel(kernel_bytes, values->orientation[b], values->frequency[b],
                        state->kernel[b]);
+      if (quad) {
+        ngb_odd_block_kernel(odd_kernel_bytes, values->orientation[b], values->frequency[b],
+                             state->odd_kernel[b]);
+      }
     }
   }
 
@@ -770,11 +885,17 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
   for (y = 0; y < h; y++) {
     for (x = 0; x < w; x++) {
       int block = (y / 16) * bw + x / 16;
+      int64_t odd_sum = 0;
+      int32_t odd = 0;
       if (!values->final_mask[block]) {
         image[y * w + x] = (uint8_t)fill_value;
       } else if (!blend) {
         int64_t acc = ngb_correlate(state->normalized, w, h, y, x, state->kernel[block]);
         image[y * w + x] = (uint8_t)ngb_output_pixel(acc, output_shift, output_offset);
+        if (quad) {
+          odd_sum = ngb_correlate(state->normalized, w, h, y, x, state->odd_kernel[block]);
+          odd = ngb_odd_pixel(odd_sum, odd_shift);
+        }
       } else {
         int blocks[NGB_BLEND_TERMS];
         int32_t weights[NGB_BLEND_TERMS];
@@ -788,6 +909,23 @@ int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t 
         }
         image[y * w + x] = (uint8_t)ngb_blend_output_pixel(ngb_blend_sum(acc, weights),
                                                            output_shift, output_offset);
+        if (quad) {
+          int32_t signs[NGB_BLEND_TERMS];
+          /* A substituted term carries the own block, so its bin and sign follow */
+          for (j = 0; j < NGB_BLEND_TERMS; j++) {
+            acc[j] = ngb_correlate(state->normalized, w, h, y, x, state->odd_kernel[blocks[j]]);
+            signs[j] =
+                ngb_blend_odd_sign(values->orientation[blocks[j]], values->orientation[block]);
+          }
+          odd_sum = ngb_blend_odd_sum(acc, weights, signs);
+          odd = ngb_blend_odd_pixel(odd_sum, odd_shift);
+        }
+      }
+      if (odd_image) {
+        odd_image[y * w + x] = (uint8_t)(odd & 0xFF);
+      }
+      if (odd_sums) {
+        odd_sums[y * w + x] = odd_sum;
       }
     }
   }

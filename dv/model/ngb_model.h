@@ -40,6 +40,11 @@ extern "C" {
 #define NGB_BLEND_DIAGONAL 3
 #define NGB_BLEND_WEIGHT_SHIFT 10
 
+/* Quad mode: odd coefficients 0 to 111 are stored, the centre is 0 */
+#define NGB_ODD_COEFFICIENTS 112
+#define NGB_ODD_MIN (-128)
+#define NGB_ODD_MAX 127
+
 /* Record fields */
 #define NGB_RECORD_ORIENTATION_SHIFT 0
 #define NGB_RECORD_FREQUENCY_SHIFT 4
@@ -73,6 +78,9 @@ typedef struct {
   uint32_t fill_value;
   /* MODE.BLEND */
   uint32_t blend;
+  /* MODE.QUAD and ODD_SHIFT */
+  uint32_t quad;
+  uint32_t odd_shift;
 } ngb_config_t;
 
 /* Intermediate values of every block, in raster block order */
@@ -166,12 +174,41 @@ void ngb_blend_blocks(const uint8_t *foreground, int bw, int bh, int y, int x,
 int64_t ngb_blend_sum(const int64_t acc[NGB_BLEND_TERMS],
                       const int32_t weights[NGB_BLEND_TERMS]);
 uint32_t ngb_blend_output_pixel(int64_t sum, uint32_t output_shift, uint32_t output_offset);
+/* Quad mode. The odd kernel functions take the 6,400 bytes of the odd kernel set.
+ * ngb_odd_transformed_kernel and ngb_odd_coefficient_file leave out the bin sign, and
+ * ngb_odd_block_kernel applies it. The odd bytes are two's complement values, -128 to 127. */
+int ngb_odd_sign(int orientation_bin);
+void ngb_odd_canonical_coefficients(const uint8_t *odd_kernel_bytes, int q,
+                                    int16_t coefficients[NGB_COEFFICIENTS]);
+void ngb_odd_transformed_kernel(const uint8_t *odd_kernel_bytes, int q, int t,
+                                int16_t coefficients[NGB_KERNEL_WINDOW]);
+void ngb_odd_block_kernel(const uint8_t *odd_kernel_bytes, int orientation_bin,
+                          int frequency_bin, int16_t coefficients[NGB_KERNEL_WINDOW]);
+void ngb_odd_coefficient_file(const uint8_t *odd_kernel_bytes, int q, int t,
+                              int16_t file[NGB_COEFFICIENTS]);
+int32_t ngb_odd_pixel(int64_t acc, uint32_t odd_shift);
+int32_t ngb_blend_odd_sign(int term_bin, int own_bin);
+int64_t ngb_blend_odd_sum(const int64_t acc[NGB_BLEND_TERMS],
+                          const int32_t weights[NGB_BLEND_TERMS],
+                          const int32_t signs[NGB_BLEND_TERMS]);
+int32_t ngb_blend_odd_pixel(int64_t sum, uint32_t odd_shift);
+
 uint32_t ngb_record(int orientation_bin, int frequency_bin, int foreground, uint32_t coherence,
                     uint32_t mean, uint32_t gain);
 
-/* Whole job. Returns NGB_OK, or NGB_ERROR_SIZE with nothing written. */
+/* Whole job. Returns NGB_OK, or NGB_ERROR_SIZE with nothing written. ngb_run_job ignores
+ * MODE.QUAD and writes no odd image. */
 int ngb_run_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t *kernel_bytes,
                 uint32_t *records, uint8_t *image, ngb_trace_t *trace);
+
+/* Whole job with the odd image. With MODE.QUAD set it writes the odd byte of every pixel to
+ * odd_image and, when odd_sums is not NULL, the odd sum of every pixel (acc_o in plain mode,
+ * S_o in blend mode, 0 in a background block). With MODE.QUAD clear both are filled with 0.
+ * Returns -1 when MODE.QUAD is set and odd_kernel_bytes or odd_image is NULL. */
+int ngb_run_quad_job(const ngb_config_t *config, const uint8_t *frame,
+                     const uint8_t *kernel_bytes, const uint8_t *odd_kernel_bytes,
+                     uint32_t *records, uint8_t *image, uint8_t *odd_image, int64_t *odd_sums,
+                     ngb_trace_t *trace);
 
 #ifdef __cplusplus
 }

@@ -19,9 +19,12 @@ static void usage(FILE *out) {
           "                 [--map-out MAP.hex] [--image-out IMAGE.hex] [--trace-out TRACE.txt]\n"
           "                 [--var-threshold N] [--coh-threshold N] [--target-dev N]\n"
           "                 [--default-freq N] [--out-shift N] [--out-offset N] [--fill-value N]\n"
-          "                 [--blend 0|1]\n"
+          "                 [--blend 0|1] [--quad 0|1] [--odd-shift N]\n"
+          "                 [--odd-kernels ODD.hex] [--odd-image-out ODD_IMAGE.hex]\n"
           "Register values default to their reset value, 0. Frames, kernels and images are\n"
-          "$readmemh text of 64-bit little-endian words, the map one 32-bit record a line.\n");
+          "$readmemh text of 64-bit little-endian words, the map one 32-bit record a line.\n"
+          "--quad 1 needs --odd-kernels. The odd image holds each odd byte as its unsigned\n"
+          "8-bit pattern.\n");
 }
 
 /* Read 64-bit hex words into bytes, little endian */
@@ -156,10 +159,14 @@ int main(int argc, char **argv) {
   const char *map_path = NULL;
   const char *image_path = NULL;
   const char *trace_path = NULL;
-  number_option_t numbers[10];
+  const char *odd_kernel_path = NULL;
+  const char *odd_image_path = NULL;
+  number_option_t numbers[12];
   uint8_t *frame;
   uint8_t *image;
+  uint8_t *odd_image;
   uint8_t kernels[NGB_KERNEL_BYTES];
+  uint8_t odd_kernels[NGB_KERNEL_BYTES];
   uint32_t records[NGB_MAX_BLOCKS];
   ngb_trace_t *trace = NULL;
   size_t pixels;
@@ -178,6 +185,8 @@ int main(int argc, char **argv) {
   numbers[7] = (number_option_t){"--out-offset", &config.output_offset, 255};
   numbers[8] = (number_option_t){"--fill-value", &config.fill_value, 255};
   numbers[9] = (number_option_t){"--blend", &config.blend, 1};
+  numbers[10] = (number_option_t){"--quad", &config.quad, 1};
+  numbers[11] = (number_option_t){"--odd-shift", &config.odd_shift, 31};
 
   /* Parse options */
   for (a = 1; a < argc; a++) {
@@ -195,7 +204,7 @@ int main(int argc, char **argv) {
       usage(stderr);
       return 2;
     }
-    for (n = 0; n < 10; n++) {
+    for (n = 0; n < 12; n++) {
       if (!strcmp(option, numbers[n].name)) {
         char *end;
         unsigned long parsed;
@@ -220,6 +229,10 @@ int main(int argc, char **argv) {
       image_path = value;
     } else if (!strcmp(option, "--trace-out")) {
       trace_path = value;
+    } else if (!strcmp(option, "--odd-kernels")) {
+      odd_kernel_path = value;
+    } else if (!strcmp(option, "--odd-image-out")) {
+      odd_image_path = value;
     } else if (!matched) {
       fprintf(stderr, "ngb_model: unknown option %s\n", option);
       usage(stderr);
@@ -232,6 +245,10 @@ int main(int argc, char **argv) {
     usage(stderr);
     return 2;
   }
+  if (config.quad && !odd_kernel_path) {
+    fprintf(stderr, "ngb_model: --quad 1 needs --odd-kernels\n");
+    return 2;
+  }
   if (config.width % 8 != 0) {
     fprintf(stderr, "ngb_model: width %lu is not a multiple of 8\n", (unsigned long)config.width);
     return 2;
@@ -241,11 +258,16 @@ int main(int argc, char **argv) {
   pixels = (size_t)config.width * config.height;
   frame = (uint8_t *)malloc(pixels);
   image = (uint8_t *)malloc(pixels);
-  if (!frame || !image) {
+  odd_image = (uint8_t *)malloc(pixels);
+  if (!frame || !image || !odd_image) {
     fprintf(stderr, "ngb_model: out of memory\n");
     return 1;
   }
   if (read_hex64(frame_path, frame, pixels / 8) || read_hex64(kernel_path, kernels, NGB_KERNEL_BYTES / 8)) {
+    return 1;
+  }
+  memset(odd_kernels, 0, sizeof(odd_kernels));
+  if (odd_kernel_path && read_hex64(odd_kernel_path, odd_kernels, NGB_KERNEL_BYTES / 8)) {
     return 1;
   }
   if (trace_path) {
@@ -257,10 +279,12 @@ int main(int argc, char **argv) {
   }
 
   /* Run the job */
-  printf("ngb_model: running %lux%lu%s\n", (unsigned long)config.width,
-         (unsigned long)config.height, config.blend ? " in blend mode" : "");
+  printf("ngb_model: running %lux%lu%s%s\n", (unsigned long)config.width,
+         (unsigned long)config.height, config.blend ? " in blend mode" : "",
+         config.quad ? " with the odd image" : "");
   start = clock();
-  status = ngb_run_job(&config, frame, kernels, records, image, trace);
+  status = ngb_run_quad_job(&config, frame, kernels, odd_kernels, records, image, odd_image, NULL,
+                            trace);
   if (status != NGB_OK) {
     fprintf(stderr, "ngb_model: the job ends with error cause %d (size out of range)\n", status);
     return 1;
@@ -275,11 +299,15 @@ int main(int argc, char **argv) {
   if (image_path && write_hex64(image_path, image, pixels / 8)) {
     return 1;
   }
+  if (odd_image_path && write_hex64(odd_image_path, odd_image, pixels / 8)) {
+    return 1;
+  }
   if (trace && write_trace(trace_path, trace)) {
     return 1;
   }
   free(trace);
   free(frame);
   free(image);
+  free(odd_image);
   return 0;
 }

@@ -12,7 +12,7 @@
 #define NGB_DPI
 #endif
 
-/* Intermediate values of the last ngb_dpi_run_job */
+/* Intermediate values of the last job call */
 static ngb_trace_t *last_trace;
 
 static int open_length(const svOpenArrayHandle handle) {
@@ -46,7 +46,8 @@ static ngb_config_t make_config(unsigned int width, unsigned int height,
                                 unsigned int variance_threshold, unsigned int coherence_threshold,
                                 unsigned int target_deviation, unsigned int default_frequency,
                                 unsigned int output_shift, unsigned int output_offset,
-                                unsigned int fill_value, unsigned int blend) {
+                                unsigned int fill_value, unsigned int blend, unsigned int quad,
+                                unsigned int odd_shift) {
   ngb_config_t config;
   config.width = width;
   config.height = height;
@@ -58,33 +59,42 @@ static ngb_config_t make_config(unsigned int width, unsigned int height,
   config.output_offset = output_offset;
   config.fill_value = fill_value;
   config.blend = blend;
+  config.quad = quad;
+  config.odd_shift = odd_shift;
   return config;
 }
 
-NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
-                            unsigned int variance_threshold, unsigned int coherence_threshold,
-                            unsigned int target_deviation, unsigned int default_frequency,
-                            unsigned int output_shift, unsigned int output_offset,
-                            unsigned int fill_value, const svOpenArrayHandle frame,
-                            const svOpenArrayHandle kernels, const svOpenArrayHandle records,
-                            const svOpenArrayHandle image, unsigned int blend) {
-  ngb_config_t config;
+/* Odd kernels of the element-wise calls, and the odd image and odd sums of the last job */
+static uint8_t staged_odd_kernels[NGB_KERNEL_BYTES];
+static uint8_t staged_odd_image[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
+static int64_t staged_odd_sums[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
+
+/* Run a job on open arrays. odd_kernels and odd_image may be NULL, and the staged odd kernels
+ * are used then. The odd image and sums of the job are kept for ngb_dpi_get_odd_byte and
+ * ngb_dpi_trace_odd_sum. */
+static int run_open_job(const char *function, const ngb_config_t *config,
+                        const svOpenArrayHandle frame, const svOpenArrayHandle kernels,
+                        const svOpenArrayHandle odd_kernels, const svOpenArrayHandle records,
+                        const svOpenArrayHandle image, const svOpenArrayHandle odd_image) {
   uint8_t *frame_bytes;
   uint8_t *image_bytes;
   uint8_t kernel_bytes[NGB_KERNEL_BYTES];
+  uint8_t odd_kernel_bytes[NGB_KERNEL_BYTES];
   uint32_t record_words[NGB_MAX_BLOCKS];
+  unsigned int width = config->width & 0x1FF;
+  unsigned int height = config->height & 0x1FF;
   int pixels;
   int blocks;
   int status;
   int i;
 
-  config = make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
-                       default_frequency, output_shift, output_offset, fill_value, blend);
-
   /* Check the array sizes against the register field bits */
-  pixels = (int)((width & 0x1FF) * (height & 0x1FF));
-  blocks = (int)(((width & 0x1FF) / 16) * ((height & 0x1FF) / 16));
-  if (!check_length("ngb_dpi_run_job", "kernels", kernels, NGB_KERNEL_BYTES)) {
+  pixels = (int)(width * height);
+  blocks = (int)((width / 16) * (height / 16));
+  if (!check_length(function, "kernels", kernels, NGB_KERNEL_BYTES)) {
+    return -1;
+  }
+  if (odd_kernels && !check_length(function, "odd_kernels", odd_kernels, NGB_KERNEL_BYTES)) {
     return -1;
   }
   if (!last_trace) {
@@ -100,16 +110,23 @@ NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
 
   /* Run the job */
   copy_bytes_in(kernels, kernel_bytes, NGB_KERNEL_BYTES);
+  if (odd_kernels) {
+    copy_bytes_in(odd_kernels, odd_kernel_bytes, NGB_KERNEL_BYTES);
+  } else {
+    memcpy(odd_kernel_bytes, staged_odd_kernels, NGB_KERNEL_BYTES);
+  }
   status = NGB_ERROR_SIZE;
   if (open_length(frame) >= pixels) {
     copy_bytes_in(frame, frame_bytes, pixels);
-    status = ngb_run_job(&config, frame_bytes, kernel_bytes, record_words, image_bytes, last_trace);
+    status = ngb_run_quad_job(config, frame_bytes, kernel_bytes, odd_kernel_bytes, record_words,
+                              image_bytes, staged_odd_image, staged_odd_sums, last_trace);
   }
 
-  /* Return the records and the image */
+  /* Return the records and the images */
   if (status == NGB_OK) {
-    if (!check_length("ngb_dpi_run_job", "records", records, blocks) ||
-        !check_length("ngb_dpi_run_job", "image", image, pixels)) {
+    if (!check_length(function, "records", records, blocks) ||
+        !check_length(function, "image", image, pixels) ||
+        (odd_image && !check_length(function, "odd_image", odd_image, pixels))) {
       status = -1;
     } else {
       for (i = 0; i < blocks; i++) {
@@ -118,14 +135,50 @@ NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
       for (i = 0; i < pixels; i++) {
         *(uint8_t *)open_element(image, i) = image_bytes[i];
       }
+      for (i = 0; odd_image && i < pixels; i++) {
+        *(uint8_t *)open_element(odd_image, i) = staged_odd_image[i];
+      }
     }
   } else if (status == NGB_ERROR_SIZE && open_length(frame) < pixels &&
-             (width & 0x1FF) >= NGB_MIN_WIDTH) {
-    check_length("ngb_dpi_run_job", "frame", frame, pixels);
+             width >= NGB_MIN_WIDTH) {
+    check_length(function, "frame", frame, pixels);
   }
   free(frame_bytes);
   free(image_bytes);
   return status;
+}
+
+NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
+                            unsigned int variance_threshold, unsigned int coherence_threshold,
+                            unsigned int target_deviation, unsigned int default_frequency,
+                            unsigned int output_shift, unsigned int output_offset,
+                            unsigned int fill_value, const svOpenArrayHandle frame,
+                            const svOpenArrayHandle kernels, const svOpenArrayHandle records,
+                            const svOpenArrayHandle image, unsigned int blend, unsigned int quad,
+                            unsigned int odd_shift) {
+  ngb_config_t config =
+      make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
+                  default_frequency, output_shift, output_offset, fill_value, blend, quad,
+                  odd_shift);
+  return run_open_job("ngb_dpi_run_job", &config, frame, kernels, NULL, records, image, NULL);
+}
+
+NGB_DPI int ngb_dpi_run_quad_job(unsigned int width, unsigned int height,
+                                 unsigned int variance_threshold,
+                                 unsigned int coherence_threshold, unsigned int target_deviation,
+                                 unsigned int default_frequency, unsigned int output_shift,
+                                 unsigned int output_offset, unsigned int fill_value,
+                                 const svOpenArrayHandle frame, const svOpenArrayHandle kernels,
+                                 const svOpenArrayHandle odd_kernels,
+                                 const svOpenArrayHandle records, const svOpenArrayHandle image,
+                                 const svOpenArrayHandle odd_image, unsigned int blend,
+                                 unsigned int odd_shift) {
+  ngb_config_t config =
+      make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
+                  default_frequency, output_shift, output_offset, fill_value, blend, 1,
+                  odd_shift);
+  return run_open_job("ngb_dpi_run_quad_job", &config, frame, kernels, odd_kernels, records,
+                      image, odd_image);
 }
 
 NGB_DPI void ngb_dpi_trace_block(int block, unsigned int *gxx, unsigned int *gyy, int *gxy,
@@ -426,22 +479,33 @@ NGB_DPI void ngb_dpi_set_kernel_byte(unsigned int index, unsigned char value) {
   }
 }
 
+NGB_DPI void ngb_dpi_set_odd_kernel_byte(unsigned int index, unsigned char value) {
+  if (index < sizeof(staged_odd_kernels)) {
+    staged_odd_kernels[index] = value;
+  } else {
+    fprintf(stderr, "ngb_dpi_set_odd_kernel_byte: index %u out of range\n", index);
+  }
+}
+
 NGB_DPI int ngb_dpi_run_set_job(unsigned int width, unsigned int height,
                                 unsigned int variance_threshold, unsigned int coherence_threshold,
                                 unsigned int target_deviation, unsigned int default_frequency,
                                 unsigned int output_shift, unsigned int output_offset,
-                                unsigned int fill_value, unsigned int blend) {
+                                unsigned int fill_value, unsigned int blend, unsigned int quad,
+                                unsigned int odd_shift) {
   ngb_config_t config =
       make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
-                  default_frequency, output_shift, output_offset, fill_value, blend);
+                  default_frequency, output_shift, output_offset, fill_value, blend, quad,
+                  odd_shift);
   if (!last_trace) {
     last_trace = (ngb_trace_t *)calloc(1, sizeof(ngb_trace_t));
     if (!last_trace) {
       return -1;
     }
   }
-  return ngb_run_job(&config, staged_frame, staged_kernels, staged_records, staged_image,
-                     last_trace);
+  return ngb_run_quad_job(&config, staged_frame, staged_kernels, staged_odd_kernels,
+                          staged_records, staged_image, staged_odd_image, staged_odd_sums,
+                          last_trace);
 }
 
 NGB_DPI unsigned char ngb_dpi_get_image_byte(unsigned int index) {
@@ -450,6 +514,15 @@ NGB_DPI unsigned char ngb_dpi_get_image_byte(unsigned int index) {
 
 NGB_DPI unsigned int ngb_dpi_get_record(unsigned int index) {
   return index < NGB_MAX_BLOCKS ? staged_records[index] : 0;
+}
+
+/* Odd byte and odd sum of one pixel of the last job of any of the three job calls */
+NGB_DPI unsigned char ngb_dpi_get_odd_byte(unsigned int index) {
+  return index < sizeof(staged_odd_image) ? staged_odd_image[index] : 0;
+}
+
+NGB_DPI long long ngb_dpi_trace_odd_sum(unsigned int index) {
+  return index < NGB_MAX_WIDTH * NGB_MAX_HEIGHT ? staged_odd_sums[index] : 0;
 }
 
 /* Record of one block of the last job and the job's size in blocks. Returns 0 with no job. */

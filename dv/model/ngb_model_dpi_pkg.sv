@@ -5,8 +5,10 @@ package ngb_model_dpi_pkg;
   // Open-array actuals must be fixed-size unpacked arrays, because Verilator 5.052 refuses
   // dynamic arrays and queues. Declare arrays of the largest frame. The job uses the first
   // W*H bytes of frame and image and the first (W/16)*(H/16) records. Output arrays are
-  // copied back whole, so their other elements are not kept. blend is MODE.BLEND and comes
-  // last with a default of 0, so a call without it runs a plain job.
+  // copied back whole, so their other elements are not kept. blend is MODE.BLEND, quad
+  // MODE.QUAD and odd_shift ODD_SHIFT. They come last with a default of 0, so a call without
+  // them runs a plain job. A quad job here filters with the odd kernels set by
+  // ngb_dpi_set_odd_kernel_byte and leaves its odd image for ngb_dpi_get_odd_byte.
   import "DPI-C" function int ngb_dpi_run_job(
     input int unsigned width,
     input int unsigned height,
@@ -21,7 +23,31 @@ package ngb_model_dpi_pkg;
     input byte unsigned kernels[],
     output int unsigned records[],
     output byte unsigned image[],
-    input int unsigned blend = 0
+    input int unsigned blend = 0,
+    input int unsigned quad = 0,
+    input int unsigned odd_shift = 0
+  );
+
+  // Whole job in quad mode with the odd kernels and the odd image as arrays. odd_image holds
+  // each odd byte as its unsigned 8-bit pattern. Returns as ngb_dpi_run_job.
+  import "DPI-C" function int ngb_dpi_run_quad_job(
+    input int unsigned width,
+    input int unsigned height,
+    input int unsigned variance_threshold,
+    input int unsigned coherence_threshold,
+    input int unsigned target_deviation,
+    input int unsigned default_frequency,
+    input int unsigned output_shift,
+    input int unsigned output_offset,
+    input int unsigned fill_value,
+    input byte unsigned frame[],
+    input byte unsigned kernels[],
+    input byte unsigned odd_kernels[],
+    output int unsigned records[],
+    output byte unsigned image[],
+    output byte unsigned odd_image[],
+    input int unsigned blend,
+    input int unsigned odd_shift
   );
 
   // Element-wise job for data kept in dynamic arrays. Set the frame and the kernels byte by
@@ -36,6 +62,11 @@ package ngb_model_dpi_pkg;
     input byte unsigned value
   );
 
+  import "DPI-C" function void ngb_dpi_set_odd_kernel_byte(
+    input int unsigned  index,
+    input byte unsigned value
+  );
+
   import "DPI-C" function int ngb_dpi_run_set_job(
     input int unsigned width,
     input int unsigned height,
@@ -46,12 +77,20 @@ package ngb_model_dpi_pkg;
     input int unsigned output_shift,
     input int unsigned output_offset,
     input int unsigned fill_value,
-    input int unsigned blend = 0
+    input int unsigned blend = 0,
+    input int unsigned quad = 0,
+    input int unsigned odd_shift = 0
   );
 
   import "DPI-C" function byte unsigned ngb_dpi_get_image_byte(input int unsigned index);
 
   import "DPI-C" function int unsigned ngb_dpi_get_record(input int unsigned index);
+
+  // Odd byte of one pixel of the last job of any of the three job calls, 0 when QUAD was clear
+  import "DPI-C" function byte unsigned ngb_dpi_get_odd_byte(input int unsigned index);
+
+  // Odd sum of the same pixel: acc_o in plain mode, S_o in blend mode, 0 in the background
+  import "DPI-C" function longint ngb_dpi_trace_odd_sum(input int unsigned index);
 
   // Intermediate values of one block of the last job, from either job call
   import "DPI-C" function void ngb_dpi_trace_block(

@@ -14,6 +14,9 @@ module tb_model_dpi;
   /* verilator lint_on UNUSEDSIGNAL */
   byte unsigned kernels[6400];
   byte unsigned kernels_pair[6400];
+  byte unsigned odd_kernels[6400];
+  byte unsigned odd_image[64*64];
+  byte unsigned plain_image[64*64];
   int unsigned records[16];
   int unsigned signature[32];
   shortint file[113];
@@ -79,6 +82,8 @@ module tb_model_dpi;
     int horizontal_weight;
     int vertical_weight;
     int diagonal_weight;
+    longint odd_sum;
+    int odd_value;
 
     $display("test: CORDIC");
     ngb_dpi_cordic(1000, 0, magnitude, angle);
@@ -342,6 +347,67 @@ module tb_model_dpi;
     status = ngb_dpi_run_set_job(64, 64, 100, 0, 40, 0, 3, 128, 9);
     check("element-wise job without the blend argument is plain",
           ngb_dpi_get_image_byte(20 * 64 + 20), 255);
+
+    $display("test: quad mode");
+    // Odd tap pair K(0, -1) = c, K(0, 1) = -c, with c = q + 1, and coefficient 112 ignored
+    foreach (odd_kernels[i]) odd_kernels[i] = 0;
+    for (int q = 0; q < 40; q++) begin
+      pack_coefficient(odd_kernels, q, 111, q + 1);
+      pack_coefficient(odd_kernels, q, 112, 300);
+    end
+    status = ngb_dpi_run_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             plain_image);
+    check("plain job before quad", status, 0);
+    status = ngb_dpi_run_quad_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair,
+                                  odd_kernels, records, image, odd_image, 0, 2);
+    check("plain quad job status", status, 0);
+    good = 1;
+    foreach (image[i]) if (image[i] != plain_image[i]) good = 0;
+    check("plain quad image equals the plain image", good, 1);
+    check("odd byte of a background block is 0", odd_image[2*64+33], 0);
+    check("odd byte of a flat neighbourhood is 0", odd_image[20*64+20], 0);
+    good = 1;
+    foreach (odd_image[i]) begin
+      odd_sum = ngb_dpi_trace_odd_sum(i);
+      odd_value = int'((odd_sum + 2) >>> 2);
+      if (odd_value > 127) odd_value = 127;
+      if (odd_value < -128) odd_value = -128;
+      if (odd_image[i] != 8'(odd_value) || ngb_dpi_get_odd_byte(i) != odd_image[i]) good = 0;
+    end
+    check("odd bytes round and clamp the traced acc_o at shift 2", good, 1);
+    good = 0;
+    foreach (odd_image[i]) if (odd_image[i] != 0) good++;
+    check("some odd bytes are not 0", good > 100, 1);
+    foreach (odd_kernels[i]) ngb_dpi_set_odd_kernel_byte(i, odd_kernels[i]);
+    status = ngb_dpi_run_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             image, 0, 1, 2);
+    check("quad job by ngb_dpi_run_job status", status, 0);
+    good = 1;
+    foreach (odd_image[i]) if (ngb_dpi_get_odd_byte(i) != odd_image[i]) good = 0;
+    foreach (image[i]) if (image[i] != plain_image[i]) good = 0;
+    check("ngb_dpi_run_job with quad uses the set odd kernels", good, 1);
+    status = ngb_dpi_run_quad_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair,
+                                  odd_kernels, records, image, odd_image, 1, 2);
+    check("blend quad job status", status, 0);
+    check("blend quad pixel (20, 20) keeps the blend byte", image[20*64+20], 145);
+    status = ngb_dpi_run_set_job(64, 64, 100, 0, 40, 0, 3, 128, 9, 1, 1, 2);
+    check("element-wise blend quad job status", status, 0);
+    good = 1;
+    foreach (odd_image[i]) if (ngb_dpi_get_odd_byte(i) != odd_image[i]) good = 0;
+    foreach (image[i]) if (ngb_dpi_get_image_byte(i) != image[i]) good = 0;
+    check("element-wise blend quad job matches", good, 1);
+    status = ngb_dpi_run_set_job(64, 64, 100, 0, 40, 0, 3, 128, 9, 1);
+    good = 1;
+    foreach (odd_image[i]) begin
+      if (ngb_dpi_get_odd_byte(i) != 0 || ngb_dpi_trace_odd_sum(i) != 0) good = 0;
+    end
+    check("odd image is 0 without the quad argument", good, 1);
+    status = ngb_dpi_run_quad_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair,
+                                  odd_kernels, records, image, short_image, 0, 2);
+    check("short odd image array is refused", status, -1);
+    status = ngb_dpi_run_quad_job(48, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair,
+                                  odd_kernels, records, image, odd_image, 0, 2);
+    check("quad width 48 is a size error", status, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model DPI test failed");

@@ -1015,6 +1015,437 @@ static void test_blend_job(void) {
   }
 }
 
+static void test_quad_kernels(void) {
+  static uint8_t bytes[NGB_KERNEL_BYTES];
+  int16_t canonical[NGB_COEFFICIENTS];
+  int16_t window[4][NGB_KERNEL_WINDOW];
+  int16_t block[NGB_KERNEL_WINDOW];
+  int16_t file[NGB_COEFFICIENTS];
+  int q;
+  int i;
+  int t;
+  int k;
+  int good;
+
+  section("odd bin signs");
+  for (k = 0, good = 1; k < 16; k++) {
+    int expected = (k >= 5 && k <= 12) ? -1 : 1;
+    if (ngb_odd_sign(k) != expected) {
+      good = 0;
+      printf("  bin %d sign %d\n", k, ngb_odd_sign(k));
+    }
+  }
+  CHECK_EQUAL("sign -1 for bins 5 to 12, +1 for the rest", good, 1);
+
+  /* Distinct coefficients with coefficient 112 set, which the odd kernel ignores */
+  section("odd kernel centre and mirror");
+  memset(bytes, 0x5A, sizeof(bytes));
+  for (q = 0; q < NGB_KERNEL_COUNT; q++) {
+    for (i = 0; i < NGB_COEFFICIENTS; i++) {
+      pack_coefficient(bytes, q, i, ((q * 11 + i * 7) % 1023) - 511);
+    }
+  }
+  ngb_odd_canonical_coefficients(bytes, 17, canonical);
+  CHECK_EQUAL("stored coefficient 112 is not zero", ((17 * 11 + 112 * 7) % 1023) - 511 != 0, 1);
+  CHECK_EQUAL("odd coefficient 112 reads as 0", canonical[112], 0);
+  CHECK_EQUAL("odd coefficient 111 unpacks", canonical[111], ((17 * 11 + 111 * 7) % 1023) - 511);
+  for (t = 0; t < 4; t++) {
+    ngb_odd_transformed_kernel(bytes, 17, t, window[t]);
+  }
+  for (i = 0, good = 1; i < NGB_KERNEL_WINDOW; i++) {
+    int r = i / 15;
+    int c = i % 15;
+    if (window[0][i] != -window[0][224 - i]) {
+      good = 0;
+    }
+    if (i < 112 && window[0][i] != canonical[i]) {
+      good = 0;
+    }
+    if (window[1][i] != window[0][c * 15 + r] || window[3][i] != window[0][(14 - r) * 15 + c] ||
+        window[2][i] != window[0][c * 15 + (14 - r)]) {
+      good = 0;
+    }
+  }
+  CHECK_EQUAL("transform 0 is the canonical odd kernel, point antisymmetric", good, 1);
+  CHECK_EQUAL("odd centre is 0", window[0][112], 0);
+  CHECK_EQUAL("transform 3 tap (-7, -7) is minus canonical 224 - 210", window[3][0],
+              -canonical[14]);
+  CHECK_EQUAL("transform 1 tap (-7, -6) is canonical 15", window[1][1], canonical[15]);
+  CHECK_EQUAL("transform 2 tap (-7, -7) is canonical 14", window[2][0], canonical[14]);
+  CHECK_EQUAL("transform 0 tap (7, 7) is minus canonical 0", window[0][224], -canonical[0]);
+
+  section("odd block kernel and coefficient file");
+  for (k = 0, good = 1; k < 16; k++) {
+    int o;
+    int f;
+    ngb_kernel_select(k, &o, &t);
+    for (f = 0; f < 8; f++) {
+      int16_t transformed[NGB_KERNEL_WINDOW];
+      ngb_odd_block_kernel(bytes, k, f, block);
+      ngb_odd_transformed_kernel(bytes, 8 * o + f, t, transformed);
+      ngb_odd_coefficient_file(bytes, 8 * o + f, t, file);
+      for (i = 0; i < NGB_KERNEL_WINDOW; i++) {
+        if (block[i] != ngb_odd_sign(k) * transformed[i]) {
+          good = 0;
+        }
+      }
+      for (i = 0; i < NGB_COEFFICIENTS; i++) {
+        if (file[i] != transformed[i] || transformed[224 - i] != -file[i]) {
+          good = 0;
+        }
+      }
+    }
+  }
+  CHECK_EQUAL("block kernel is the signed transform, file its first 113 taps", good, 1);
+  ngb_odd_block_kernel(bytes, 5, 2, block);
+  CHECK_EQUAL("bin 5 tap (-7, -6) is minus kernel 26 coefficient 15", block[1],
+              -(((26 * 11 + 15 * 7) % 1023) - 511));
+
+  /* A ramp along the normal, exact on the grid at 0 and 45 degrees: the bin's kernel must be
+   * the ramp of the bin's own direction, dc sin(theta) - dr cos(theta) */
+  section("odd kernel takes the bin's normal");
+  memset(bytes, 0, sizeof(bytes));
+  for (i = 0; i < NGB_ODD_COEFFICIENTS; i++) {
+    int dr = i / 15 - 7;
+    int dc = i % 15 - 7;
+    int f;
+    for (f = 0; f < 8; f++) {
+      pack_coefficient(bytes, f, i, -dr);
+      pack_coefficient(bytes, 32 + f, i, dc - dr);
+    }
+  }
+  {
+    static const int bins[4] = {0, 4, 8, 12};
+    int n;
+    for (n = 0; n < 4; n++) {
+      ngb_odd_block_kernel(bytes, bins[n], 3, block);
+      for (i = 0, good = 1; i < NGB_KERNEL_WINDOW; i++) {
+        int dr = i / 15 - 7;
+        int dc = i % 15 - 7;
+        /* Ridge directions 0, 45, 90 and 135 degrees, the 45-degree ones scaled by sqrt 2 */
+        int expected = bins[n] == 0 ? -dr : bins[n] == 4 ? dc - dr : bins[n] == 8 ? dc : dc + dr;
+        if (block[i] != expected) {
+          good = 0;
+        }
+      }
+      {
+        char what[64];
+        snprintf(what, sizeof(what), "bin %d odd kernel is the ramp of its direction", bins[n]);
+        CHECK_EQUAL(what, good, 1);
+      }
+    }
+  }
+}
+
+static void test_quad_arithmetic(void) {
+  int64_t acc[NGB_BLEND_TERMS] = {1000, -300, 200, 50};
+  int32_t weights[NGB_BLEND_TERMS] = {575, 225, 161, 63};
+  int32_t signs[NGB_BLEND_TERMS] = {1, -1, 1, -1};
+
+  section("odd byte");
+  CHECK_EQUAL("shift 0 saturates high", ngb_odd_pixel(200, 0), 127);
+  CHECK_EQUAL("shift 0 saturates low", ngb_odd_pixel(-200, 0), -128);
+  CHECK_EQUAL("shift 0 keeps -128", ngb_odd_pixel(-128, 0), -128);
+  CHECK_EQUAL("shift 1 rounds -3 to -1", ngb_odd_pixel(-3, 1), -1);
+  CHECK_EQUAL("shift 1 rounds 3 to 2", ngb_odd_pixel(3, 1), 2);
+  CHECK_EQUAL("shift 13 rounds half up", ngb_odd_pixel(4096, 13), 1);
+  CHECK_EQUAL("shift 13 rounds -half up to 0", ngb_odd_pixel(-4096, 13), 0);
+  CHECK_EQUAL("shift 13 floors below -half", ngb_odd_pixel(-4097, 13), -1);
+  CHECK_EQUAL("shift 31", ngb_odd_pixel(-1073741825LL, 31), -1);
+
+  section("blend odd signs and sum");
+  CHECK_EQUAL("bins 0 and 8 keep the sign", ngb_blend_odd_sign(8, 0), 1);
+  CHECK_EQUAL("bins 0 and 9 flip", ngb_blend_odd_sign(9, 0), -1);
+  CHECK_EQUAL("bins 15 and 0 flip across the seam", ngb_blend_odd_sign(15, 0), -1);
+  CHECK_EQUAL("bins 0 and 15 flip across the seam", ngb_blend_odd_sign(0, 15), -1);
+  CHECK_EQUAL("bins 15 and 7 keep the sign", ngb_blend_odd_sign(15, 7), 1);
+  CHECK_EQUAL("bins 6 and 15 flip", ngb_blend_odd_sign(6, 15), -1);
+  CHECK_EQUAL("equal bins keep the sign", ngb_blend_odd_sign(11, 11), 1);
+  CHECK_EQUAL("S_o = 575000 + 67500 + 32200 - 3150", ngb_blend_odd_sum(acc, weights, signs),
+              671550);
+  CHECK_EQUAL("blend odd byte rounds 512 up at shift 0", ngb_blend_odd_pixel(512, 0), 1);
+  CHECK_EQUAL("blend odd byte rounds -512 up at shift 0", ngb_blend_odd_pixel(-512, 0), 0);
+  CHECK_EQUAL("blend odd byte floors -513 at shift 0", ngb_blend_odd_pixel(-513, 0), -1);
+  CHECK_EQUAL("blend odd byte of 1024 acc is the plain byte", ngb_blend_odd_pixel(-3 * 1024, 1),
+              ngb_odd_pixel(-3, 1));
+  CHECK_EQUAL("blend odd byte saturates", ngb_blend_odd_pixel(671550, 0), 127);
+  CHECK_EQUAL("blend odd byte at shift 3", ngb_blend_odd_pixel(671550, 3), 82);
+}
+
+static void test_quad_job(void) {
+  static uint8_t frame[64 * 64];
+  static uint8_t plain[64 * 64];
+  static uint8_t image[64 * 64];
+  static uint8_t odd[64 * 64];
+  static uint8_t plain_odd[64 * 64];
+  static uint8_t bytes[NGB_KERNEL_BYTES];
+  static uint8_t odd_bytes[NGB_KERNEL_BYTES];
+  static int64_t sums[64 * 64];
+  static ngb_trace_t trace;
+  uint32_t records[16];
+  uint32_t quad_records[16];
+  ngb_config_t config;
+  uint32_t random = 4242;
+  int q;
+  int i;
+  int good;
+  int shift;
+  int blend;
+
+  /* One tap pair: K(0, -1) = c and K(0, 1) = -c in canonical position, so with bin 0 the odd
+   * sum is c (n(y, x - 1) - n(y, x + 1)) */
+  section("quad job, hand-computed pixels");
+  blend_frame(frame);
+  memset(bytes, 0, sizeof(bytes));
+  memset(odd_bytes, 0, sizeof(odd_bytes));
+  for (q = 0; q < NGB_KERNEL_COUNT; q++) {
+    pack_coefficient(bytes, q, 112, q == 2 ? 100 : q == 5 ? -60 : q == 6 ? 40 : 1);
+    pack_coefficient(odd_bytes, q, 111, q == 2 ? 100 : q == 5 ? -60 : q == 6 ? 40 : 1);
+  }
+  memset(&config, 0, sizeof(config));
+  config.width = 64;
+  config.height = 64;
+  config.variance_threshold = 100;
+  config.target_deviation = 40;
+  config.output_shift = 3;
+  config.output_offset = 128;
+  config.fill_value = 9;
+  config.odd_shift = 2;
+  ngb_run_job(&config, frame, bytes, records, plain, NULL);
+  config.quad = 1;
+  CHECK_EQUAL("plain quad job runs",
+              ngb_run_quad_job(&config, frame, bytes, odd_bytes, quad_records, image, odd, sums,
+                               &trace),
+              NGB_OK);
+  CHECK_EQUAL("quad records equal plain", memcmp(records, quad_records, sizeof(records)), 0);
+  CHECK_EQUAL("quad image equals plain", memcmp(plain, image, sizeof(image)), 0);
+
+  /* Block (1, 1) has bin 0 and frequency 5, so kernel 5 with c = -60, mean 116 and gain 30.
+   * Pixel (20, 20) and its neighbours (20, 19) and (20, 21) lie in it. */
+  CHECK_EQUAL("pixel (20, 19)", frame[20 * 64 + 19], 98);
+  CHECK_EQUAL("pixel (20, 21)", frame[20 * 64 + 21], 98);
+  CHECK_EQUAL("(20, 20): equal neighbours give acc_o 0", sums[20 * 64 + 20], 0);
+  /* (20, 16) in block (1, 1): left (20, 15) is in block (1, 0), mean and gain from its record */
+  {
+    int left = ngb_normalize(frame[20 * 64 + 15], (records[4] >> 16) & 0xFF, records[4] >> 24);
+    int right = ngb_normalize(frame[20 * 64 + 17], 116, 30);
+    int64_t expected = -60 * (left - right);
+    CHECK_EQUAL("(20, 16): acc_o = -60 (n(20, 15) - n(20, 17))", sums[20 * 64 + 16], expected);
+    CHECK_EQUAL("(20, 16): odd byte", (int8_t)odd[20 * 64 + 16], ngb_odd_pixel(expected, 2));
+    CHECK_EQUAL("(20, 16): odd byte is not zero", odd[20 * 64 + 16] != 0, 1);
+  }
+  CHECK_EQUAL("block (0, 2) background", records[2] & 0x80, 0);
+  CHECK_EQUAL("odd byte of a background block is 0", odd[2 * 64 + 33], 0);
+  CHECK_EQUAL("odd sum of a background block is 0", sums[2 * 64 + 33], 0);
+  memcpy(plain_odd, odd, sizeof(odd));
+
+  /* Blend quad: (20, 20) has own 625 with kernel 5, vertical 175 with kernel 6, horizontal and
+   * diagonal 224 with kernel 2, all bin 0, so every sign is +1 */
+  config.blend = 1;
+  CHECK_EQUAL("blend quad job runs",
+              ngb_run_quad_job(&config, frame, bytes, odd_bytes, quad_records, image, odd, sums,
+                               NULL),
+              NGB_OK);
+  CHECK_EQUAL("blend quad records equal plain", memcmp(records, quad_records, sizeof(records)),
+              0);
+  {
+    int y = 20;
+    int x = 12;
+    /* (20, 12): u = 4, v = 12, dy = 7, dx = 9. Own (1, 0) kernel 2, horizontal (1, 1) kernel 5,
+     * vertical (0, 0) kernel 2, diagonal (0, 1) kernel 6 */
+    int n_left = ngb_normalize(frame[y * 64 + x - 1], (records[4] >> 16) & 0xFF, records[4] >> 24);
+    int n_right = ngb_normalize(frame[y * 64 + x + 1], (records[4] >> 16) & 0xFF, records[4] >> 24);
+    int64_t difference = n_left - n_right;
+    int64_t expected = (575 + 161) * 100 * difference + 225 * -60 * difference +
+                       63 * 40 * difference;
+    CHECK_EQUAL("(20, 12) kernels 2, 5, 2, 6 by the records", (records[4] & 0x7F) == 0x20 &&
+                (records[5] & 0x7F) == 0x50 && (records[0] & 0x7F) == 0x20 &&
+                (records[1] & 0x7F) == 0x60, 1);
+    CHECK_EQUAL("(20, 12): S_o of the four terms", sums[y * 64 + x], expected);
+    CHECK_EQUAL("(20, 12): blended odd byte", (int8_t)odd[y * 64 + x],
+                ngb_blend_odd_pixel(expected, 2));
+  }
+  CHECK_EQUAL("blend odd byte of a background block is 0", odd[2 * 64 + 33], 0);
+
+  /* Equal odd kernels everywhere, invariant under the transforms up to the bin sign, and all
+   * bins 0: blend equals plain at every odd shift */
+  section("blend quad job with equal kernels");
+  memset(odd_bytes, 0, sizeof(odd_bytes));
+  for (q = 0; q < NGB_KERNEL_COUNT; q++) {
+    for (i = 0; i < NGB_ODD_COEFFICIENTS; i++) {
+      pack_coefficient(odd_bytes, q, i, (i * 37) % 1023 - 511);
+    }
+  }
+  for (i = 0, good = 1; i < 16; i++) {
+    if ((records[i] & 0x80) && (records[i] & 0xF) != 0) {
+      good = 0;
+    }
+  }
+  CHECK_EQUAL("every foreground block has bin 0", good, 1);
+  for (shift = 0, good = 1; shift < 32; shift++) {
+    config.odd_shift = (uint32_t)shift;
+    config.blend = 0;
+    ngb_run_quad_job(&config, frame, odd_bytes, odd_bytes, records, image, plain_odd, NULL, NULL);
+    config.blend = 1;
+    ngb_run_quad_job(&config, frame, odd_bytes, odd_bytes, records, image, odd, NULL, NULL);
+    if (memcmp(plain_odd, odd, sizeof(odd)) != 0) {
+      good = 0;
+      printf("  odd shift %d: blend differs from plain\n", shift);
+    }
+  }
+  CHECK_EQUAL("blend odd image equals plain at every odd shift when the kernels are equal", good,
+              1);
+
+  /* Random kernels and registers: QUAD changes neither the image nor the records, and with QUAD
+   * clear the odd image and sums are 0 */
+  section("quad leaves the image and records alone");
+  for (blend = 0, good = 1; blend < 2; blend++) {
+    int run;
+    for (run = 0; run < 4; run++) {
+      for (i = 0; i < NGB_KERNEL_BYTES; i++) {
+        random = random * 1103515245u + 12345u;
+        bytes[i] = (uint8_t)(random >> 8);
+        random = random * 1103515245u + 12345u;
+        odd_bytes[i] = (uint8_t)(random >> 8);
+      }
+      config.blend = (uint32_t)blend;
+      config.output_shift = 8 + (uint32_t)run;
+      config.odd_shift = 9 + (uint32_t)run;
+      config.quad = 0;
+      ngb_run_job(&config, frame, bytes, records, plain, NULL);
+      memset(odd, 0x77, sizeof(odd));
+      for (i = 0; i < 64 * 64; i++) {
+        sums[i] = 5;
+      }
+      ngb_run_quad_job(&config, frame, bytes, odd_bytes, quad_records, image, odd, sums, NULL);
+      for (i = 0; i < 64 * 64; i++) {
+        if (odd[i] != 0 || sums[i] != 0) {
+          good = 0;
+        }
+      }
+      if (memcmp(plain, image, sizeof(image)) != 0 ||
+          memcmp(records, quad_records, sizeof(records)) != 0) {
+        good = 0;
+      }
+      config.quad = 1;
+      ngb_run_quad_job(&config, frame, bytes, odd_bytes, quad_records, image, odd, sums, NULL);
+      if (memcmp(plain, image, sizeof(image)) != 0 ||
+          memcmp(records, quad_records, sizeof(records)) != 0) {
+        good = 0;
+      }
+      /* ngb_run_job ignores QUAD */
+      ngb_run_job(&config, frame, bytes, quad_records, image, NULL);
+      if (memcmp(plain, image, sizeof(image)) != 0) {
+        good = 0;
+      }
+    }
+  }
+  CHECK_EQUAL("image and records equal the QUAD-clear job, odd image 0 with QUAD clear", good,
+              1);
+  config.quad = 1;
+  CHECK_EQUAL("quad job without odd kernels is refused",
+              ngb_run_quad_job(&config, frame, bytes, NULL, records, image, odd, NULL, NULL), -1);
+  CHECK_EQUAL("quad job without an odd image is refused",
+              ngb_run_quad_job(&config, frame, bytes, odd_bytes, records, image, NULL, NULL, NULL),
+              -1);
+  config.width = 48;
+  CHECK_EQUAL("quad job size check", ngb_run_quad_job(&config, frame, bytes, odd_bytes, records,
+                                                      image, odd, NULL, NULL),
+              NGB_ERROR_SIZE);
+}
+
+/* Stripes of period 8 with ridge directions 168.75 degrees left of column 64 and 11.25
+ * degrees right of it, so the blocks take bins 15, 15, 15, 0, 0, 1, 1, 1 */
+static void seam_frame(uint8_t *frame) {
+  static const int8_t period8[8] = {60, 42, 0, -42, -60, -42, 0, 42};
+  int y;
+  int x;
+
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 128; x++) {
+      int cosine = x < 64 ? -251 : 251;
+      int phase = (int)ngb_shift_right(50 * x - cosine * y, 8);
+      frame[y * 128 + x] = (uint8_t)(128 + period8[((phase % 8) + 8) % 8]);
+    }
+  }
+}
+
+static void test_quad_seam(void) {
+  static uint8_t frame[128 * 64];
+  static uint8_t image[128 * 64];
+  static uint8_t odd[128 * 64];
+  static uint8_t bytes[NGB_KERNEL_BYTES];
+  static uint8_t odd_bytes[NGB_KERNEL_BYTES];
+  static int64_t sums[128 * 64];
+  static int8_t normalized[128 * 64];
+  uint32_t records[32];
+  ngb_config_t config;
+  uint32_t random = 99;
+  int i;
+  int y;
+  int x;
+  int flipped = 0;
+  int good = 1;
+
+  section("blend quad job across the 0/180-degree seam");
+  seam_frame(frame);
+  for (i = 0; i < NGB_KERNEL_BYTES; i++) {
+    random = random * 1103515245u + 12345u;
+    odd_bytes[i] = (uint8_t)(random >> 8);
+  }
+  memset(bytes, 0, sizeof(bytes));
+  memset(&config, 0, sizeof(config));
+  config.width = 128;
+  config.height = 64;
+  config.variance_threshold = 100;
+  config.target_deviation = 40;
+  config.blend = 1;
+  config.quad = 1;
+  config.odd_shift = 12;
+  CHECK_EQUAL("seam job runs",
+              ngb_run_quad_job(&config, frame, bytes, odd_bytes, records, image, odd, sums, NULL),
+              NGB_OK);
+  CHECK_EQUAL("block (1, 2) bin 15, foreground", records[10] & 0x8F, 0x8F);
+  CHECK_EQUAL("block (1, 3) bin 0, foreground", records[11] & 0x8F, 0x80);
+  for (i = 0; i < 128 * 64; i++) {
+    int block = (i / 128 / 16) * 8 + (i % 128) / 16;
+    normalized[i] = (int8_t)ngb_normalize(frame[i], (records[block] >> 16) & 0xFF,
+                                          records[block] >> 24);
+  }
+
+  /* Rebuild S_o of every pixel next to the seam from the record bins */
+  for (y = 0; y < 64; y++) {
+    for (x = 40; x < 56; x++) {
+      uint8_t foreground[32];
+      int blocks[NGB_BLEND_TERMS];
+      int32_t weights[NGB_BLEND_TERMS];
+      int32_t signs[NGB_BLEND_TERMS];
+      int64_t acc[NGB_BLEND_TERMS];
+      int own = (y / 16) * 8 + x / 16;
+      int j;
+      for (i = 0; i < 32; i++) {
+        foreground[i] = (uint8_t)((records[i] >> 7) & 1);
+      }
+      ngb_blend_blocks(foreground, 8, 4, y, x, blocks);
+      ngb_blend_weights(y, x, weights);
+      for (j = 0; j < NGB_BLEND_TERMS; j++) {
+        int16_t kernel[NGB_KERNEL_WINDOW];
+        int bin = (int)(records[blocks[j]] & 15);
+        ngb_odd_block_kernel(odd_bytes, bin, (int)((records[blocks[j]] >> 4) & 7), kernel);
+        acc[j] = ngb_correlate(normalized, 128, 64, y, x, kernel);
+        signs[j] = ngb_blend_odd_sign(bin, (int)(records[own] & 15));
+        flipped += signs[j] < 0;
+      }
+      if (sums[y * 128 + x] != ngb_blend_odd_sum(acc, weights, signs) ||
+          (int8_t)odd[y * 128 + x] != ngb_blend_odd_pixel(sums[y * 128 + x], 12)) {
+        good = 0;
+      }
+    }
+  }
+  CHECK_EQUAL("terms across the seam take sign -1", flipped > 0, 1);
+  CHECK_EQUAL("S_o and odd bytes by the record bins and signs", good, 1);
+}
+
 static void test_random_jobs(void) {
   static uint8_t frame[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
   static uint8_t image[NGB_MAX_WIDTH * NGB_MAX_HEIGHT];
@@ -1059,6 +1490,8 @@ static void test_random_jobs(void) {
     config.output_offset = next_random() % 256;
     config.fill_value = next_random() % 256;
     config.blend = (uint32_t)(job & 1);
+    config.quad = 0;
+    config.odd_shift = 0;
     if (ngb_run_job(&config, frame, bytes, records, image, &trace) != NGB_OK) {
       check(0, "random job runs", job, 0);
       continue;
@@ -1102,6 +1535,10 @@ int main(void) {
   test_extremes();
   test_blend_arithmetic();
   test_blend_job();
+  test_quad_kernels();
+  test_quad_arithmetic();
+  test_quad_job();
+  test_quad_seam();
   test_random_jobs();
   printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
