@@ -14,13 +14,14 @@ SOURCES = [os.path.join(ROOT, "dv", "model", name) for name in ("ngb_model.c", "
 MAX_BLOCKS = 400
 KERNEL_BYTES = 6400
 COEFFICIENTS = 113
+ODD_COEFFICIENTS = 112
 KERNEL_WINDOW = 225
 SIGNATURE_LENGTH = 32
 FREQUENCY_FAILED = -1
 FREQUENCY_NOT_VISITED = -2
 CONFIG_FIELDS = ("width", "height", "variance_threshold", "coherence_threshold",
                  "target_deviation", "default_frequency", "output_shift", "output_offset",
-                 "fill_value", "blend")
+                 "fill_value", "blend", "quad", "odd_shift")
 BLEND_TERMS = ("own", "horizontal", "vertical", "diagonal")
 
 
@@ -120,9 +121,20 @@ def _load():
     declare("ngb_blend_blocks", None, u8p, c_int, c_int, c_int, c_int, ctypes.POINTER(c_int))
     declare("ngb_blend_sum", c_i64, i64p, i32p)
     declare("ngb_blend_output_pixel", c_u32, c_i64, c_u32, c_u32)
+    declare("ngb_odd_sign", c_int, c_int)
+    declare("ngb_odd_canonical_coefficients", None, u8p, c_int, i16p)
+    declare("ngb_odd_transformed_kernel", None, u8p, c_int, c_int, i16p)
+    declare("ngb_odd_block_kernel", None, u8p, c_int, c_int, i16p)
+    declare("ngb_odd_coefficient_file", None, u8p, c_int, c_int, i16p)
+    declare("ngb_odd_pixel", ctypes.c_int32, c_i64, c_u32)
+    declare("ngb_blend_odd_sign", ctypes.c_int32, c_int, c_int)
+    declare("ngb_blend_odd_sum", c_i64, i64p, i32p, i32p)
+    declare("ngb_blend_odd_pixel", ctypes.c_int32, c_i64, c_u32)
     declare("ngb_record", c_u32, c_int, c_int, c_int, c_u32, c_u32, c_u32)
     declare("ngb_run_job", c_int, ctypes.POINTER(Config), u8p, u8p, u32p, u8p,
             ctypes.POINTER(Trace))
+    declare("ngb_run_quad_job", c_int, ctypes.POINTER(Config), u8p, u8p, u8p, u32p, u8p, u8p,
+            i64p, ctypes.POINTER(Trace))
     return library
 
 
@@ -344,6 +356,132 @@ def blend_output_pixel(total, output_shift, output_offset):
     return _lib.ngb_blend_output_pixel(int(total), int(output_shift), int(output_offset))
 
 
+# Quad mode
+
+def odd_sign(orientation):
+    """Return the bin sign of the odd kernel of an orientation bin."""
+    return _lib.ngb_odd_sign(int(orientation))
+
+
+def odd_canonical_coefficients(odd_kernel_bytes, q):
+    data = _kernel_input(odd_kernel_bytes)
+    out = np.zeros(COEFFICIENTS, dtype=np.int16)
+    _lib.ngb_odd_canonical_coefficients(_pointer(data, ctypes.c_uint8), q,
+                                        _pointer(out, ctypes.c_int16))
+    return out
+
+
+def odd_transformed_kernel(odd_kernel_bytes, q, t):
+    """Return odd kernel q under transform t, without the bin sign."""
+    data = _kernel_input(odd_kernel_bytes)
+    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
+    _lib.ngb_odd_transformed_kernel(_pointer(data, ctypes.c_uint8), q, t,
+                                    _pointer(out, ctypes.c_int16))
+    return out.reshape(15, 15)
+
+
+def odd_block_kernel(odd_kernel_bytes, orientation, frequency):
+    """Return the 15 x 15 odd kernel of a block with its bin sign, indexed [dr + 7, dc + 7]."""
+    data = _kernel_input(odd_kernel_bytes)
+    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
+    _lib.ngb_odd_block_kernel(_pointer(data, ctypes.c_uint8), orientation, frequency,
+                              _pointer(out, ctypes.c_int16))
+    return out.reshape(15, 15)
+
+
+def odd_coefficient_file(odd_kernel_bytes, q, t):
+    data = _kernel_input(odd_kernel_bytes)
+    out = np.zeros(COEFFICIENTS, dtype=np.int16)
+    _lib.ngb_odd_coefficient_file(_pointer(data, ctypes.c_uint8), q, t,
+                                  _pointer(out, ctypes.c_int16))
+    return out
+
+
+def odd_pixel(acc, odd_shift):
+    """Return the odd byte of acc_o as a value from -128 to 127."""
+    return _lib.ngb_odd_pixel(int(acc), int(odd_shift))
+
+
+def blend_odd_sign(term_orientation, own_orientation):
+    return _lib.ngb_blend_odd_sign(int(term_orientation), int(own_orientation))
+
+
+def blend_odd_sum(acc, weights, signs):
+    terms = _input(acc, np.int64)
+    weight_values = _input(weights, np.int32)
+    sign_values = _input(signs, np.int32)
+    return _lib.ngb_blend_odd_sum(_pointer(terms, ctypes.c_int64),
+                                  _pointer(weight_values, ctypes.c_int32),
+                                  _pointer(sign_values, ctypes.c_int32))
+
+
+def blend_odd_pixel(total, odd_shift):
+    return _lib.ngb_blend_odd_pixel(int(total), int(odd_shift))
+
+
+# Python twin of the quad-mode steps, plain integers from the specification
+
+def py_coefficients(kernel_bytes, q):
+    """Return the 113 signed 10-bit coefficients of kernel q of a kernel image."""
+    data = bytes(bytearray(np.asarray(_kernel_input(kernel_bytes))))
+    out = []
+    for i in range(COEFFICIENTS):
+        word = int.from_bytes(data[16 * (10 * q + i // 12):16 * (10 * q + i // 12) + 16],
+                              "little")
+        field = (word >> (10 * (i % 12))) & 0x3FF
+        out.append(field - 1024 if field >= 512 else field)
+    return out
+
+
+def py_bin_kernel(orientation):
+    """Return (o, t) of an orientation bin by the bin table."""
+    k = int(orientation) & 15
+    if k <= 4:
+        return k, 0
+    if k <= 8:
+        return 8 - k, 1
+    if k <= 12:
+        return k - 8, 2
+    return 16 - k, 3
+
+
+def py_odd_sign(orientation):
+    return -1 if py_bin_kernel(orientation)[1] in (1, 2) else 1
+
+
+def py_odd_block_kernel(odd_kernel_bytes, orientation, frequency):
+    """Return the odd kernel of a block as a 15 x 15 list, indexed [dr + 7][dc + 7]."""
+    o, t = py_bin_kernel(orientation)
+    coefficients = py_coefficients(odd_kernel_bytes, 8 * o + (int(frequency) & 7))
+    offsets = {0: lambda dr, dc: (dr, dc), 1: lambda dr, dc: (dc, dr),
+               2: lambda dr, dc: (dc, -dr), 3: lambda dr, dc: (-dr, dc)}
+    sign = py_odd_sign(orientation)
+    kernel = [[0] * 15 for _ in range(15)]
+    for dr in range(-7, 8):
+        for dc in range(-7, 8):
+            sr, sc = offsets[t](dr, dc)
+            s = 15 * (sr + 7) + (sc + 7)
+            value = 0 if s == 112 else coefficients[s] if s < 112 else -coefficients[224 - s]
+            kernel[dr + 7][dc + 7] = sign * value
+    return kernel
+
+
+def _py_round_shift(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+
+def py_odd_pixel(acc, odd_shift):
+    return min(127, max(-128, _py_round_shift(int(acc), int(odd_shift) & 31)))
+
+
+def py_blend_odd_sign(term_orientation, own_orientation):
+    return -1 if abs((int(term_orientation) & 15) - (int(own_orientation) & 15)) > 8 else 1
+
+
+def py_blend_odd_pixel(total, odd_shift):
+    return min(127, max(-128, _py_round_shift(int(total), (int(odd_shift) & 31) + 10)))
+
+
 def record(orientation, frequency, foreground, coherence_value, mean_value, gain_value):
     return _lib.ngb_record(orientation, frequency, int(bool(foreground)), coherence_value,
                            mean_value, gain_value)
@@ -372,8 +510,9 @@ def run_job(frame, kernel_bytes, trace=False, **registers):
     """Run one job over a frame of shape (H, W).
 
     registers are the shadowed job registers by their config field name, each defaulting to
-    its reset value 0. blend=1 selects blend mode. Returns records of shape (BH, BW), the image of shape (H, W) and, with
-    trace, a dict of per-block intermediate values.
+    its reset value 0. blend=1 selects blend mode. quad and odd_shift are taken but no odd
+    image is made, see run_quad_job. Returns records of shape (BH, BW), the image of shape
+    (H, W) and, with trace, a dict of per-block intermediate values.
     """
     data = _input(frame, np.uint8)
     height, width = data.shape
@@ -397,6 +536,47 @@ def run_job(frame, kernel_bytes, trace=False, **registers):
     if not trace:
         return records, image, None
     return records, image, _trace_dict(trace_struct, bh, bw)
+
+
+def run_quad_job(frame, kernel_bytes, odd_kernel_bytes, trace=False, **registers):
+    """Run one job with the odd image over a frame of shape (H, W).
+
+    quad defaults to 1 here. Returns records of shape (BH, BW), the image, the odd image as
+    int8 of shape (H, W) and, with trace, the dict of run_job with the odd sum of every pixel
+    added as odd_sum, shape (H, W).
+    """
+    data = _input(frame, np.uint8)
+    height, width = data.shape
+    unknown = set(registers) - set(CONFIG_FIELDS[2:])
+    if unknown:
+        raise TypeError("unknown registers: %s" % ", ".join(sorted(unknown)))
+    registers.setdefault("quad", 1)
+    config = Config(width=width, height=height, **registers)
+    kernels = _kernel_input(kernel_bytes)
+    odd_kernels = _kernel_input(odd_kernel_bytes)
+    records = np.zeros(MAX_BLOCKS, dtype=np.uint32)
+    image = np.zeros((height, width), dtype=np.uint8)
+    odd_image = np.zeros((height, width), dtype=np.uint8)
+    odd_sums = np.zeros((height, width), dtype=np.int64)
+    trace_struct = Trace() if trace else None
+    status = _lib.ngb_run_quad_job(ctypes.byref(config), _pointer(data, ctypes.c_uint8),
+                                   _pointer(kernels, ctypes.c_uint8),
+                                   _pointer(odd_kernels, ctypes.c_uint8),
+                                   _pointer(records, ctypes.c_uint32),
+                                   _pointer(image, ctypes.c_uint8),
+                                   _pointer(odd_image, ctypes.c_uint8),
+                                   _pointer(odd_sums, ctypes.c_int64),
+                                   ctypes.byref(trace_struct) if trace else None)
+    if status != 0:
+        raise JobError("the job ends with error cause %d" % status)
+    bh, bw = height // 16, width // 16
+    records = records[:bh * bw].reshape(bh, bw)
+    odd_image = odd_image.view(np.int8)
+    if not trace:
+        return records, image, odd_image, None
+    values = _trace_dict(trace_struct, bh, bw)
+    values["odd_sum"] = odd_sums
+    return records, image, odd_image, values
 
 
 def _trace_dict(trace, bh, bw):
@@ -444,6 +624,7 @@ def read_frame(path, width, height):
 
 
 def read_kernels(path):
+    """Read kernels.hex or kernels_odd.hex."""
     data = read_hex64_bytes(path)
     if len(data) != KERNEL_BYTES:
         raise ValueError("%s holds %d bytes, expected %d" % (path, len(data), KERNEL_BYTES))
