@@ -38,6 +38,17 @@ def gabor_float(theta_deg, period):
     return g0 * PEAK / np.abs(g0).max()
 
 
+def gabor_odd_float(theta_deg, period):
+    """Return the odd Gabor with the scale of the even one of the same angle and period."""
+    dr, dc = np.mgrid[-RADIUS:RADIUS + 1, -RADIUS:RADIUS + 1].astype(float)
+    theta = np.radians(theta_deg)
+    envelope = np.exp(-(dr ** 2 + dc ** 2) / (2.0 * SIGMA ** 2))
+    g = envelope * np.cos(2.0 * np.pi * (dc * np.sin(theta) - dr * np.cos(theta)) / period)
+    g0 = g - envelope * g.sum() / envelope.sum()
+    h = envelope * np.sin(2.0 * np.pi * (dc * np.sin(theta) - dr * np.cos(theta)) / period)
+    return h * PEAK / np.abs(g0).max()
+
+
 def round_half_away(values):
     return np.sign(values) * np.floor(np.abs(values) + 0.5)
 
@@ -48,6 +59,16 @@ def canonical_float(o, f):
 
 def canonical_quantized(o, f):
     return round_half_away(canonical_float(o, f)).astype(np.int64)
+
+
+def canonical_odd_float(o, f):
+    return gabor_odd_float(bin_angle_deg(o), bin_period(f))
+
+
+def canonical_odd_quantized(o, f):
+    """Return the stored odd kernel. Kernels (2, 7), (3, 7) and (4, 7) peak above 511, so
+    their largest taps saturate at +-511, which keeps them antisymmetric."""
+    return np.clip(round_half_away(canonical_odd_float(o, f)), -PEAK, PEAK).astype(np.int64)
 
 
 # Dihedral transforms of the specification
@@ -109,6 +130,15 @@ def kernel_from_coefficients(coef):
     return flat.reshape(SIZE, SIZE)
 
 
+def odd_kernel_from_coefficients(coef):
+    """Rebuild a 15 x 15 odd kernel from coefficients 0 to 111 by point antisymmetry."""
+    coef = np.asarray(coef)
+    flat = np.zeros(SIZE * SIZE, dtype=coef.dtype)
+    flat[:COEFFICIENTS - 1] = coef[:COEFFICIENTS - 1]
+    flat[COEFFICIENTS:] = -coef[:COEFFICIENTS - 1][::-1]
+    return flat.reshape(SIZE, SIZE)
+
+
 def kernel_words(coef):
     """Pack 113 coefficients into ten 128-bit integers."""
     mask = (1 << COEFFICIENT_BITS) - 1
@@ -123,12 +153,13 @@ def kernel_words(coef):
     return words
 
 
-def kernel_set_bytes():
-    """Return the 6,400-byte kernel image in memory order."""
+def kernel_set_bytes(odd=False):
+    """Return the 6,400-byte even or odd kernel image in memory order."""
+    quantized = canonical_odd_quantized if odd else canonical_quantized
     data = bytearray()
     for o in range(ORIENTATIONS):
         for f in range(FREQUENCIES):
-            for word in kernel_words(coefficients(canonical_quantized(o, f))):
+            for word in kernel_words(coefficients(quantized(o, f))):
                 data += word.to_bytes(16, "little")
     return bytes(data)
 
@@ -149,8 +180,8 @@ def decode_kernel_set(data):
     return table
 
 
-def write_kernel_hex(path):
-    data = kernel_set_bytes()
+def write_kernel_hex(path, odd=False):
+    data = kernel_set_bytes(odd)
     with open(path, "w") as handle:
         for offset in range(0, len(data), 8):
             handle.write("%016x\n" % int.from_bytes(data[offset:offset + 8], "little"))
@@ -219,6 +250,31 @@ def self_check():
             if not np.array_equal(table[8 * o + f], coefficients(canonical_quantized(o, f))):
                 print("FAIL kernel %d packing round trip" % (8 * o + f))
                 failures += 1
+    failures += odd_self_check()
+    return failures
+
+
+def odd_self_check():
+    """Check the odd set: antisymmetry, centre, zero sum, rounding and the round trip."""
+    failures = 0
+    table = decode_kernel_set(kernel_set_bytes(odd=True))
+    for o in range(ORIENTATIONS):
+        for f in range(FREQUENCIES):
+            q = 8 * o + f
+            stored = canonical_odd_quantized(o, f)
+            unquantized = canonical_odd_float(o, f)
+            if not np.array_equal(odd_kernel_from_coefficients(coefficients(stored)), stored):
+                print("FAIL odd kernel %d is not point antisymmetric with centre 0" % q)
+                failures += 1
+            if abs(unquantized.sum()) > 1e-9:
+                print("FAIL odd kernel %d does not sum to zero" % q)
+                failures += 1
+            if np.abs(stored - unquantized).max() > max(0.5, np.abs(unquantized).max() - PEAK):
+                print("FAIL odd kernel %d is more than rounding or saturation off" % q)
+                failures += 1
+            if not np.array_equal(table[q], coefficients(stored)):
+                print("FAIL odd kernel %d packing round trip" % q)
+                failures += 1
     return failures
 
 
@@ -245,10 +301,17 @@ def main(argv=None):
     if args.check:
         return 0
 
+    saturated = [(o, f, int(np.abs(round_half_away(canonical_odd_float(o, f))).max()))
+                 for o in range(ORIENTATIONS) for f in range(FREQUENCIES)
+                 if np.abs(round_half_away(canonical_odd_float(o, f))).max() > PEAK]
+    for o, f, peak in saturated:
+        print("odd kernel (%d, %d) peaks at %d, its largest taps saturate at %d" % (o, f, peak, PEAK))
+
     os.makedirs(args.out, exist_ok=True)
-    path = os.path.join(args.out, "kernels.hex")
-    write_kernel_hex(path)
-    print("wrote %s" % path)
+    for name, odd in (("kernels.hex", False), ("kernels_odd.hex", True)):
+        path = os.path.join(args.out, name)
+        write_kernel_hex(path, odd)
+        print("wrote %s" % path)
     return 0
 
 
