@@ -19,6 +19,7 @@ import ngb_kernels  # noqa: E402
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 
 # Registers of the case runs
+ODD_SHIFT = 13
 REGISTERS = dict(variance_threshold=100, coherence_threshold=40, target_deviation=40,
                  default_frequency=3, output_shift=13, output_offset=128, fill_value=255)
 
@@ -77,6 +78,94 @@ def numpy_image(frame, records, kernel_bytes, registers):
             image[16 * br:16 * br + 16, 16 * bc:16 * bc + 16] = np.clip(
                 r + registers["output_offset"], 0, 255)
     return image.astype(np.uint8)
+
+
+def numpy_odd_image(frame, records, odd_kernel_bytes, odd_shift, blend):
+    """Rebuild the odd image from the records with NumPy and the Python twin's odd kernels."""
+    height, width = frame.shape
+    fields = ngb_model.decode_records(records)
+    mean = np.repeat(np.repeat(fields["mean"].astype(np.int64), 16, 0), 16, 1)
+    gain = np.repeat(np.repeat(fields["gain"].astype(np.int64), 16, 0), 16, 1)
+    normalized = np.clip(((frame.astype(np.int64) - mean) * gain + 16) >> 5, -128, 127)
+    padded = np.pad(normalized, 7, mode="edge")
+    foreground = fields["foreground"] == 1
+    keys = sorted({(int(k), int(f)) for k, f in zip(fields["orientation"][foreground],
+                                                     fields["frequency"][foreground])})
+    acc = {}
+    for key in keys:
+        kernel = np.array(ngb_model.py_odd_block_kernel(odd_kernel_bytes, *key), dtype=np.int64)
+        total = np.zeros((height, width), dtype=np.int64)
+        for dr in range(15):
+            for dc in range(15):
+                if kernel[dr, dc]:
+                    total += kernel[dr, dc] * padded[dr:dr + height, dc:dc + width]
+        acc[key] = total
+    odd = np.zeros((height, width), dtype=np.int64)
+    sums = np.zeros((height, width), dtype=np.int64)
+    for y in range(height):
+        for x in range(width):
+            br, bc = y // 16, x // 16
+            if not foreground[br, bc]:
+                continue
+            own = (int(fields["orientation"][br, bc]), int(fields["frequency"][br, bc]))
+            if not blend:
+                sums[y, x] = acc[own][y, x]
+                odd[y, x] = ngb_model.py_odd_pixel(sums[y, x], odd_shift)
+                continue
+            total = 0
+            for (row, col), weight in zip(ngb_model.blend_blocks(fields["foreground"], y, x),
+                                          ngb_model.blend_weights(y, x)):
+                key = (int(fields["orientation"][row, col]), int(fields["frequency"][row, col]))
+                total += (ngb_model.py_blend_odd_sign(key[0], own[0]) * int(weight)
+                          * int(acc[key][y, x]))
+            sums[y, x] = total
+            odd[y, x] = ngb_model.py_blend_odd_pixel(total, odd_shift)
+    return odd.astype(np.int8), sums
+
+
+def check_quad_job(name, frame, records, kernel_bytes, odd_kernel_bytes, image):
+    """Run quad mode in plain and blend mode and rebuild the odd image with NumPy."""
+    registers = dict(REGISTERS, odd_shift=ODD_SHIFT)
+    for blend in (0, 1):
+        quad_records, quad_image, odd, trace = ngb_model.run_quad_job(
+            frame, kernel_bytes, odd_kernel_bytes, trace=True, blend=blend, **registers)
+        _, reference_image, _ = ngb_model.run_job(frame, kernel_bytes, blend=blend, **REGISTERS)
+        check(np.array_equal(quad_records, records) and np.array_equal(quad_image, reference_image),
+              "%s quad blend %d records and image equal QUAD clear" % (name, blend))
+        expected, sums = numpy_odd_image(frame, records, odd_kernel_bytes, ODD_SHIFT, blend)
+        check(np.array_equal(odd, expected), "%s quad blend %d odd image" % (name, blend))
+        check(np.array_equal(trace["odd_sum"], sums), "%s quad blend %d odd sums" % (name, blend))
+        _, _, cleared, _ = ngb_model.run_quad_job(frame, kernel_bytes, odd_kernel_bytes, quad=0,
+                                                   blend=blend, **registers)
+        check(not cleared.any(), "%s blend %d odd image is 0 with QUAD clear" % (name, blend))
+        foreground = np.kron(ngb_model.decode_records(records)["foreground"] == 1,
+                             np.ones((16, 16), dtype=bool))
+        print("  quad blend %d: odd bytes from %d to %d, %d of %d foreground pixels saturate"
+              % (blend, int(odd.min()), int(odd.max()),
+                 int(((odd == 127) | (odd == -128))[foreground].sum()), int(foreground.sum())))
+
+
+def check_odd_kernels(odd_kernel_bytes):
+    """Check the odd block kernels against the twin and the direct kernel of every bin."""
+    worst = 0.0
+    for k in range(16):
+        for f in range(8):
+            model = ngb_model.odd_block_kernel(odd_kernel_bytes, k, f)
+            check(np.array_equal(model, np.array(ngb_model.py_odd_block_kernel(
+                odd_kernel_bytes, k, f))), "odd block kernel bin %d frequency %d" % (k, f))
+            o, t = ngb_model.kernel_select(k)
+            file = ngb_model.odd_coefficient_file(odd_kernel_bytes, 8 * o + f, t)
+            check(np.array_equal(file, ngb_model.odd_sign(k) * model.ravel()[:113]),
+                  "odd coefficient file bin %d frequency %d" % (k, f))
+
+            # Compare with the kernel built from the bin's own direction, no table involved
+            direct = np.clip(ngb_kernels.gabor_odd_float(11.25 * k, ngb_kernels.bin_period(f)),
+                             -511, 511)
+            error = np.abs(model - direct).max()
+            worst = max(worst, error)
+            check(error <= 0.5 + 1e-9, "odd block kernel bin %d frequency %d against its own "
+                  "direction, %.2f off" % (k, f, error))
+    print("  odd block kernels within %.3f of the direct kernel of their bin" % worst)
 
 
 # Second transcription of the block field, plain Python integers
@@ -301,6 +390,25 @@ def main():
             check(np.array_equal(ngb_model.coefficient_file(kernel_bytes, 8 * o + f, t),
                                  model.ravel()[:113]), "coefficient file bin %d" % k)
 
+    print("test: odd kernels against the Python twin and their own directions", flush=True)
+    odd_kernel_bytes = np.frombuffer(ngb_kernels.kernel_set_bytes(odd=True), dtype=np.uint8)
+    committed_odd = ngb_model.read_kernels(os.path.join(CASES, "kernels_odd.hex"))
+    check(np.array_equal(committed_odd, odd_kernel_bytes), "kernels_odd.hex matches the generator")
+    check_odd_kernels(committed_odd)
+    check([ngb_model.odd_sign(k) for k in range(16)] == [ngb_model.py_odd_sign(k) for k in range(16)],
+          "odd signs equal the twin")
+    for acc in (-70000, -4097, -4096, -1, 0, 1, 4095, 4096, 1040383, 1040384):
+        for shift in (0, 1, 12, 13, 31):
+            check(ngb_model.odd_pixel(acc, shift) == ngb_model.py_odd_pixel(acc, shift),
+                  "odd byte of %d at shift %d" % (acc, shift))
+            check(ngb_model.blend_odd_pixel(1000 * acc, shift)
+                  == ngb_model.py_blend_odd_pixel(1000 * acc, shift),
+                  "blend odd byte of %d at shift %d" % (1000 * acc, shift))
+    for own in range(16):
+        for term in range(16):
+            check(ngb_model.blend_odd_sign(term, own) == ngb_model.py_blend_odd_sign(term, own),
+                  "blend odd sign of bins %d and %d" % (term, own))
+
     names = sorted(os.path.basename(path)[:-len(".frame.hex")]
                    for path in glob.glob(os.path.join(CASES, "*.frame.hex")))
     check(len(names) > 0, "cases found in %s" % CASES)
@@ -335,6 +443,10 @@ def main():
 
         # Check blend mode against plain mode
         check_blend_job(name, frame, records, committed, image)
+
+        # Check quad mode on the small cases, and on one print of the largest size
+        if frame.size <= 128 * 128 or name == "loop_256x400":
+            check_quad_job(name, frame, records, committed, committed_odd, image)
 
         # Report orientation against the analytic field
         fields = ngb_model.decode_records(records)
