@@ -32,7 +32,8 @@ class Job:
     """Shadowed job registers that the algorithm reads."""
 
     def __init__(self, var_threshold=100, coh_threshold=48, target_dev=28, default_freq=3,
-                 out_shift=13, out_offset=128, fill_value=255):
+                 out_shift=13, out_offset=128, fill_value=255, odd_shift=13):
+        self.odd_shift = odd_shift
         self.var_threshold = var_threshold
         self.coh_threshold = coh_threshold
         self.target_dev = target_dev
@@ -57,11 +58,12 @@ def add_job_arguments(parser):
     parser.add_argument("--out-shift", type=int, default=defaults.out_shift)
     parser.add_argument("--out-offset", type=int, default=defaults.out_offset)
     parser.add_argument("--fill-value", type=int, default=defaults.fill_value)
+    parser.add_argument("--odd-shift", type=int, default=defaults.odd_shift)
 
 
 def job_from_arguments(args):
     return Job(args.var_threshold, args.coh_threshold, args.target_dev, args.default_freq,
-               args.out_shift, args.out_offset, args.fill_value)
+               args.out_shift, args.out_offset, args.fill_value, args.odd_shift)
 
 
 # Pass 1
@@ -392,6 +394,97 @@ def fixed_blend_image(pixels, field, job, table):
     result = np.clip(((total + (1 << (shift - 1))) >> shift) + job.out_offset, 0, 255)
     mask = np.kron(field["foreground"], np.ones((BLOCK, BLOCK), dtype=bool))
     return np.where(mask, result, job.fill_value).astype(np.uint8)
+
+
+# Quad mode
+
+def odd_bin_float(k, f):
+    """Return the unquantized odd kernel of bin k, built from the bin's own direction."""
+    return ngb_kernels.gabor_odd_float(11.25 * int(k), ngb_kernels.bin_period(int(f)))
+
+
+def odd_table_from_hex(path):
+    return ngb_kernels.decode_kernel_set(ngb_kernels.read_kernel_hex(path))
+
+
+def fixed_odd_kernel(odd_table, k, f):
+    """Return the stored odd kernel of bin k in the bin's own orientation.
+
+    Of the 16 signed dihedral images of canonical odd kernel (o, f), take the one closest to
+    the kernel built from the bin's direction, so the bin sign comes from the geometry and not
+    from the specification's sign table."""
+    o, _ = ngb_kernels.bin_transform(int(k))
+    canonical = ngb_kernels.odd_kernel_from_coefficients(odd_table[8 * o + int(f)])
+    direct = odd_bin_float(k, f)
+    best = None
+    for t in range(8):
+        for sign in (1, -1):
+            candidate = sign * ngb_kernels.transform_kernel(canonical, t)
+            error = np.abs(candidate - direct).max()
+            if best is None or error < best[0]:
+                best = (error, candidate)
+    if best[0] > np.abs(direct).max() - ngb_kernels.PEAK + 0.5 and best[0] > 0.5 + 1e-9:
+        raise ValueError("no dihedral image of odd kernel %d fits bin %d" % (8 * o + f, k))
+    return best[1]
+
+
+def odd_round(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+
+def fixed_odd_correlations(pixels, field, odd_table):
+    """Return the exact odd correlation of the frame with the odd kernel of every key."""
+    norm = fixed_normalize(pixels, field["mean"], field["gain"])
+    keys, _ = blend_keys(field)
+    return [correlate_nearest(norm, fixed_odd_kernel(odd_table, *key)) for key in keys]
+
+
+def fixed_odd_image(pixels, field, job, odd_table, blend=False, correlations=None):
+    """Return the odd image of the specification's fixed-point pass 3 as int8, and the odd
+    sums. correlations may come from fixed_odd_correlations."""
+    h, w = pixels.shape
+    _, index = blend_keys(field)
+    if correlations is None:
+        correlations = fixed_odd_correlations(pixels, field, odd_table)
+    fg = np.asarray(field["foreground"], dtype=bool)
+    mask = np.kron(fg, np.ones((BLOCK, BLOCK), dtype=bool))
+    if blend:
+        total = odd_blend_sum(field, correlations, index)
+        value = odd_round(total, job.odd_shift + BLEND_SHIFT)
+    else:
+        total = np.zeros((h, w), dtype=np.int64)
+        for number, correlation in enumerate(correlations):
+            blocks = np.kron(index == number, np.ones((BLOCK, BLOCK), dtype=bool))
+            total[blocks] = correlation[blocks]
+        value = odd_round(total, job.odd_shift)
+    odd = np.where(mask, np.clip(value, -128, 127), 0).astype(np.int8)
+    return odd, np.where(mask, total, 0)
+
+
+def odd_blend_signs(field):
+    """Return the sign of every term of every pixel, shape (4, H, W): -1 where the term's bin
+    and the own block's bin differ by more than 8. Substituted terms carry the own bin."""
+    orient = np.asarray(field["orient"], dtype=np.int64)
+    rows, cols = blend_blocks(field["foreground"])
+    own = np.kron(orient, np.ones((BLOCK, BLOCK), dtype=np.int64))
+    return np.where(np.abs(orient[rows, cols] - own[None]) > 8, -1, 1)
+
+
+def odd_blend_sum(field, correlations, keys_index):
+    """Sum the signed, weighted odd correlations of the four terms of every pixel."""
+    fg = np.asarray(field["foreground"], dtype=bool)
+    h, w = fg.shape[0] * BLOCK, fg.shape[1] * BLOCK
+    if not correlations:
+        return np.zeros((h, w), dtype=np.int64)
+    stack = np.stack(correlations)
+    weights = blend_weights(h, w) * odd_blend_signs(field)
+    rows, cols = blend_blocks(fg)
+    y, x = np.mgrid[0:h, 0:w]
+    total = np.zeros((h, w), dtype=stack.dtype)
+    for term in range(4):
+        key = np.maximum(keys_index[rows[term], cols[term]], 0)
+        total = total + weights[term] * stack[key, y, x]
+    return total
 
 
 # Double precision

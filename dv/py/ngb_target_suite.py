@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Accuracy targets over every synthetic print that the top-level suite ran."""
+"""Accuracy targets over every synthetic print that the top-level suite ran, the odd image of
+quad mode included."""
 
 import argparse
 import glob
@@ -19,6 +20,10 @@ TESTBENCH_JOB = ngb_reference.Job(100, 40, 40, 3, 13, 128, 255)
 
 # Prints whose blend-mode twin runs as the top-level test blend_print_NAME
 BLEND_TWINS = ("whorl_256x400", "loop_256x400", "delta_256x400", "split_256x400")
+
+# Dump folders of print runs: print_NAME, blend_print_NAME and their quad-mode twins
+# quad_print_NAME and quad_blend_print_NAME, whose odd image is odd.hex
+PRINT_PREFIXES = ("print_", "blend_print_", "quad_print_", "quad_blend_print_")
 
 
 class Tally(ngb_targets.Report):
@@ -64,11 +69,95 @@ def measure_blend(cases, dumps):
     return errors, wrong_fill
 
 
+def print_dumps(cases, dumps):
+    """Return (folder, case, blend) of every print dump whose case is a synthetic print."""
+    found = []
+    for path in sorted(glob.glob(os.path.join(dumps, "*print_*"))):
+        folder = os.path.basename(path)
+        prefix = next((p for p in PRINT_PREFIXES if folder.startswith(p)), None)
+        if prefix is None or not os.path.isdir(path):
+            continue
+        name = folder[len(prefix):]
+        if os.path.exists(os.path.join(cases, name + ".json")):
+            found.append((folder, name, "blend_" in prefix))
+    return found
+
+
+def measure_odd(cases, dumps, job):
+    """Measure the odd image of every print dump that has one, plain and blend apart.
+
+    A quad_ dump without odd.hex fails, and so does a mode with no odd image at all. The
+    image and map of a quad_ dump must equal those of its QUAD-clear twin when that ran.
+    Returns the list of (label, value, target, passed) figures."""
+    errors = {False: [], True: []}
+    wrong_zero = 0
+    missing = []
+    differ = 0
+    compared = 0
+    for folder, name, blend in print_dumps(cases, dumps):
+        dump = os.path.join(dumps, folder)
+        odd_path = os.path.join(dump, "odd.hex")
+        if not os.path.exists(odd_path):
+            if folder.startswith("quad_"):
+                missing.append(folder)
+            continue
+        try:
+            pixels, _, rtl, image = read_dump(cases, dump, name)
+            odd = ngb_targets.read_odd_image(odd_path, pixels.shape[1], pixels.shape[0])
+        except (OSError, ValueError, KeyError) as error:
+            print(f"targets: FAIL, {folder}: unreadable odd dump ({error})")
+            missing.append(folder)
+            continue
+        print(f"targets: measuring the odd image of {folder}", flush=True)
+        report = ngb_targets.Report(allow_empty=True)
+        error, wrong = ngb_targets.check_odd_accuracy(pixels, rtl, odd, job, report, blend)
+        errors[blend].append(error)
+        wrong_zero += wrong
+
+        # Compare with the QUAD-clear twin
+        twin = os.path.join(dumps, folder[len("quad_"):]) if folder.startswith("quad_") else None
+        if twin and os.path.isdir(twin):
+            try:
+                _, _, twin_rtl, twin_image = read_dump(cases, twin, name)
+            except (OSError, ValueError, KeyError) as error:
+                print(f"targets: FAIL, {os.path.basename(twin)}: unreadable dump ({error})")
+                missing.append(os.path.basename(twin))
+                continue
+            compared += 1
+            differ += int((twin_image != image).sum())
+            differ += int(sum((twin_rtl[key] != rtl[key]).sum() for key in rtl))
+    figures = []
+    for blend in (False, True):
+        mode = "blend odd" if blend else "odd"
+        measured = [e for e in errors[blend] if e.size]
+        if not measured:
+            figures.append((f"{mode} filter, error over fg pixels", "no run", "<= 4, 0.5", False))
+            continue
+        error = np.concatenate(measured)
+        print(f"targets: {mode} image over {len(errors[blend])} print runs, {error.size} "
+              f"foreground pixels, ODD_SHIFT {job.odd_shift}")
+        figures.append((f"{mode} filter, max abs error over fg pixels", f"{error.max():.0f} LSB",
+                        "<= 4", error.max() <= ngb_targets.FILTER_MAX_TARGET))
+        figures.append((f"{mode} filter, mean abs error over fg pixels",
+                        f"{error.mean():.3f} LSB", "<= 0.5",
+                        error.mean() <= ngb_targets.FILTER_MEAN_TARGET))
+    figures.append(("odd background bytes other than 0", f"{wrong_zero}", "0", wrong_zero == 0))
+    figures.append(("quad print runs without odd.hex", f"{len(missing)}", "0", not missing))
+    figures.append((f"quad image and map bytes off their twin ({compared} runs)", f"{differ}",
+                    "0", differ == 0))
+    if missing:
+        print(f"targets: quad print runs without a readable odd image: {' '.join(missing)}")
+    return figures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--cases", default="dv/tests/cases")
     parser.add_argument("--dumps", default="build/top_mem")
+    parser.add_argument("--odd-shift", type=int, default=TESTBENCH_JOB.odd_shift,
+                        help="ODD_SHIFT of the quad print runs")
     args = parser.parse_args()
+    TESTBENCH_JOB.odd_shift = args.odd_shift
 
     hits = {"(1)": 0, "(2)": 0}
     totals = {"(1)": 0, "(2)": 0}
@@ -130,6 +219,7 @@ def main():
         ("blend background bytes other than FILL_VALUE", f"{blend_wrong_fill}", "0",
          blend_wrong_fill == 0),
     ]
+    figures += measure_odd(args.cases, args.dumps, TESTBENCH_JOB)
     print(f"targets: over {cases} synthetic prints, {totals['(1)']} coherent foreground "
           f"blocks, {totals['(2)']} contact blocks, {error.size} foreground pixels")
     print(f"targets: blend mode over {len(BLEND_TWINS)} prints ({' '.join(BLEND_TWINS)}), "

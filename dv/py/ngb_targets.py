@@ -98,6 +98,56 @@ def check_blend_accuracy(pixels, rtl, image, job, report):
     return error
 
 
+def float_odd_filter(pixels, rtl, job, blend=False):
+    """Return SciPy's float odd image with the RTL's block maps, with each bin's odd kernel
+    built from the bin's own direction, in plain or blend mode."""
+    from scipy import ndimage
+
+    norm = float_normalized(pixels, rtl)
+    field = {"foreground": rtl["foreground"], "orient": rtl["orient"], "freq": rtl["freq"]}
+    keys, index = ngb_reference.blend_keys(field)
+    correlations = [ndimage.correlate(norm, ngb_reference.odd_bin_float(k, f), mode="nearest")
+                    for k, f in keys]
+    mask = np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
+    if blend:
+        total = ngb_reference.odd_blend_sum(field, correlations, index) / float(
+            ngb_reference.BLEND_ONE)
+    else:
+        total = np.zeros(pixels.shape)
+        for number, correlation in enumerate(correlations):
+            blocks = np.kron(index == number, np.ones((16, 16))).astype(bool)
+            total[blocks] = correlation[blocks]
+    value = np.clip(np.floor(total / 2.0 ** job.odd_shift + 0.5), -128, 127)
+    return np.where(mask, value, 0.0)
+
+
+def check_odd_accuracy(pixels, rtl, odd_image, job, report, blend=False):
+    """Judge an odd image, int8, against the float odd filter with the plain-mode bounds."""
+    mode = "blend odd" if blend else "odd"
+    expected = float_odd_filter(pixels, rtl, job, blend)
+    fg_pixels = np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
+    error = np.abs(odd_image.astype(float) - expected)[fg_pixels]
+    if not error.size:
+        report.figure("(6) %s filter error over fg pixels" % mode, "no pixels", "<= 4, 0.5",
+                      report.allow_empty, "nothing to measure")
+    else:
+        report.figure("(6a) %s filter max abs error over fg pixels" % mode,
+                      "%.0f LSB" % error.max(), "<= %.0f" % FILTER_MAX_TARGET,
+                      error.max() <= FILTER_MAX_TARGET, "%d pixels" % error.size)
+        report.figure("(6b) %s filter mean abs error over fg pixels" % mode,
+                      "%.3f LSB" % error.mean(), "<= %.1f" % FILTER_MEAN_TARGET,
+                      error.mean() <= FILTER_MEAN_TARGET)
+    wrong = int((odd_image[~fg_pixels] != 0).sum())
+    report.figure("(6c) %s bg pixels equal to 0" % mode, "%d wrong" % wrong, "0 wrong",
+                  wrong == 0, "%d pixels" % int((~fg_pixels).sum()))
+    return error, wrong
+
+
+def read_odd_image(path, width, height):
+    """Read an odd image in the format of image.hex as int8."""
+    return ngb_prints.read_frame(path, width, height).astype(np.uint8).view(np.int8)
+
+
 class Report:
     """Collect figures and their verdicts."""
 
@@ -122,7 +172,8 @@ class Report:
                     "%d of %d blocks" % (hits, total))
 
 
-def measure(pixels, meta, rtl, rtl_image, job, report, exact_table=None):
+def measure(pixels, meta, rtl, rtl_image, job, report, exact_table=None, blend=False,
+            odd_image=None, odd_table=None):
     h, w = pixels.shape
 
     # Compare with the double-precision reference
@@ -156,9 +207,11 @@ def measure(pixels, meta, rtl, rtl_image, job, report, exact_table=None):
 
     # Compare the filter with SciPy
     print("running scipy.ndimage.correlate with float kernels", flush=True)
-    expected = float_filter(pixels, rtl, job)
     fg_pixels = np.kron(rtl["foreground"], np.ones((16, 16))).astype(bool)
-    if fg_pixels.any():
+    if blend:
+        check_blend_accuracy(pixels, rtl, rtl_image, job, report)
+    elif fg_pixels.any():
+        expected = float_filter(pixels, rtl, job)
         error = np.abs(rtl_image.astype(float) - expected)[fg_pixels]
         report.figure("(3a) filter max abs error over fg pixels", "%.0f LSB" % error.max(),
                       "<= %.0f" % FILTER_MAX_TARGET, error.max() <= FILTER_MAX_TARGET,
@@ -170,10 +223,16 @@ def measure(pixels, meta, rtl, rtl_image, job, report, exact_table=None):
                       report.allow_empty, "nothing to measure")
 
     # Check background fill
-    bg_pixels = ~fg_pixels
-    wrong = int((rtl_image[bg_pixels] != job.fill_value).sum())
-    report.figure("(4) bg pixels equal to FILL_VALUE", "%d wrong" % wrong, "0 wrong", wrong == 0,
-                  "%d pixels" % int(bg_pixels.sum()))
+    if not blend:
+        bg_pixels = ~fg_pixels
+        wrong = int((rtl_image[bg_pixels] != job.fill_value).sum())
+        report.figure("(4) bg pixels equal to FILL_VALUE", "%d wrong" % wrong, "0 wrong",
+                      wrong == 0, "%d pixels" % int(bg_pixels.sum()))
+
+    # Compare the odd image with SciPy
+    if odd_image is not None:
+        print("running scipy.ndimage.correlate with float odd kernels", flush=True)
+        check_odd_accuracy(pixels, rtl, odd_image, job, report, blend)
 
     # Compare bit for bit with the fixed-point reference
     if exact_table is not None:
@@ -184,10 +243,17 @@ def measure(pixels, meta, rtl, rtl_image, job, report, exact_table=None):
         bad_records = int((records != rtl_records).sum())
         report.figure("(5a) records equal to fixed-point reference", "%d differ" % bad_records,
                       "0 differ", bad_records == 0, "%d records" % records.size)
-        image = ngb_reference.fixed_image(pixels, field, job, exact_table)
+        fixed = ngb_reference.fixed_blend_image if blend else ngb_reference.fixed_image
+        image = fixed(pixels, field, job, exact_table)
         bad_pixels = int((image != rtl_image).sum())
         report.figure("(5b) pixels equal to fixed-point reference", "%d differ" % bad_pixels,
                       "0 differ", bad_pixels == 0, "%d pixels" % image.size)
+        if odd_image is not None and odd_table is not None:
+            odd, _ = ngb_reference.fixed_odd_image(pixels, field, job, odd_table, blend)
+            bad_pixels = int((odd != odd_image).sum())
+            report.figure("(5c) odd pixels equal to fixed-point reference",
+                          "%d differ" % bad_pixels, "0 differ", bad_pixels == 0,
+                          "%d pixels" % odd.size)
 
 
 def main(argv=None):
@@ -201,6 +267,10 @@ def main(argv=None):
     parser.add_argument("--exact", action="store_true",
                         help="also compare bit for bit with the fixed-point reference")
     parser.add_argument("--kernels", default=None, help="kernels.hex for --exact")
+    parser.add_argument("--odd", default=None,
+                        help="odd image of a quad job, in the format of the image")
+    parser.add_argument("--odd-kernels", default=None, help="kernels_odd.hex for --exact")
+    parser.add_argument("--blend", action="store_true", help="the job ran in blend mode")
     ngb_reference.add_job_arguments(parser)
     args = parser.parse_args(argv)
     job = ngb_reference.job_from_arguments(args)
@@ -212,17 +282,21 @@ def main(argv=None):
         rtl = ngb_reference.unpack_records(
             ngb_reference.read_map_hex(args.map, h // 16, w // 16))
         rtl_image = ngb_prints.read_frame(args.image, w, h)
-        table = None
+        odd_image = read_odd_image(args.odd, w, h) if args.odd else None
+        table = odd_table = None
         if args.exact:
             table = ngb_reference.kernel_table_from_hex(
                 args.kernels or os.path.join(args.cases, "kernels.hex"))
+            if args.odd:
+                odd_table = ngb_reference.odd_table_from_hex(
+                    args.odd_kernels or os.path.join(args.cases, "kernels_odd.hex"))
     except (OSError, ValueError, KeyError) as error:
         print("FAIL unreadable input: %s" % error)
         return 2
 
     print("measuring %s (%s)" % (args.case, job.describe()), flush=True)
     report = Report(args.allow_empty)
-    measure(pixels, meta, rtl, rtl_image, job, report, table)
+    measure(pixels, meta, rtl, rtl_image, job, report, table, args.blend, odd_image, odd_table)
     print("targets: %d failed" % report.failures)
     return 1 if report.failures else 0
 

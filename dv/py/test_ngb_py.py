@@ -16,6 +16,7 @@ sys.path.insert(0, HERE)
 import ngb_kernels  # noqa: E402
 import ngb_prints  # noqa: E402
 import ngb_reference  # noqa: E402
+import ngb_target_suite  # noqa: E402
 import ngb_targets  # noqa: E402
 
 CASES = os.path.join(HERE, "..", "tests", "cases")
@@ -204,6 +205,85 @@ def check_blend(run):
         run.check("blend accuracy fails on %s" % what, report.failures == 1)
 
 
+def check_quad(run):
+    """Check the odd kernels, the sign table by geometry and the odd accuracy checks."""
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "kernels_odd.hex")
+        ngb_kernels.write_kernel_hex(path, odd=True)
+        with open(path) as fresh, open(os.path.join(CASES, "kernels_odd.hex")) as committed:
+            run.check("kernels_odd.hex matches its generator", fresh.read() == committed.read())
+    odd_table = ngb_reference.odd_table_from_hex(os.path.join(CASES, "kernels_odd.hex"))
+    run.check("odd coefficient 112 is stored as 0", (odd_table[:, 112] == 0).all())
+
+    # The kernel chosen by geometry must be the signed transform of the specification's table
+    signs = {0: 1, 1: -1, 2: -1, 3: 1}
+    bad = []
+    for k in range(16):
+        o, t = ngb_kernels.bin_transform(k)
+        for f in range(8):
+            canonical = ngb_kernels.odd_kernel_from_coefficients(odd_table[8 * o + f])
+            table_kernel = signs[t] * ngb_kernels.transform_kernel(canonical, t)
+            if not np.array_equal(ngb_reference.fixed_odd_kernel(odd_table, k, f), table_kernel):
+                bad.append((k, f))
+    run.check("odd bin signs of the specification agree with each bin's own direction", not bad,
+              str(bad))
+
+    # Check the odd accuracy on the fixed-point odd image, then on a 6 LSB error and a wrong
+    # background byte
+    job = ngb_reference.Job()
+    pixels, _, field = field_of("mixed_80x80", job)
+    foreground = np.kron(field["foreground"], np.ones((16, 16), dtype=bool))
+    correlations = ngb_reference.fixed_odd_correlations(pixels, field, odd_table)
+    for blend in (False, True):
+        mode = "blend" if blend else "plain"
+        odd, _ = ngb_reference.fixed_odd_image(pixels, field, job, odd_table, blend, correlations)
+        report = ngb_targets.Report(allow_empty=False)
+        error, _ = ngb_targets.check_odd_accuracy(pixels, field, odd, job, report, blend)
+        run.check("%s odd accuracy passes on the fixed-point odd image" % mode,
+                  report.failures == 0 and error.size > 0 and (~foreground).any(),
+                  "max %.0f, mean %.3f" % (error.max(), error.mean()))
+        for what, position, change in (("a 6 LSB pixel error", np.argwhere(foreground)[0], 6),
+                                        ("a background byte of 1", np.argwhere(~foreground)[0], 1)):
+            bad_odd = odd.copy()
+            bad_odd[tuple(position)] = np.int8(int(bad_odd[tuple(position)]) + change)
+            report = ngb_targets.Report(allow_empty=False)
+            ngb_targets.check_odd_accuracy(pixels, field, bad_odd, job, report, blend)
+            run.check("%s odd accuracy fails on %s" % (mode, what), report.failures == 1)
+
+    # Seam: blend terms across the 0/180-degree seam take sign -1
+    seam = {"foreground": np.ones((1, 3), dtype=bool), "orient": np.array([[15, 0, 1]])}
+    signs_seen = ngb_reference.odd_blend_signs(seam)
+    run.check("blend odd sign -1 across the seam, +1 between bins 0 and 1",
+              signs_seen[1, 0, 15] == -1 and signs_seen[1, 0, 16] == -1
+              and signs_seen[1, 0, 31] == 1, str(signs_seen[1, 0, [15, 16, 31]]))
+    stale = {"foreground": np.array([[True, False]]), "orient": np.array([[2, 14]])}
+    run.check("a background neighbour 12 bins away keeps sign +1",
+              (ngb_reference.odd_blend_signs(stale)[:, :, :16] == 1).all())
+
+    # Read odd dumps: a quad run with odd.hex passes, one without fails
+    table = ngb_reference.kernel_table_from_hex(os.path.join(CASES, "kernels.hex"))
+    with tempfile.TemporaryDirectory() as dumps:
+        for folder, blend in (("quad_print_mixed_80x80", False),
+                              ("quad_blend_print_mixed_80x80", True)):
+            os.makedirs(os.path.join(dumps, folder))
+            fixed = ngb_reference.fixed_blend_image if blend else ngb_reference.fixed_image
+            image = fixed(pixels, field, job, table)
+            odd, _ = ngb_reference.fixed_odd_image(pixels, field, job, odd_table, blend, correlations)
+            ngb_reference.write_map_hex(os.path.join(dumps, folder, "map.hex"),
+                                        ngb_reference.pack_records(field))
+            ngb_prints.write_hex64(os.path.join(dumps, folder, "image.hex"),
+                                   ngb_prints.frame_words(image))
+            ngb_prints.write_hex64(os.path.join(dumps, folder, "odd.hex"),
+                                   ngb_prints.frame_words(odd.view(np.uint8)))
+        figures = ngb_target_suite.measure_odd(CASES, dumps, job)
+        run.check("odd targets pass on quad dumps of the fixed-point reference",
+                  all(figure[3] for figure in figures), str(figures))
+        os.remove(os.path.join(dumps, "quad_blend_print_mixed_80x80", "odd.hex"))
+        figures = ngb_target_suite.measure_odd(CASES, dumps, job)
+        run.check("odd targets fail on a quad dump without odd.hex and with no blend odd image",
+                  sum(not figure[3] for figure in figures) == 2, str(figures))
+
+
 def check_blend_frames(run):
     """Regenerate the blend frames of the top-level tests and check what they hit."""
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb"))
@@ -242,6 +322,8 @@ def main(argv=None):
     check_targets_script(run)
     print("checking blend mode", flush=True)
     check_blend(run)
+    print("checking quad mode", flush=True)
+    check_quad(run)
     print("checking the blend frames of the top-level tests", flush=True)
     check_blend_frames(run)
     print("%d passed, %d failed" % (run.passed, run.failed))
