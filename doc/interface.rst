@@ -1422,12 +1422,14 @@ ridge period ``lambda = 5.625 + 1.25 f`` pixels::
 
 The unquantized kernel is ``k`` and the stored coefficient is ``k`` rounded
 half away from zero. The odd kernel of the same ``(o, f)`` uses the sine of
-the same argument and the same scale, so that the two kernels of a pair have
-the same gain::
+the same argument and the scale of the even kernel, so that the two kernels of
+a pair have about the same gain::
 
     h(dr, dc) = exp(-(dr^2 + dc^2) / 32) * sin(2 pi (dc sin(theta) - dr cos(theta)) / lambda)
-    k_o       = h * 511 / max |g0|
+    k_o       = h * 511 / max(max |g0|, max |h|)
 
-``h`` sums to zero, so it needs no mean removal. Its stored coefficients are
-``k_o`` rounded half away from zero, and its centre is 0. With an output shift of 13, a matched stripe of amplitude
+The second term of the maximum keeps the odd kernel within 10 bits. It decides
+only for kernels (2, 7), (3, 7) and (4, 7), whose ``h`` would otherwise peak
+above 511. ``h`` sums to zero, so it needs no mean removal. Its stored
+coefficients are ``k_o`` rounded half away from zero, and its centre is 0. With an output shift of 13, a matched stripe of amplitude
 40 after normalization gives a response of about 116 LSB.
