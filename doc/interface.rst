@@ -396,6 +396,8 @@ own set when it is accepted and sets it when it succeeds, whatever was written
 in between, and leaves the bit of the other set as it was, also when it fails.
 A write to ``KVALID`` whose access phase ends on the edge that sets KLOAD_DONE
 is not refused, but a load that succeeds still leaves the bit of its set set.
+The bit of the other set takes the written value, and so does the bit of a
+load that failed.
 ``KERNEL_BASE`` is read on the edge that accepts KLOAD and ``ODD_KERNEL_BASE``
 on the edge that accepts KLOAD_ODD. A write to either during a load changes
 the register you read back and the next load, not the running one.
@@ -566,8 +568,10 @@ takes effect at the next job.
      - odd kernels, sensor-attached build only, see below
 
 An access to an address from 0x4000 to 0x7FFF outside the odd kernel window
-(0x5900 to 0x7FFF) is refused with PSLVERR in both builds, and a write there
-changes nothing. Below 0x4000 the rule for unmapped addresses above holds.
+(0x5900 to 0x7FFF) is refused with PSLVERR in both builds, without a wait
+state and in every state of the block, and a write there changes nothing.
+Below 0x4000 the rule for unmapped addresses above holds, so 0x3900 to 0x3FFC
+read as 0 and ignore writes.
 
 ``STATUS.BUSY`` is high while a job runs and ``STATUS.KLOAD_BUSY`` while a
 kernel load of either set runs, from the edge that accepts the command. A ``STATUS`` read
@@ -578,9 +582,10 @@ that shows the bit low shows the end bit. ``STATUS.KVALID`` reads as
 ``KVALID.EVEN``, ``STATUS.KVALID_ODD`` as ``KVALID.ODD``, and ``STATUS.STOPPED`` is high while the Q-channel is in the
 stopped state, that is while ``o_qacceptn`` is low.
 
-``STATUS.PHASE`` holds the phase code of the running job or kernel load, with
-the timing of BUSY: 0 idle, 1 check, 2 fill, 3 pass 1, 4 field, 5 pass 2,
-6 fill-in, 7 pass 3, 8 drain, 9 abort drain, 10 kernel load.
+``STATUS.PHASE`` holds the phase code of the running job or kernel load of
+either set, with the timing of BUSY: 0 idle, 1 check, 2 fill, 3 pass 1,
+4 field, 5 pass 2, 6 fill-in, 7 pass 3, 8 drain, 9 abort drain, 10 kernel
+load.
 
 ``MODE.BLEND`` chooses how pass 3 filters the job. With BLEND clear, plain
 mode, every pixel is filtered with the kernel of its own block, and the output
@@ -657,10 +662,10 @@ has already been taken and the image and map are complete in memory. An ABORT
 accepted on the edge that sets DONE, or later, is ignored and the job ends with
 DONE. Only DONE tells you that the image and map are complete.
 
-No job runs from the edge that sets DONE, ERROR or ABORTED on. A START or
-KLOAD whose access phase ends on that edge or later meets no running job, and
-one that ends on an earlier edge is refused. The same holds for a kernel load
-and the edge that sets KLOAD_DONE.
+No job runs from the edge that sets DONE, ERROR or ABORTED on. A START, KLOAD
+or KLOAD_ODD whose access phase ends on that edge or later meets no running
+job, and one that ends on an earlier edge is refused. The same holds for a
+kernel load and the edge that sets KLOAD_DONE.
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -680,9 +685,9 @@ An error reported at a port is logged on the second rising edge after the edge
 that took the failing R beat, B response or stream beat. A read of
 ``ERR_CAUSE`` whose access phase ends on that logging edge still returns the
 old value, and a read ending on the next edge returns the new one. A failed
-check at START or KLOAD is logged on the edge that sets ERROR, two edges after
-the command. Every error is in the log by the edge that sets its ERROR status
-bit, so when you see ERROR the log is complete. A clear whose access phase
+check at START, KLOAD or KLOAD_ODD is logged on the edge that sets ERROR, two
+edges after the command. Every error is in the log by the edge that sets its
+ERROR status bit, so when you see ERROR the log is complete. A clear whose access phase
 ends on the logging edge leaves the error stored, and a clear on any later
 edge removes it. This holds when the log is already full too. The clear then
 removes the error held before it, and the error logged on that edge is stored
@@ -843,6 +848,12 @@ it does not change ``KVALID.ODD``. Set that bit once all 400 odd words are
 written. A window access of either set is refused during a job, also one that
 the job would not read.
 
+The odd window takes the addresses that a 14-bit interconnect would have
+folded onto the registers. An address ``0x4000 + r``, with ``r`` a register
+offset, is an odd kernel word and never reaches register ``r``. A write to
+0x4004, for example, writes lane 1 of SRAM word 400 and starts no job. Make
+sure that the interconnect passes all 15 address bits.
+
 Job sequence
 ------------
 
@@ -954,13 +965,14 @@ The frame is read in INCR bursts of at most 16 beats of 8 bytes, in ascending
 address order. A burst never crosses a 4 KB boundary or the end of a frame row.
 At most 4 bursts are outstanding (address accepted, last beat not yet
 received). ``o_rready`` is high whenever the read master is active. A kernel
-load reads 6,400 bytes from ``KERNEL_BASE`` under the same rules without row
-ends. When a beat returns SLVERR or DECERR, the address of its burst is logged
-once, however many of its beats fail. Later failing beats of that burst do not
-set ``OVERFLOW``. A failing beat of another burst is a new error and sets it.
-No further burst is issued, the outstanding bursts are received and discarded,
-and the job or load ends with an error. A failed kernel load leaves ``KVALID``
-clear. A successful one sets it and KLOAD_DONE.
+load reads 6,400 bytes from ``KERNEL_BASE``, or from ``ODD_KERNEL_BASE`` for
+KLOAD_ODD, under the same rules without row ends. When a beat returns SLVERR
+or DECERR, the address of its burst is logged once, however many of its beats
+fail. Later failing beats of that burst do not set ``OVERFLOW``. A failing
+beat of another burst is a new error and sets it. No further burst is issued,
+the outstanding bursts are received and discarded, and the job or load ends
+with an error. A failed kernel load leaves the
+``KVALID`` bit of its set clear. A successful one sets that bit and KLOAD_DONE.
 
 The read master counts the beats of every burst against its ``o_arlen``. A
 burst ends at its last beat by count or at the first beat with ``i_rlast``,
@@ -975,7 +987,7 @@ set ``OVERFLOW``. Beats of the failing burst up to the one that showed the
 error are written to their own addresses, and nothing is written after it. The
 master then issues no further burst, receives and discards the outstanding
 bursts by the same rule, and the job or kernel load ends with ERROR. A kernel
-load that fails this way leaves ``KVALID`` clear.
+load that fails this way leaves the ``KVALID`` bit of its set clear.
 
 Write master
 ~~~~~~~~~~~~

@@ -81,6 +81,9 @@ module ngb_csr
   localparam offset_t OFFSET_MAP_BASE = 15'h04C;
   localparam offset_t OFFSET_KERNEL_BASE = 15'h050;
   localparam offset_t OFFSET_MODE = 15'h054;
+  localparam offset_t OFFSET_ODD_BASE = 15'h058;
+  localparam offset_t OFFSET_ODD_SHIFT = 15'h05C;
+  localparam offset_t OFFSET_ODD_KERNEL_BASE = 15'h060;
   localparam offset_t OFFSET_LOAD_WAITS = 15'h0A0;
 
   // Counter and window regions
@@ -89,64 +92,94 @@ module ngb_csr
   localparam int COUNTER_WIDTH = 32;
   localparam offset_t CYCLE_BASE = 15'h080;
   localparam offset_t ENABLE_BASE = 15'h0C0;
-  localparam int WINDOW_OFFSET_WIDTH = 13;
-  localparam logic [WINDOW_OFFSET_WIDTH-1:0] WINDOW_BYTES = 13'h1900;
+  localparam offset_t EVEN_WINDOW_BASE = 15'h2000;
+  localparam offset_t ODD_WINDOW_BASE = 15'h4000;
+  localparam int WINDOW_OFFSET_WIDTH = 14;
+  localparam logic [WINDOW_OFFSET_WIDTH-1:0] WINDOW_BYTES = 14'h1900;
+  localparam int WINDOW_LANES = KSRAM_DATA_WIDTH / APB_DATA_WIDTH;
+  localparam logic [WINDOW_WORD_WIDTH-1:0] ODD_WINDOW_FIRST = WINDOW_WORD_WIDTH'(
+      ODD_FIRST_WORD * WINDOW_LANES);
 
   // Register values and fields
   localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4E47_4231;
-  localparam int COMMAND_WIDTH = 3;
-  localparam logic [COMMAND_WIDTH-1:0] COMMAND_START = 3'b001;
-  localparam logic [COMMAND_WIDTH-1:0] COMMAND_ABORT = 3'b010;
-  localparam logic [COMMAND_WIDTH-1:0] COMMAND_KLOAD = 3'b100;
+  localparam int COMMAND_WIDTH = 4;
+  localparam logic [COMMAND_WIDTH-1:0] COMMAND_START = 4'b0001;
+  localparam logic [COMMAND_WIDTH-1:0] COMMAND_ABORT = 4'b0010;
+  localparam logic [COMMAND_WIDTH-1:0] COMMAND_KLOAD = 4'b0100;
+  localparam logic [COMMAND_WIDTH-1:0] COMMAND_KLOAD_ODD = 4'b1000;
   localparam int IRQ_WIDTH = 4;
-  localparam int IRQ_DONE = 0;
-  localparam int IRQ_ERROR = 1;
-  localparam int IRQ_ABORTED = 2;
-  localparam int IRQ_KLOAD_DONE = 3;
+  localparam int IRQ_DONE_BIT = 0;
+  localparam int IRQ_ERROR_BIT = 1;
+  localparam int IRQ_ABORTED_BIT = 2;
+  localparam int IRQ_KLOAD_DONE_BIT = 3;
+  localparam int STATUS_BUSY_BIT = 0;
+  localparam int STATUS_KLOAD_BUSY_BIT = 1;
+  localparam int STATUS_KVALID_BIT = 2;
+  localparam int STATUS_STOPPED_BIT = 3;
+  localparam int STATUS_PHASE_SHIFT = 4;
+  localparam int STATUS_KVALID_ODD_BIT = 8;
+  localparam int KVALID_EVEN_BIT = 0;
+  localparam int KVALID_ODD_BIT = 1;
+  localparam int MODE_BLEND_BIT = 0;
+  localparam int MODE_QUAD_BIT = 1;
+  localparam int MODE_WIDTH = 2;
   localparam int OVERFLOW_BIT = 8;
 
   // Register state
-  job_config_t                         config_r;
-  job_config_t                         shadow_r;
-  logic        [   AXI_ADDR_WIDTH-1:0] kernel_base_r;
-  logic        [        IRQ_WIDTH-1:0] irq_status_r;
-  logic        [        IRQ_WIDTH-1:0] irq_enable_r;
-  logic                                irq_r;
-  logic                                kvalid_r;
-  cause_e                              error_cause_r;
-  logic                                error_overflow_r;
-  logic        [   AXI_ADDR_WIDTH-1:0] error_address_r;
-  logic        [    COUNTER_WIDTH-1:0] cycle_count_r         [ CYCLE_COUNTERS];
-  logic        [    COUNTER_WIDTH-1:0] enable_count_r        [ENABLE_COUNTERS];
-  logic        [    COUNTER_WIDTH-1:0] load_wait_count_r;
-  logic                                window_valid_r;
-  logic                                window_pending_r;
-  logic                                window_write_r;
-  logic        [WINDOW_WORD_WIDTH-1:0] window_address_r;
-  logic        [   APB_DATA_WIDTH-1:0] window_write_data_r;
-  logic        [                  3:0] window_write_strobe_r;
+  job_config_t                           config_r;
+  job_config_t                           shadow_r;
+  logic        [     AXI_ADDR_WIDTH-1:0] kernel_base_r;
+  logic        [     AXI_ADDR_WIDTH-1:0] odd_kernel_base_r;
+  logic        [          IRQ_WIDTH-1:0] irq_status_r;
+  logic        [          IRQ_WIDTH-1:0] irq_enable_r;
+  logic                                  irq_r;
+  logic        [        KERNEL_SETS-1:0] kvalid_r;
+  logic                                  kload_odd_r;
+  cause_e                                error_cause_r;
+  logic                                  error_overflow_r;
+  logic        [     AXI_ADDR_WIDTH-1:0] error_address_r;
+  logic        [      COUNTER_WIDTH-1:0] cycle_count_r         [ CYCLE_COUNTERS];
+  logic        [      COUNTER_WIDTH-1:0] enable_count_r        [ENABLE_COUNTERS];
+  logic        [      COUNTER_WIDTH-1:0] load_wait_count_r;
+  logic                                  window_valid_r;
+  logic                                  window_pending_r;
+  logic                                  window_write_r;
+  logic        [  WINDOW_WORD_WIDTH-1:0] window_address_r;
+  logic        [     APB_DATA_WIDTH-1:0] window_write_data_r;
+  logic        [                    3:0] window_write_strobe_r;
 
   // Access decode
-  offset_t                             offset;
-  logic                                access;
-  logic                                write_access;
-  logic                                commands_allowed;
-  logic        [    COMMAND_WIDTH-1:0] command;
-  logic                                ctrl_write;
-  logic                                command_error;
-  logic                                kvalid_error;
-  logic                                window_space;
-  logic                                window_hit;
-  logic                                window_first;
-  logic                                window_issue;
-  logic                                window_error;
-  logic                                window_wait;
-  logic        [   APB_DATA_WIDTH-1:0] read_data;
-  logic        [        IRQ_WIDTH-1:0] irq_set;
-  logic        [        IRQ_WIDTH-1:0] irq_clear;
-  logic                                log_clear;
-  logic        [   CYCLE_COUNTERS-1:0] cycle_events;
-  logic        [  ENABLE_COUNTERS-1:0] enable_events;
+  offset_t                               offset;
+  logic                                  unused_byte_address;
+  logic                                  access;
+  logic                                  write_access;
+  logic                                  commands_allowed;
+  logic        [      COMMAND_WIDTH-1:0] command;
+  logic                                  ctrl_write;
+  logic                                  command_error;
+  logic                                  kvalid_error;
+  logic                                  kvalid_write;
+  logic        [        KERNEL_SETS-1:0] kload_accept;
+  logic        [        KERNEL_SETS-1:0] kload_success;
+  logic        [     APB_DATA_WIDTH-1:0] read_data;
+  logic        [          IRQ_WIDTH-1:0] irq_set;
+  logic        [          IRQ_WIDTH-1:0] irq_clear;
+  logic                                  log_clear;
+  logic        [     CYCLE_COUNTERS-1:0] cycle_events;
+  logic        [    ENABLE_COUNTERS-1:0] enable_events;
+
+  // Window decode
+  logic                                  even_window_space;
+  logic                                  odd_window_space;
+  logic                                  window_space;
+  logic        [WINDOW_OFFSET_WIDTH-1:0] window_offset;
+  logic                                  window_hit;
+  logic                                  range_error;
+  logic        [  WINDOW_WORD_WIDTH-1:0] window_first_word;
+  logic                                  window_first;
+  logic                                  window_issue;
+  logic                                  window_error;
+  logic                                  window_wait;
 
   // Merge a write into a register by byte strobes
   function automatic logic [APB_DATA_WIDTH-1:0] merge_write(
@@ -159,8 +192,9 @@ module ngb_csr
     return (old_value & ~byte_mask) | (write_data & byte_mask);
   endfunction
 
-  // Decode the access phase
+  // Decode the access phase, ignoring the byte address bits
   assign offset = {i_paddr[APB_ADDR_WIDTH-1:2], 2'b00};
+  assign unused_byte_address = ^i_paddr[1:0];
   assign access = i_psel & i_penable;
   assign write_access = access & i_pwrite & i_rst_n;
   assign commands_allowed = !i_busy && !i_kload_busy && !i_stopped;
@@ -171,11 +205,8 @@ module ngb_csr
   assign o_start = ctrl_write && command == COMMAND_START && commands_allowed;
   assign o_abort = ctrl_write && command == COMMAND_ABORT;
   assign o_kload = ctrl_write && command == COMMAND_KLOAD && commands_allowed && !SENSOR_BUILD;
-
-  // Load no odd kernels yet
-  assign o_kload_odd = 1'b0;
-  assign o_odd_kernel_base = '0;
-  assign o_odd_kernels_valid = 1'b0;
+  assign o_kload_odd = ctrl_write && command == COMMAND_KLOAD_ODD && commands_allowed &&
+      !SENSOR_BUILD;
 
   always_comb begin
     command_error = 1'b0;
@@ -184,25 +215,34 @@ module ngb_csr
         command_error = 1'b1;
       end else if (command == COMMAND_START) begin
         command_error = !commands_allowed;
-      end else if (command == COMMAND_KLOAD) begin
+      end else if (command == COMMAND_KLOAD || command == COMMAND_KLOAD_ODD) begin
         command_error = !commands_allowed || SENSOR_BUILD;
       end
     end
   end
 
   assign kvalid_error = write_access && offset == OFFSET_KVALID && !commands_allowed;
+  assign kvalid_write = write_access && offset == OFFSET_KVALID && commands_allowed && i_pstrb[0];
 
-  // Decode the kernel window
-  assign window_space = i_paddr[APB_ADDR_WIDTH-1:WINDOW_OFFSET_WIDTH] == 2'b01;
-  assign window_hit = window_space && i_paddr[WINDOW_OFFSET_WIDTH-1:0] < WINDOW_BYTES;
+  // Decode the kernel windows
+  // The even space ends in unmapped addresses up to 0x3FFF, while the rest of the odd space is
+  // refused, because with a 14-bit interconnect those addresses were aliases of the registers.
+  assign even_window_space = offset[APB_ADDR_WIDTH-1-:2] == EVEN_WINDOW_BASE[APB_ADDR_WIDTH-1-:2];
+  assign odd_window_space = offset[APB_ADDR_WIDTH-1] == ODD_WINDOW_BASE[APB_ADDR_WIDTH-1];
+  assign window_space = even_window_space || odd_window_space;
+  assign window_offset = odd_window_space ? WINDOW_OFFSET_WIDTH'(offset - ODD_WINDOW_BASE) :
+      WINDOW_OFFSET_WIDTH'(offset - EVEN_WINDOW_BASE);
+  assign window_hit = window_space && window_offset < WINDOW_BYTES;
+  assign window_first_word = odd_window_space ? ODD_WINDOW_FIRST : '0;
   assign window_first = access && i_rst_n && window_hit && !window_pending_r;
   assign window_issue = window_first && SENSOR_BUILD && commands_allowed;
   assign window_error = window_first && !(SENSOR_BUILD && commands_allowed);
   assign window_wait = window_issue || (window_pending_r && !i_window_done);
+  assign range_error = access && i_rst_n && odd_window_space && !window_hit;
 
   // Answer the access
   assign o_pready = i_rst_n && !window_wait;
-  assign o_pslverr = i_rst_n && (command_error || kvalid_error || window_error);
+  assign o_pslverr = i_rst_n && (command_error || kvalid_error || window_error || range_error);
   assign o_prdata = read_data;
 
   // Select read data
@@ -222,15 +262,16 @@ module ngb_csr
       case (offset)
         OFFSET_ID: read_data = ID_VALUE;
         OFFSET_STATUS: begin
-          read_data[0]   = i_busy;
-          read_data[1]   = i_kload_busy;
-          read_data[2]   = kvalid_r;
-          read_data[3]   = i_stopped;
-          read_data[7:4] = i_phase;
+          read_data[STATUS_BUSY_BIT] = i_busy;
+          read_data[STATUS_KLOAD_BUSY_BIT] = i_kload_busy;
+          read_data[STATUS_KVALID_BIT] = kvalid_r[KVALID_EVEN_BIT];
+          read_data[STATUS_STOPPED_BIT] = i_stopped;
+          read_data[STATUS_PHASE_SHIFT+:$bits(phase_e)] = i_phase;
+          read_data[STATUS_KVALID_ODD_BIT] = kvalid_r[KVALID_ODD_BIT];
         end
         OFFSET_IRQ_STATUS: read_data[IRQ_WIDTH-1:0] = irq_status_r;
         OFFSET_IRQ_ENABLE: read_data[IRQ_WIDTH-1:0] = irq_enable_r;
-        OFFSET_KVALID: read_data[0] = kvalid_r;
+        OFFSET_KVALID: read_data[KERNEL_SETS-1:0] = kvalid_r;
         OFFSET_ERR_CAUSE: begin
           read_data[3:0] = error_cause_r;
           read_data[OVERFLOW_BIT] = error_overflow_r;
@@ -249,7 +290,13 @@ module ngb_csr
         OFFSET_IMAGE_BASE: read_data = config_r.image_base;
         OFFSET_MAP_BASE: read_data = config_r.map_base;
         OFFSET_KERNEL_BASE: read_data = kernel_base_r;
-        OFFSET_MODE: read_data[0] = config_r.blend;
+        OFFSET_MODE: begin
+          read_data[MODE_BLEND_BIT] = config_r.blend;
+          read_data[MODE_QUAD_BIT]  = config_r.quad;
+        end
+        OFFSET_ODD_BASE: read_data = config_r.odd_base;
+        OFFSET_ODD_SHIFT: read_data[4:0] = config_r.odd_shift;
+        OFFSET_ODD_KERNEL_BASE: read_data = odd_kernel_base_r;
         OFFSET_LOAD_WAITS: read_data = load_wait_count_r;
         default: read_data = '0;
       endcase
@@ -259,9 +306,10 @@ module ngb_csr
   // Write configuration registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      config_r      <= '0;
-      kernel_base_r <= '0;
-      irq_enable_r  <= '0;
+      config_r          <= '0;
+      kernel_base_r     <= '0;
+      odd_kernel_base_r <= '0;
+      irq_enable_r      <= '0;
     end else if (write_access) begin
       case (offset)
         OFFSET_IRQ_ENABLE: begin
@@ -315,7 +363,19 @@ module ngb_csr
           end
         end
         OFFSET_MODE: begin
-          config_r.blend <= 1'(merge_write(32'(config_r.blend), i_pwdata, i_pstrb));
+          {config_r.quad, config_r.blend} <=
+              MODE_WIDTH'(merge_write(32'({config_r.quad, config_r.blend}), i_pwdata, i_pstrb));
+        end
+        OFFSET_ODD_BASE: begin
+          config_r.odd_base <= merge_write(config_r.odd_base, i_pwdata, i_pstrb);
+        end
+        OFFSET_ODD_SHIFT: begin
+          config_r.odd_shift <= 5'(merge_write(32'(config_r.odd_shift), i_pwdata, i_pstrb));
+        end
+        OFFSET_ODD_KERNEL_BASE: begin
+          if (!SENSOR_BUILD) begin
+            odd_kernel_base_r <= merge_write(odd_kernel_base_r, i_pwdata, i_pstrb);
+          end
         end
         default: ;
       endcase
@@ -332,10 +392,10 @@ module ngb_csr
   end
 
   // Update interrupt status
-  assign irq_set[IRQ_DONE] = i_job_done;
-  assign irq_set[IRQ_ERROR] = i_job_error || (i_kload_done && !i_kload_ok);
-  assign irq_set[IRQ_ABORTED] = i_job_aborted;
-  assign irq_set[IRQ_KLOAD_DONE] = i_kload_done;
+  assign irq_set[IRQ_DONE_BIT] = i_job_done;
+  assign irq_set[IRQ_ERROR_BIT] = i_job_error || (i_kload_done && !i_kload_ok);
+  assign irq_set[IRQ_ABORTED_BIT] = i_job_aborted;
+  assign irq_set[IRQ_KLOAD_DONE_BIT] = i_kload_done;
   assign irq_clear = (write_access && offset == OFFSET_IRQ_STATUS && i_pstrb[0]) ?
       i_pwdata[IRQ_WIDTH-1:0] : '0;
 
@@ -349,16 +409,32 @@ module ngb_csr
     end
   end
 
-  // Update kernels valid
+  // Remember the set of the running load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      kvalid_r <= 1'b0;
-    end else if (o_kload) begin
-      kvalid_r <= 1'b0;
-    end else if (i_kload_done && i_kload_ok) begin
-      kvalid_r <= 1'b1;
-    end else if (write_access && offset == OFFSET_KVALID && commands_allowed && i_pstrb[0]) begin
-      kvalid_r <= i_pwdata[0];
+      kload_odd_r <= 1'b0;
+    end else if (o_kload || o_kload_odd) begin
+      kload_odd_r <= o_kload_odd;
+    end
+  end
+
+  // Update kernels valid, one bit per set
+  assign kload_accept[KVALID_EVEN_BIT]  = o_kload;
+  assign kload_accept[KVALID_ODD_BIT]   = o_kload_odd;
+  assign kload_success[KVALID_EVEN_BIT] = i_kload_done && i_kload_ok && !kload_odd_r;
+  assign kload_success[KVALID_ODD_BIT]  = i_kload_done && i_kload_ok && kload_odd_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int set = 0; set < KERNEL_SETS; set++) begin
+      if (!i_rst_n) begin
+        kvalid_r[set] <= 1'b0;
+      end else if (kload_accept[set]) begin
+        kvalid_r[set] <= 1'b0;
+      end else if (kload_success[set]) begin
+        kvalid_r[set] <= 1'b1;
+      end else if (kvalid_write) begin
+        kvalid_r[set] <= i_pwdata[set];
+      end
     end
   end
 
@@ -446,7 +522,7 @@ module ngb_csr
   always_ff @(posedge i_clk) begin
     if (window_issue) begin
       window_write_r        <= i_pwrite;
-      window_address_r      <= WINDOW_WORD_WIDTH'(i_paddr[WINDOW_OFFSET_WIDTH-1:2]);
+      window_address_r      <= WINDOW_WORD_WIDTH'(window_offset >> 2) + window_first_word;
       window_write_data_r   <= i_pwdata;
       window_write_strobe_r <= i_pwrite ? i_pstrb : 4'b0000;
     end
@@ -456,7 +532,9 @@ module ngb_csr
   assign o_irq = irq_r;
   assign o_config = shadow_r;
   assign o_kernel_base = kernel_base_r;
-  assign o_kernels_valid = kvalid_r;
+  assign o_odd_kernel_base = odd_kernel_base_r;
+  assign o_kernels_valid = kvalid_r[KVALID_EVEN_BIT];
+  assign o_odd_kernels_valid = kvalid_r[KVALID_ODD_BIT];
 
   // Mark the window active from the first access cycle, so a power request decided in that cycle
   // is denied.
@@ -480,16 +558,36 @@ module ngb_csr
 
   // Check commands only when idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_start || o_kload) |-> (!i_busy && !i_kload_busy && !i_stopped))
+                   (o_start || o_kload || o_kload_odd) |-> (!i_busy && !i_kload_busy && !i_stopped))
   else $error("ngb_csr: command accepted while busy or stopped");
 
   // Check one command at a time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_start, o_abort, o_kload}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_start, o_abort, o_kload, o_kload_odd}
+  ))
   else $error("ngb_csr: more than one command");
 
   // Check no kernel load in the sensor build
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(SENSOR_BUILD && o_kload))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(SENSOR_BUILD && (o_kload || o_kload_odd)))
   else $error("ngb_csr: kernel load in the sensor build");
+
+  // Check a load leaves the other set alone
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_kload_busy && !kload_odd_r) |=> $stable(
+      kvalid_r[KVALID_ODD_BIT]
+  ))
+  else $error("ngb_csr: even kernel load changed KVALID.ODD");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_kload_busy && kload_odd_r) |=> $stable(
+      kvalid_r[KVALID_EVEN_BIT]
+  ))
+  else $error("ngb_csr: odd kernel load changed KVALID.EVEN");
+
+  // Check window addresses stay inside the kernel SRAM
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_window_valid |-> 32'(o_window_address) < KSRAM_DEPTH * WINDOW_LANES)
+  else $error("ngb_csr: window address past the kernel SRAM");
 
   // Check error reports carry a cause
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -82,6 +82,8 @@ module ngb_ctl
   logic                           end_error_nxt;
   logic                           kload_failed_r;
   logic                           kload_failed_nxt;
+  logic                           kload_odd_r;
+  logic                           kload_odd_nxt;
 
   // End events and error report
   logic                           job_done_r;
@@ -103,6 +105,9 @@ module ngb_ctl
   cause_e                         config_cause;
   logic                           size_bad;
   logic                           align_bad;
+  logic                           kernels_bad;
+  logic                           kload_command;
+  logic          [ALIGN_BITS-1:0] kload_base_low;
   logic                           unit_error;
   logic                           units_idle;
 
@@ -132,25 +137,35 @@ module ngb_ctl
         || i_config.height[3:0] != 4'd0;
     align_bad = i_config.image_base[ALIGN_BITS-1:0] != '0
         || i_config.map_base[ALIGN_BITS-1:0] != '0
-        || (!SENSOR_BUILD && i_config.frame_base[ALIGN_BITS-1:0] != '0);
+        || (!SENSOR_BUILD && i_config.frame_base[ALIGN_BITS-1:0] != '0)
+        || (i_config.quad && i_config.odd_base[ALIGN_BITS-1:0] != '0);
+    kernels_bad = !i_kernels_valid || (i_config.quad && !i_odd_kernels_valid);
     if (size_bad) begin
       config_cause = CAUSE_SIZE;
     end else if (align_bad) begin
       config_cause = CAUSE_ALIGN;
-    end else if (!i_kernels_valid) begin
+    end else if (kernels_bad) begin
       config_cause = CAUSE_KERNELS;
     end else begin
       config_cause = CAUSE_NONE;
     end
   end
 
-  assign unused_inputs = ^{i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base, i_config.variance_threshold, i_config.coherence_threshold,
+  assign unused_inputs = ^{i_config.blend, i_config.odd_shift, i_config.variance_threshold,
+                           i_config.coherence_threshold,
                            i_config.target_deviation, i_config.default_frequency,
                            i_config.output_shift, i_config.output_offset, i_config.fill_value,
                            i_config.frame_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
                            i_config.image_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
                            i_config.map_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
-                           i_kernel_base[AXI_ADDR_WIDTH-1:ALIGN_BITS]};
+                           i_config.odd_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
+                           i_kernel_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
+                           i_odd_kernel_base[AXI_ADDR_WIDTH-1:ALIGN_BITS]};
+
+  // Select the base of the kernel load command
+  assign kload_command = i_kload || i_kload_odd;
+  assign kload_base_low = i_kload_odd ? i_odd_kernel_base[ALIGN_BITS-1:0] :
+      i_kernel_base[ALIGN_BITS-1:0];
 
   assign unit_error = i_fill_error_valid || i_wdma_error_valid;
   assign units_idle = !i_fill_busy && !i_grad_busy && !i_orient_busy && !i_segm_busy
@@ -161,6 +176,7 @@ module ngb_ctl
     state_nxt        = state_r;
     end_error_nxt    = end_error_r;
     kload_failed_nxt = kload_failed_r;
+    kload_odd_nxt    = kload_odd_r;
     job_done_nxt     = 1'b0;
     job_error_nxt    = 1'b0;
     job_aborted_nxt  = 1'b0;
@@ -172,9 +188,10 @@ module ngb_ctl
       PHASE_IDLE: begin
         if (i_start) begin
           state_nxt = PHASE_CHECK;
-        end else if (i_kload && !SENSOR_BUILD) begin
+        end else if (kload_command && !SENSOR_BUILD) begin
           state_nxt        = PHASE_KLOAD;
-          kload_failed_nxt = i_kernel_base[ALIGN_BITS-1:0] != '0;
+          kload_odd_nxt    = i_kload_odd;
+          kload_failed_nxt = kload_base_low != '0;
         end
       end
       PHASE_CHECK: begin
@@ -278,6 +295,7 @@ module ngb_ctl
       first_cycle_r  <= 1'b0;
       end_error_r    <= 1'b0;
       kload_failed_r <= 1'b0;
+      kload_odd_r    <= 1'b0;
       job_done_r     <= 1'b0;
       job_error_r    <= 1'b0;
       job_aborted_r  <= 1'b0;
@@ -288,6 +306,7 @@ module ngb_ctl
       first_cycle_r  <= state_nxt != state_r;
       end_error_r    <= end_error_nxt;
       kload_failed_r <= kload_failed_nxt;
+      kload_odd_r    <= kload_odd_nxt;
       job_done_r     <= job_done_nxt;
       job_error_r    <= job_error_nxt;
       job_aborted_r  <= job_aborted_nxt;
@@ -316,11 +335,7 @@ module ngb_ctl
   // Pulse starts in the first cycle of a phase
   assign o_fill_start = state_r == PHASE_FILL && first_cycle_r;
   assign o_fill_kload_start = state_r == PHASE_KLOAD && first_cycle_r && !kload_failed_r;
-
-  // Run no odd kernel load yet
-  assign o_fill_kload_odd = 1'b0;
-  logic unused_odd_inputs;
-  assign unused_odd_inputs = ^{i_kload_odd, i_odd_kernel_base, i_odd_kernels_valid};
+  assign o_fill_kload_odd = state_r == PHASE_KLOAD && kload_odd_r;
   assign o_grad_start = state_r == PHASE_PASS1 && first_cycle_r;
   assign o_orient_start = o_grad_start;
   assign o_segm_start = o_grad_start;
@@ -353,7 +368,7 @@ module ngb_ctl
   // Decide a power request
   // Deny also while an end event or error report is on its way to the status registers, because
   // the register block sets IRQ_STATUS and the log one edge later.
-  assign accept_allowed = state_r == PHASE_IDLE && !i_start && !i_kload && !i_window_active
+  assign accept_allowed = state_r == PHASE_IDLE && !i_start && !kload_command && !i_window_active
       && !i_status_pending && !job_done_r && !job_error_r && !job_aborted_r && !kload_done_r
       && !error_valid_r;
 
@@ -417,6 +432,9 @@ module ngb_ctl
   logic check_qreqn_r;
   logic check_quiet_r;
   logic check_quiet;
+  logic check_kload_busy_r;
+  logic check_fill_odd_r;
+  logic check_command_odd_r;
   logic [3:0] check_ends;
   logic [2:0] check_errors;
   logic check_running;
@@ -425,15 +443,20 @@ module ngb_ctl
   assign check_errors = {i_fill_error_valid, i_wdma_error_valid, own_error_valid};
   assign check_running = state_r inside {PHASE_FILL, PHASE_PASS1, PHASE_FIELD, PHASE_PASS2,
                                          PHASE_FILLIN, PHASE_PASS3, PHASE_DRAIN};
-  assign check_quiet = !o_busy && !o_kload_busy && !i_start && !i_kload && !i_window_active
+  assign check_quiet = !o_busy && !o_kload_busy && !i_start && !kload_command && !i_window_active
       && !i_status_pending;
 
   always_ff @(posedge i_clk) begin
-    check_busy_r     <= o_busy;
-    check_qacceptn_r <= o_qacceptn;
-    check_qdeny_r    <= o_qdeny;
-    check_qreqn_r    <= i_qreqn_sync;
-    check_quiet_r    <= check_quiet;
+    check_busy_r       <= o_busy;
+    check_qacceptn_r   <= o_qacceptn;
+    check_qdeny_r      <= o_qdeny;
+    check_qreqn_r      <= i_qreqn_sync;
+    check_quiet_r      <= check_quiet;
+    check_kload_busy_r <= o_kload_busy;
+    check_fill_odd_r   <= o_fill_kload_odd;
+    if (kload_command) begin
+      check_command_odd_r <= i_kload_odd;
+    end
   end
 
   // Check one job end at a time
@@ -460,14 +483,25 @@ module ngb_ctl
 
   // Check commands only accepted when idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_start || i_kload) |-> (state_r == PHASE_IDLE && !o_stopped))
+                   (i_start || kload_command) |-> (state_r == PHASE_IDLE && !o_stopped))
   else $error("ngb_ctl: command while busy or stopped");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_start && i_kload))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_start, i_kload, i_kload_odd}
+  ))
   else $error("ngb_ctl: start and kernel load together");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(SENSOR_BUILD && i_kload))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(SENSOR_BUILD && kload_command))
   else $error("ngb_ctl: kernel load in the sensor build");
+
+  // Check the odd flag follows the command through the load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_fill_kload_start |-> o_fill_kload_odd == check_command_odd_r)
+  else $error("ngb_ctl: odd flag differs from the command at the load start");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_kload_busy && check_kload_busy_r) |-> o_fill_kload_odd == check_fill_odd_r)
+  else $error("ngb_ctl: odd flag changed during a kernel load");
 
   // Check one error source per cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(check_errors))
@@ -536,7 +570,7 @@ module ngb_ctl
   logic formal_quiet_r;
   logic formal_quiet;
 
-  assign formal_quiet = !o_busy && !o_kload_busy && !i_start && !i_kload && !i_window_active
+  assign formal_quiet = !o_busy && !o_kload_busy && !i_start && !kload_command && !i_window_active
       && !i_status_pending;
 
   always_ff @(posedge i_clk) begin
@@ -548,7 +582,7 @@ module ngb_ctl
   end
 
   // Assume the register block refuses commands when busy or stopped
-  assume property (@(posedge i_clk) !i_rst_n || !(i_start || i_kload)
+  assume property (@(posedge i_clk) !i_rst_n || !(i_start || kload_command)
                    || (state_r == PHASE_IDLE && !o_stopped));
 
   // Prove accept only when stopped

@@ -27,15 +27,25 @@ module tb_ctl
   localparam logic [APB_ADDR_WIDTH-1:0] MAP_BASE = 15'h04C;
   localparam logic [APB_ADDR_WIDTH-1:0] KERNEL_BASE = 15'h050;
   localparam logic [APB_ADDR_WIDTH-1:0] MODE = 15'h054;
+  localparam logic [APB_ADDR_WIDTH-1:0] ODD_BASE = 15'h058;
+  localparam logic [APB_ADDR_WIDTH-1:0] ODD_SHIFT = 15'h05C;
+  localparam logic [APB_ADDR_WIDTH-1:0] ODD_KERNEL_BASE = 15'h060;
   localparam logic [APB_ADDR_WIDTH-1:0] LOAD_WAITS = 15'h0A0;
   localparam logic [APB_ADDR_WIDTH-1:0] CYCLES = 15'h080;
   localparam logic [APB_ADDR_WIDTH-1:0] ENABLES = 15'h0C0;
   localparam logic [APB_ADDR_WIDTH-1:0] WINDOW = 15'h2000;
+  localparam logic [APB_ADDR_WIDTH-1:0] ODD_WINDOW = 15'h4000;
+  localparam logic [APB_ADDR_WIDTH-1:0] WINDOW_BYTES = 15'h1900;
 
   // Command and interrupt bits
   localparam logic [31:0] START = 32'h1;
   localparam logic [31:0] ABORT = 32'h2;
   localparam logic [31:0] KLOAD = 32'h4;
+  localparam logic [31:0] KLOAD_ODD = 32'h8;
+  localparam logic [31:0] KVALID_EVEN = 32'h1;
+  localparam logic [31:0] KVALID_ODD = 32'h2;
+  localparam logic [31:0] KVALID_BOTH = 32'h3;
+  localparam logic [31:0] STATUS_KVALID_ODD = 32'h100;
   localparam logic [31:0] IRQ_DONE = 32'h1;
   localparam logic [31:0] IRQ_ERROR = 32'h2;
   localparam logic [31:0] IRQ_ABORTED = 32'h4;
@@ -43,7 +53,8 @@ module tb_ctl
 
   localparam int CYCLE_COUNTERS = 8;
   localparam int ENABLE_COUNTERS = UNIT_COUNT + 2;
-  localparam int WINDOW_WORDS = 1600;
+  localparam int WINDOW_WORDS = KSRAM_DEPTH * 4;
+  localparam int ODD_WINDOW_FIRST = ODD_FIRST_WORD * 4;
 
   // Stand-in units
   typedef enum int {
@@ -459,6 +470,8 @@ module tb_ctl
   int abort_command_cycle;
   int unit_error_cycle;
   int fill_kload_start_count;
+  int fill_kload_odd_start_count;
+  logic expected_fill_odd_r;
   int stand_start_count[STANDS];
   int stand_abort_seen[STANDS];
   logic [31:0] model_cycles[CYCLE_COUNTERS];
@@ -482,6 +495,7 @@ module tb_ctl
     abort_command_cycle = -1;
     unit_error_cycle = -1;
     fill_kload_start_count = 0;
+    fill_kload_odd_start_count = 0;
     for (int unit = 0; unit < STANDS; unit++) begin
       stand_start_count[unit] = 0;
       stand_abort_seen[unit]  = 0;
@@ -514,6 +528,15 @@ module tb_ctl
       if ((stand_error_valid[STAND_FILL] || stand_error_valid[STAND_WDMA]) && unit_error_cycle < 0)
         unit_error_cycle <= cycle;
       if (fill_kload_start) fill_kload_start_count++;
+      if (fill_kload_start && fill_kload_odd) fill_kload_odd_start_count++;
+
+      // Check the odd flag is high exactly through an odd kernel load
+      if (kload_command || kload_odd_command) expected_fill_odd_r <= kload_odd_command;
+      if (fill_kload_odd != (kload_busy && expected_fill_odd_r)) begin
+        monitor_errors++;
+        $display("  monitor cycle %0d: odd load flag %0b with load busy %0b", cycle,
+                 fill_kload_odd, kload_busy);
+      end
       if (window_valid) window_valid_cycle <= cycle;
       if (window_done) window_done_cycle <= cycle;
       for (int unit = 0; unit < STANDS; unit++) begin
@@ -799,6 +822,8 @@ module tb_ctl
     logic [31:0] image_base;
     logic [31:0] map_base;
     logic [31:0] kvalid;
+    logic [31:0] mode;
+    logic [31:0] odd_base;
     cause_e cause;
   } config_case_t;
 
@@ -833,7 +858,7 @@ module tb_ctl
     expect_reg(KVALID, 0);
     expect_reg(ERR_CAUSE, 0);
     expect_reg(ERR_ADDR, 0);
-    for (logic [APB_ADDR_WIDTH-1:0] address = WIDTH; address <= KERNEL_BASE; address += 4) begin
+    for (logic [APB_ADDR_WIDTH-1:0] address = WIDTH; address <= ODD_KERNEL_BASE; address += 4) begin
       expect_reg(address, 0);
     end
     for (int counter = 0; counter < CYCLE_COUNTERS; counter++) begin
@@ -854,7 +879,7 @@ module tb_ctl
     logic error;
     logic [31:0] data;
     logic [APB_ADDR_WIDTH-1:0] unmapped[8] = '{
-        15'h058,
+        15'h064,
         15'h07C,
         15'h0A4,
         15'h0F0,
@@ -895,11 +920,29 @@ module tb_ctl
     write_ok(KERNEL_BASE, 32'h4444_0000);
     expect_reg(KERNEL_BASE, SENSOR_BUILD ? 32'h0 : 32'h4444_0000);
     write_ok(MODE, 32'hFFFF_FFFF);
-    expect_reg(MODE, 32'h1);
+    expect_reg(MODE, 32'h3);
     apb_at(0, 1'b1, MODE, 32'h0, 4'b1110, data, error);
-    expect_reg(MODE, 32'h1);
+    expect_reg(MODE, 32'h3);
+    write_ok(MODE, 32'h2);
+    expect_reg(MODE, 32'h2);
     write_ok(MODE, 32'h0);
     expect_reg(MODE, 32'h0);
+    write_ok(ODD_BASE, 32'hFFFF_FFFF);
+    expect_reg(ODD_BASE, 32'hFFFF_FFFF);
+    apb_at(0, 1'b1, ODD_BASE, 32'h0, 4'b0010, data, error);
+    expect_reg(ODD_BASE, 32'hFFFF_00FF);
+    write_ok(ODD_BASE, 32'h5A5A_A5A0);
+    expect_reg(ODD_BASE, 32'h5A5A_A5A0);
+    write_ok(ODD_SHIFT, 32'hFFFF_FFFF);
+    expect_reg(ODD_SHIFT, 32'h1F);
+    write_ok(ODD_KERNEL_BASE, 32'h7654_3210);
+    expect_reg(ODD_KERNEL_BASE, SENSOR_BUILD ? 32'h0 : 32'h7654_3210);
+    expect_reg(KERNEL_BASE, SENSOR_BUILD ? 32'h0 : 32'h4444_0000);
+    write_ok(KERNEL_BASE, 32'h0);
+    expect_reg(ODD_KERNEL_BASE, SENSOR_BUILD ? 32'h0 : 32'h7654_3210);
+    write_ok(ODD_KERNEL_BASE, 32'h0);
+    write_ok(ODD_BASE, 32'h0);
+    write_ok(ODD_SHIFT, 32'h0);
     check(apb_waits == 0, "register access took wait states");
 
     // Write single bytes
@@ -940,10 +983,18 @@ module tb_ctl
     // Read CTRL as zero
     expect_reg(CTRL, 0);
 
-    // Write and read KVALID when idle
+    // Write and read KVALID when idle, one bit per set
     write_ok(KVALID, 32'h1);
     expect_reg(KVALID, 32'h1);
     expect_reg(STATUS, 32'h4);
+    write_ok(KVALID, 32'hFFFF_FFFE);
+    expect_reg(KVALID, KVALID_ODD);
+    expect_reg(STATUS, STATUS_KVALID_ODD);
+    check(!kernels_valid && odd_kernels_valid, "KVALID bits not passed to the sequencer");
+    write_ok(KVALID, KVALID_BOTH);
+    expect_reg(STATUS, 32'h4 | STATUS_KVALID_ODD);
+    apb_at(0, 1'b1, KVALID, 32'h0, 4'b1110, data, error);
+    expect_reg(KVALID, KVALID_BOTH);
     write_ok(KVALID, 32'h0);
     expect_reg(KVALID, 32'h0);
     write_ok(IRQ_ENABLE, 32'h0);
@@ -953,7 +1004,7 @@ module tb_ctl
   task automatic test_commands();
     logic error;
     logic [31:0] data;
-    logic [31:0] several[4] = '{3, 5, 6, 7};
+    logic [31:0] several[8] = '{3, 5, 6, 7, 9, 10, 12, 15};
     begin_test("commands");
     default_units();
     configure_good();
@@ -972,9 +1023,11 @@ module tb_ctl
     write_ok(CTRL, 32'h0);
     apb_at(0, 1'b1, CTRL, START, 4'b1110, data, error);
     check(!error, "unstrobed command refused");
-    write_ok(CTRL, 32'hFFFF_FFF8);
+    apb_at(0, 1'b1, CTRL, KLOAD_ODD, 4'b1110, data, error);
+    check(!error, "unstrobed odd kernel load refused");
+    write_ok(CTRL, 32'hFFFF_FFF0);
     wait_cycles(3);
-    check(!job_busy && phase_log.size() == 0, "empty command started a job");
+    check(!job_busy && !kload_busy && phase_log.size() == 0, "empty command started a job");
 
     // Ignore abort when idle
     write_ok(CTRL, ABORT);
@@ -988,8 +1041,10 @@ module tb_ctl
     wait_cycles(2);
     write_refused(CTRL, START);
     write_refused(CTRL, KLOAD);
+    write_refused(CTRL, KLOAD_ODD);
     write_refused(KVALID, 32'h0);
     expect_reg(KVALID, 32'h1);
+    check(fill_kload_start_count == 0, "kernel load started during a job");
     data = 0;
     read_reg(STATUS, data);
     check(data[0] == 1'b1, "STATUS.BUSY low during a job");
@@ -1003,6 +1058,7 @@ module tb_ctl
     clear_log();
     if (SENSOR_BUILD) begin
       write_refused(CTRL, KLOAD);
+      write_refused(CTRL, KLOAD_ODD);
       wait_cycles(3);
       check(!kload_busy && fill_kload_start_count == 0, "sensor build started a kernel load");
       expect_reg(KVALID, 32'h1);
@@ -1012,10 +1068,29 @@ module tb_ctl
       check(kload_busy, "kernel load not busy");
       write_refused(CTRL, START);
       write_refused(CTRL, KLOAD);
+      write_refused(CTRL, KLOAD_ODD);
       write_refused(KVALID, 32'h1);
       write_refused(CTRL, 32'h3);
       wait_idle();
       check(kload_done_count == 1 && kload_ok_count == 1, "kernel load did not end");
+      clear_status();
+
+      // Refuse every command but ABORT during an odd load
+      clear_log();
+      write_ok(CTRL, KLOAD_ODD);
+      wait_cycles(2);
+      check(kload_busy, "odd kernel load not busy");
+      write_refused(CTRL, START);
+      write_refused(CTRL, KLOAD);
+      write_refused(CTRL, KLOAD_ODD);
+      write_refused(KVALID, 32'h3);
+      write_ok(CTRL, ABORT);
+      wait_idle();
+      check(
+          kload_done_count == 1 && kload_ok_count == 1 && unit_abort_count == 0 &&
+                aborted_count == 0 && phase_log.size() == 2 && fill_kload_start_count == 1,
+          "odd kernel load with refused commands");
+      expect_reg(KVALID, KVALID_BOTH);
       clear_status();
     end
     default_units();
@@ -1030,12 +1105,16 @@ module tb_ctl
     configure_good();
     write_ok(15'h028, 32'h1234);
     write_ok(15'h040, 32'h55);
-    write_ok(MODE, 32'h1);
+    write_ok(MODE, 32'h3);
+    write_ok(ODD_BASE, 32'h4444_0008);
+    write_ok(ODD_SHIFT, 32'h0D);
+    write_ok(KVALID, KVALID_BOTH);
     start_job();
     first = config_shadow;
     check(
         first.width == 64 && first.variance_threshold == 16'h1234 && first.fill_value == 8'h55
-            && first.blend,
+            && first.blend && first.quad && first.odd_base == 32'h4444_0008
+            && first.odd_shift == 5'h0D,
         "shadow not loaded at start");
 
     // Write every job register during the job
@@ -1052,7 +1131,12 @@ module tb_ctl
     write_ok(IMAGE_BASE, 32'h2222_2220);
     write_ok(MAP_BASE, 32'h3333_3330);
     write_ok(MODE, 32'h0);
+    write_ok(ODD_BASE, 32'h5555_5550);
+    write_ok(ODD_SHIFT, 32'h3);
+    write_ok(ODD_KERNEL_BASE, 32'h6666_6660);
     check(config_shadow == first, "shadow changed during the job");
+    expect_reg(MODE, 0);
+    expect_reg(ODD_BASE, 32'h5555_5550);
     expect_reg(WIDTH, 256);
     expect_reg(15'h028, 32'hBEEF);
     while (job_busy) begin
@@ -1074,7 +1158,8 @@ module tb_ctl
           && config_shadow.fill_value == 8'h77
           && config_shadow.frame_base == (SENSOR_BUILD ? 32'h0 : 32'h1111_1110)
           && config_shadow.image_base == 32'h2222_2220 && config_shadow.map_base == 32'h3333_3330
-          && !config_shadow.blend,
+          && !config_shadow.blend && !config_shadow.quad
+          && config_shadow.odd_base == 32'h5555_5550 && config_shadow.odd_shift == 5'h3,
         "shadow not reloaded at the next start");
     wait_idle();
     check_end(1, 0, 0, IRQ_DONE);
@@ -1136,21 +1221,33 @@ module tb_ctl
     begin_test("config_errors");
     default_units();
     cases = '{
-        '{48, 64, 0, 0, 0, 1, CAUSE_SIZE},
-        '{272, 64, 0, 0, 0, 1, CAUSE_SIZE},
-        '{72, 64, 0, 0, 0, 1, CAUSE_SIZE},
-        '{64, 32, 0, 0, 0, 1, CAUSE_SIZE},
-        '{64, 416, 0, 0, 0, 1, CAUSE_SIZE},
-        '{64, 392, 0, 0, 0, 1, CAUSE_SIZE},
-        '{0, 0, 0, 0, 0, 1, CAUSE_SIZE},
-        '{48, 64, 4, 4, 4, 0, CAUSE_SIZE},
-        '{64, 64, 0, 4, 0, 1, CAUSE_ALIGN},
-        '{256, 400, 0, 0, 1, 1, CAUSE_ALIGN},
-        '{64, 64, 2, 0, 0, 1, SENSOR_BUILD ? CAUSE_NONE : CAUSE_ALIGN},
-        '{64, 64, 0, 32'h8000_0004, 0, 0, CAUSE_ALIGN},
-        '{64, 64, 0, 0, 0, 0, CAUSE_KERNELS},
-        '{256, 400, 8, 8, 8, 1, CAUSE_NONE},
-        '{64, 400, 0, 0, 0, 1, CAUSE_NONE}
+        '{48, 64, 0, 0, 0, 1, 0, 0, CAUSE_SIZE},
+        '{272, 64, 0, 0, 0, 1, 0, 0, CAUSE_SIZE},
+        '{72, 64, 0, 0, 0, 1, 0, 0, CAUSE_SIZE},
+        '{64, 32, 0, 0, 0, 1, 0, 0, CAUSE_SIZE},
+        '{64, 416, 0, 0, 0, 1, 0, 0, CAUSE_SIZE},
+        '{64, 392, 0, 0, 0, 1, 0, 0, CAUSE_SIZE},
+        '{0, 0, 0, 0, 0, 1, 0, 0, CAUSE_SIZE},
+        '{48, 64, 4, 4, 4, 0, 0, 0, CAUSE_SIZE},
+        '{64, 64, 0, 4, 0, 1, 0, 0, CAUSE_ALIGN},
+        '{256, 400, 0, 0, 1, 1, 0, 0, CAUSE_ALIGN},
+        '{64, 64, 2, 0, 0, 1, 0, 0, SENSOR_BUILD ? CAUSE_NONE : CAUSE_ALIGN},
+        '{64, 64, 0, 32'h8000_0004, 0, 0, 0, 0, CAUSE_ALIGN},
+        '{64, 64, 0, 0, 0, 0, 0, 0, CAUSE_KERNELS},
+        '{256, 400, 8, 8, 8, 1, 0, 0, CAUSE_NONE},
+        '{64, 400, 0, 0, 0, 1, 0, 0, CAUSE_NONE},
+        '{64, 64, 0, 0, 0, 3, 2, 4, CAUSE_ALIGN},
+        '{64, 64, 0, 0, 0, 1, 2, 4, CAUSE_ALIGN},
+        '{64, 64, 0, 0, 0, 1, 1, 4, CAUSE_NONE},
+        '{64, 64, 0, 0, 0, 1, 0, 32'h8000_0001, CAUSE_NONE},
+        '{64, 64, 0, 0, 0, 1, 2, 0, CAUSE_KERNELS},
+        '{64, 64, 0, 0, 0, 2, 2, 0, CAUSE_KERNELS},
+        '{64, 64, 0, 0, 0, 2, 0, 0, CAUSE_KERNELS},
+        '{64, 64, 0, 0, 0, 0, 3, 0, CAUSE_KERNELS},
+        '{64, 64, 0, 0, 0, 3, 3, 8, CAUSE_NONE},
+        '{64, 64, 0, 0, 0, 3, 0, 0, CAUSE_NONE},
+        '{48, 64, 0, 0, 0, 0, 2, 4, CAUSE_SIZE},
+        '{64, 64, 0, 4, 0, 0, 2, 0, CAUSE_ALIGN}
     };
     foreach (cases[index]) begin
       write_ok(WIDTH, cases[index].width);
@@ -1159,6 +1256,8 @@ module tb_ctl
       write_ok(IMAGE_BASE, cases[index].image_base);
       write_ok(MAP_BASE, cases[index].map_base);
       write_ok(KVALID, cases[index].kvalid);
+      write_ok(MODE, cases[index].mode);
+      write_ok(ODD_BASE, cases[index].odd_base);
       start_job();
       wait_idle();
       if (cases[index].cause == CAUSE_NONE) begin
@@ -1176,6 +1275,8 @@ module tb_ctl
       end
       clear_status();
     end
+    write_ok(MODE, 0);
+    write_ok(ODD_BASE, 0);
     configure_good();
     end_test();
   endtask
@@ -1556,6 +1657,302 @@ module tb_ctl
     end_test();
   endtask
 
+  task automatic test_kernel_load_odd();
+    logic [31:0] data;
+    logic error;
+    int load_start;
+    int delta;
+    logic [31:0] job_cycles;
+    begin_test("kernel_load_odd");
+    default_units();
+    write_ok(KVALID, KVALID_EVEN);
+    if (SENSOR_BUILD) begin
+      write_refused(CTRL, KLOAD_ODD);
+      wait_cycles(3);
+      check(!kload_busy && fill_kload_start_count == 0, "odd kernel load ran in the sensor build");
+      expect_reg(KVALID, KVALID_EVEN);
+      write_ok(ODD_KERNEL_BASE, 32'h100);
+      expect_reg(ODD_KERNEL_BASE, 32'h0);
+      end_test();
+      return;
+    end
+
+    // Load the odd set and keep the even bit
+    write_ok(KERNEL_BASE, 32'h4000_0004);
+    write_ok(ODD_KERNEL_BASE, 32'h5000_0000);
+    read_reg(CYCLES, job_cycles);
+    clear_log();
+    write_ok(CTRL, KLOAD_ODD);
+    load_start = apb_access_cycle;
+    check(kernels_valid && !odd_kernels_valid, "odd load did not clear only KVALID.ODD");
+    expect_reg(STATUS, 32'h2 | 32'h4 | (32'(PHASE_KLOAD) << 4));
+    expect_reg(KVALID, KVALID_EVEN);
+    wait_idle();
+    check_phases('{PHASE_KLOAD, PHASE_IDLE});
+    check(phase_cycle_log[0] == load_start + 1, "odd load not busy after the command");
+    check(fill_kload_start_count == 1 && fill_kload_odd_start_count == 1,
+          "fill not started once for the odd set");
+    check(kload_done_count == 1 && kload_ok_count == 1, "odd kernel load events");
+    check(done_count + error_count + aborted_count == 0, "job event in an odd kernel load");
+    expect_reg(IRQ_STATUS, IRQ_KLOAD_DONE);
+    expect_reg(KVALID, KVALID_BOTH);
+    expect_reg(STATUS, 32'h4 | STATUS_KVALID_ODD);
+    expect_reg(CYCLES, job_cycles);
+    expect_reg(ERR_CAUSE, 0);
+    delta = end_cycle - load_start;
+    clear_status();
+
+    // Load the even set and keep the odd bit
+    write_ok(KERNEL_BASE, 32'h4000_0000);
+    write_ok(ODD_KERNEL_BASE, 32'h5000_0002);
+    clear_log();
+    write_ok(CTRL, KLOAD);
+    check(!kernels_valid && odd_kernels_valid, "even load did not clear only KVALID.EVEN");
+    expect_reg(KVALID, KVALID_ODD);
+    wait_idle();
+    check(fill_kload_start_count == 1 && fill_kload_odd_start_count == 0 && kload_ok_count == 1,
+          "even load with an unaligned odd base");
+    expect_reg(KVALID, KVALID_BOTH);
+    clear_status();
+
+    // Fail the odd set on a read error and keep the even bit
+    stand_error_at[STAND_FILL] = 9;
+    clear_log();
+    write_ok(ODD_KERNEL_BASE, 32'h5000_0000);
+    write_ok(CTRL, KLOAD_ODD);
+    wait_idle();
+    check(kload_done_count == 1 && kload_ok_count == 0, "failed odd load reported ok");
+    expect_reg(IRQ_STATUS, IRQ_KLOAD_DONE | IRQ_ERROR);
+    expect_reg(KVALID, KVALID_EVEN);
+    expect_reg(ERR_CAUSE, 32'(CAUSE_KERNEL_READ));
+    expect_reg(ERR_ADDR, 32'h8000_0009);
+    clear_status();
+
+    // Fail the even set with the odd bit set
+    write_ok(KVALID, KVALID_BOTH);
+    clear_log();
+    write_ok(CTRL, KLOAD);
+    wait_idle();
+    check(kload_done_count == 1 && kload_ok_count == 0, "failed even load reported ok");
+    expect_reg(KVALID, KVALID_ODD);
+    expect_reg(ERR_CAUSE, 32'(CAUSE_KERNEL_READ));
+    clear_status();
+    stand_error_at[STAND_FILL] = 0;
+
+    // Fail an unaligned odd base, checking ODD_KERNEL_BASE only
+    write_ok(KVALID, KVALID_BOTH);
+    write_ok(KERNEL_BASE, 32'h4000_0000);
+    write_ok(ODD_KERNEL_BASE, 32'h5000_0001);
+    clear_log();
+    write_ok(CTRL, KLOAD_ODD);
+    load_start = apb_access_cycle;
+    wait_idle();
+    check(end_cycle == load_start + 2, "unaligned odd load not two cycles after the command");
+    check(fill_kload_start_count == 0, "fill started for an unaligned odd load");
+    check(kload_done_count == 1 && kload_ok_count == 0, "unaligned odd load events");
+    expect_reg(IRQ_STATUS, IRQ_KLOAD_DONE | IRQ_ERROR);
+    expect_reg(KVALID, KVALID_EVEN);
+    expect_reg(ERR_CAUSE, 32'(CAUSE_ALIGN));
+    expect_reg(ERR_ADDR, 0);
+    clear_status();
+    write_ok(KERNEL_BASE, 32'h4000_0006);
+    write_ok(ODD_KERNEL_BASE, 32'h5000_0000);
+    clear_log();
+    write_ok(CTRL, KLOAD_ODD);
+    wait_idle();
+    check(kload_ok_count == 1 && fill_kload_odd_start_count == 1,
+          "odd load refused for an unaligned even base");
+    expect_reg(KVALID, KVALID_BOTH);
+    clear_status();
+    write_ok(KERNEL_BASE, 32'h4000_0000);
+
+    // Write KVALID on the edges around the end of an odd load
+    for (int offset = -1; offset <= 1; offset++) begin
+      write_ok(KVALID, KVALID_EVEN);
+      clear_log();
+      write_ok(CTRL, KLOAD_ODD);
+      load_start = apb_access_cycle;
+      apb_at(load_start + delta + offset, 1'b1, KVALID, 32'h0, 4'hF, data, error);
+      check(apb_access_cycle == load_start + delta + offset,
+            "KVALID write not at the planned cycle");
+      wait_idle();
+      check(end_cycle == load_start + delta, "odd load end not at the planned cycle");
+      check(error == (offset < 0), $sformatf("offset %0d: KVALID write refused %0b", offset, error
+            ));
+      expect_reg(KVALID, offset < 0 ? KVALID_BOTH : offset == 0 ? KVALID_ODD : 32'h0);
+      clear_status();
+    end
+
+    // Start jobs in quad mode only with both sets valid
+    configure_good();
+    write_ok(MODE, 32'h2);
+    write_ok(KVALID, KVALID_EVEN);
+    clear_status();
+    start_job();
+    wait_idle();
+    check_end(0, 1, 0, IRQ_ERROR);
+    expect_reg(ERR_CAUSE, 32'(CAUSE_KERNELS));
+    clear_status();
+    write_ok(ODD_KERNEL_BASE, 32'h5000_0000);
+    write_ok(CTRL, KLOAD_ODD);
+    wait_idle();
+    clear_status();
+    start_job();
+    wait_idle();
+    check_end(1, 0, 0, IRQ_DONE);
+    write_ok(MODE, 32'h0);
+    clear_status();
+    end_test();
+  endtask
+
+  task automatic test_window_odd();
+    logic [31:0] data;
+    logic error;
+    logic [31:0] expected[int];
+    logic [APB_ADDR_WIDTH-1:0] address;
+    logic [APB_ADDR_WIDTH-1:0] ends[6] = '{
+        WINDOW,
+        WINDOW + WINDOW_BYTES - 4,
+        ODD_WINDOW,
+        ODD_WINDOW + 15'h4,
+        ODD_WINDOW + 15'h10,
+        ODD_WINDOW + WINDOW_BYTES - 4
+    };
+    logic [APB_ADDR_WIDTH-1:0] refused[6] = '{
+        ODD_WINDOW + WINDOW_BYTES,
+        ODD_WINDOW + WINDOW_BYTES + 15'h4,
+        15'h6000,
+        15'h6004,
+        15'h7FFC,
+        15'h7FFF
+    };
+    logic [APB_ADDR_WIDTH-1:0] register_aliases[6] = '{
+        ODD_WINDOW + CTRL,
+        ODD_WINDOW + KVALID,
+        ODD_WINDOW + ERR_CAUSE,
+        ODD_WINDOW + IRQ_STATUS,
+        ODD_WINDOW + MODE,
+        ODD_WINDOW + ODD_KERNEL_BASE
+    };
+    begin_test("window_odd");
+    default_units();
+    configure_good();
+    clear_status();
+    clear_log();
+
+    // Refuse the range past the odd window in both builds
+    foreach (refused[index]) begin
+      apb_at(0, 1'b1, refused[index], 32'hFFFF_FFFF, 4'hF, data, error);
+      check(error && apb_waits == 0, $sformatf("write 0x%04h not refused", refused[index]));
+      apb_at(0, 1'b0, refused[index], 32'h0, 4'h0, data, error);
+      check(error && apb_waits == 0 && data == 0, $sformatf(
+            "read 0x%04h not refused", refused[index]));
+    end
+    check(!window_active && phase_log.size() == 0, "refused range reached the kernel bank");
+    expect_reg(KVALID, KVALID_EVEN);
+    expect_reg(ERR_CAUSE, 0);
+    expect_reg(IRQ_STATUS, 0);
+
+    // Leave the even window's unmapped tail as it was
+    apb_at(0, 1'b1, WINDOW + WINDOW_BYTES, 32'hFFFF_FFFF, 4'hF, data, error);
+    check(!error && apb_waits == 0, "write past the even window refused");
+    apb_at(0, 1'b0, 15'h3FFC, 32'h0, 4'h0, data, error);
+    check(!error && apb_waits == 0 && data == 0, "read of 0x3FFC not unmapped");
+
+    if (!SENSOR_BUILD) begin
+      // Refuse both windows and the register aliases in the memory build
+      foreach (ends[index]) begin
+        apb_at(0, 1'b1, ends[index], 32'h1, 4'hF, data, error);
+        check(error && apb_waits == 0, $sformatf("window write 0x%04h not refused", ends[index]));
+        apb_at(0, 1'b0, ends[index], 32'h0, 4'h0, data, error);
+        check(error && apb_waits == 0, $sformatf("window read 0x%04h not refused", ends[index]));
+      end
+      foreach (register_aliases[index]) begin
+        apb_at(0, 1'b1, register_aliases[index], 32'h1, 4'hF, data, error);
+        check(error, $sformatf("alias 0x%04h not refused", register_aliases[index]));
+      end
+      wait_cycles(3);
+      check(!window_active && phase_log.size() == 0 && fill_kload_start_count == 0,
+            "refused window access did something");
+      expect_reg(KVALID, KVALID_EVEN);
+      expect_reg(MODE, 0);
+      end_test();
+      return;
+    end
+
+    // Write and read back the first and last words of both windows
+    foreach (ends[index]) begin
+      int word;
+      address = ends[index];
+      word = address >= ODD_WINDOW ? ODD_WINDOW_FIRST + int'(15'(address - ODD_WINDOW)) / 4
+          : int'(15'(address - WINDOW)) / 4;
+      expected[word] = $urandom;
+      apb_at(0, 1'b1, address, expected[word], 4'hF, data, error);
+      check(!error && window_memory[word] == expected[word], $sformatf(
+            "window write 0x%04h to lane %0d", address, word));
+    end
+    foreach (expected[word]) begin
+      address = word >= ODD_WINDOW_FIRST ? ODD_WINDOW + 15'(4 * (word - ODD_WINDOW_FIRST))
+          : WINDOW + 15'(4 * word);
+      apb_at(0, 1'b0, address, 32'h0, 4'h0, data, error);
+      check(!error && data == expected[word], $sformatf(
+            "window read 0x%04h returned 0x%08h", address, data));
+    end
+    check(
+        window_memory[ODD_WINDOW_FIRST - 1] == expected[ODD_WINDOW_FIRST - 1]
+              && window_memory[WINDOW_WORDS - 1] == expected[WINDOW_WORDS - 1],
+        "last lanes of the two sets");
+
+    // Write every odd word of kernel 39 and read it back
+    for (int lane = 0; lane < 40; lane++) begin
+      address = ODD_WINDOW + 15'(16 * 390 + 4 * lane);
+      apb_at(0, 1'b1, address, 32'hC0DE_0000 + 32'(lane), 4'hF, data, error);
+      check(!error, "odd kernel 39 write refused");
+    end
+    for (int lane = 0; lane < 40; lane++) begin
+      check(window_memory[ODD_WINDOW_FIRST+4*390+lane] == 32'hC0DE_0000 + 32'(lane), $sformatf(
+            "odd kernel 39 lane %0d", lane));
+    end
+
+    // Write the old register aliases as odd kernel words, changing no register
+    write_ok(IRQ_ENABLE, 32'hF);
+    foreach (register_aliases[index]) begin
+      int word;
+      word = ODD_WINDOW_FIRST + int'(15'(register_aliases[index] - ODD_WINDOW)) / 4;
+      apb_at(0, 1'b1, register_aliases[index], START, 4'hF, data, error);
+      check(!error && window_memory[word] == START, $sformatf(
+            "alias 0x%04h not written as odd kernel lane %0d", register_aliases[index], word));
+    end
+    wait_cycles(3);
+    check(phase_log.size() == 0 && !job_busy && fill_kload_start_count == 0,
+          "alias write started a job or load");
+    expect_reg(KVALID, KVALID_EVEN);
+    expect_reg(MODE, 0);
+    expect_reg(IRQ_ENABLE, 32'hF);
+    write_ok(IRQ_ENABLE, 0);
+    apb_at(0, 1'b0, ODD_WINDOW + ID, 32'h0, 4'h0, data, error);
+    check(!error && data == window_memory[ODD_WINDOW_FIRST],
+          "alias of ID not read from the window");
+
+    // Leave KVALID.ODD alone
+    expect_reg(KVALID, KVALID_EVEN);
+
+    // Refuse the odd window during a job
+    long_units();
+    start_job();
+    wait_cycles(3);
+    apb_at(0, 1'b1, ODD_WINDOW, ~expected[ODD_WINDOW_FIRST], 4'hF, data, error);
+    check(error && apb_waits == 0, "odd window write not refused during a job");
+    apb_at(0, 1'b0, ODD_WINDOW + WINDOW_BYTES - 4, 32'h0, 4'h0, data, error);
+    check(error && apb_waits == 0, "odd window read not refused during a job");
+    check(window_memory[ODD_WINDOW_FIRST] == expected[ODD_WINDOW_FIRST],
+          "refused odd window write changed the memory");
+    wait_idle();
+    clear_status();
+    default_units();
+    end_test();
+  endtask
+
   task automatic test_qchannel();
     logic [31:0] data;
     logic error;
@@ -1583,11 +1980,19 @@ module tb_ctl
     write_refused(CTRL, START);
     check(qactive, "qactive low after a refused start");
     write_refused(CTRL, KLOAD);
+    write_refused(CTRL, KLOAD_ODD);
     write_refused(KVALID, 32'h0);
     apb_at(0, 1'b1, WINDOW, 32'h0, 4'hF, data, error);
     check(error, "window access not refused while stopped");
     apb_at(0, 1'b0, WINDOW, 32'h0, 4'h0, data, error);
     check(error, "window read not refused while stopped");
+    apb_at(0, 1'b1, ODD_WINDOW, 32'h0, 4'hF, data, error);
+    check(error && apb_waits == 0, "odd window write not refused while stopped");
+    apb_at(0, 1'b0, ODD_WINDOW + WINDOW_BYTES - 4, 32'h0, 4'h0, data, error);
+    check(error && apb_waits == 0, "odd window read not refused while stopped");
+    apb_at(0, 1'b1, ODD_WINDOW + WINDOW_BYTES, 32'h0, 4'hF, data, error);
+    check(error && apb_waits == 0, "access past the odd window not refused while stopped");
+    check(!window_active && fill_kload_start_count == 0, "stopped state started a window access");
     write_ok(CTRL, ABORT);
     write_ok(IRQ_ENABLE, 32'h5);
     expect_reg(IRQ_ENABLE, 32'h5);
@@ -1654,6 +2059,20 @@ module tb_ctl
       wait_qchannel(1'b0, 1'b0);
       wait_idle();
       clear_status();
+      clear_log();
+      write_ok(CTRL, KLOAD_ODD);
+      wait_cycles(1);
+      check(qactive, "qactive low during an odd kernel load");
+      qreqn = 1'b0;
+      wait_qchannel(1'b0, 1'b1);
+      check(kload_busy, "odd kernel load stopped by a denied request");
+      qreqn = 1'b1;
+      wait_qchannel(1'b0, 1'b0);
+      wait_idle();
+      check(kload_ok_count == 1, "odd kernel load after a denied request");
+      clear_status();
+      write_ok(KVALID, KVALID_EVEN);
+      default_units();
     end else begin
       window_delay = 30;
       fork
@@ -1703,6 +2122,68 @@ module tb_ctl
         wait_qchannel(1'b0, 1'b0);
       end
       default_units();
+    end
+
+    // Race a request against an odd kernel load command and its end
+    if (!SENSOR_BUILD) begin
+      int load_length;
+      default_units();
+      clear_status();
+      clear_log();
+      write_ok(CTRL, KLOAD_ODD);
+      wait_idle();
+      load_length = end_cycle - apb_access_cycle;
+      clear_status();
+      for (int offset = -3; offset <= 3; offset++) begin
+        int access;
+        int sync_low;
+        clear_status();
+        clear_log();
+        wait_cycles(2);
+        access   = cycle + 6;
+        sync_low = -1;
+        fork
+          apb_at(access, 1'b1, CTRL, KLOAD_ODD, 4'hF, data, error);
+          begin
+            while (cycle < access - 2 + offset) @(negedge clk);
+            qreqn = 1'b0;
+            while (qreqn_sync) @(negedge clk);
+            sync_low = cycle;
+          end
+        join
+        if (offset == 0) begin
+          check(sync_low == access, "request not decided in the odd load command cycle");
+        end
+        if (sync_low < access) begin
+          check(error, $sformatf("offset %0d: odd load accepted while stopped", offset));
+          wait_qchannel(1'b1, 1'b0);
+          check(phase_log.size() == 0, "odd load ran while stopped");
+        end else begin
+          check(!error, $sformatf("offset %0d: odd load refused", offset));
+          wait_qchannel(1'b0, 1'b1);
+          wait_idle();
+          check(kload_ok_count == 1, "raced odd load did not finish");
+        end
+        qreqn = 1'b1;
+        wait_qchannel(1'b0, 1'b0);
+      end
+      for (int offset = -2; offset <= 2; offset++) begin
+        int load_start;
+        clear_status();
+        clear_log();
+        write_ok(CTRL, KLOAD_ODD);
+        load_start = apb_access_cycle;
+        while (cycle < load_start + load_length - 2 + offset) @(negedge clk);
+        qreqn = 1'b0;
+        wait_idle();
+        check(end_cycle == load_start + load_length, "odd load end not at the planned cycle");
+        wait_qchannel(1'b0, 1'b1);
+        check(qacceptn, $sformatf("offset %0d: request at the odd load end accepted", offset));
+        qreqn = 1'b1;
+        wait_qchannel(1'b0, 1'b0);
+      end
+      clear_status();
+      write_ok(KVALID, KVALID_EVEN);
     end
 
     // Race a request against the end of a job
@@ -1818,6 +2299,8 @@ module tb_ctl
     test_abort_phases();
     test_kernel_load();
     test_window();
+    test_kernel_load_odd();
+    test_window_odd();
     test_qchannel();
     test_reset_in_job();
 
