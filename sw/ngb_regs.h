@@ -30,6 +30,12 @@ typedef uint32_t ngb_reg_t;
 #define NGB_MAP_BASE          0x04Cu /* RW, S */
 #define NGB_KERNEL_BASE       0x050u /* RW, memory-attached build */
 #define NGB_MODE              0x054u /* RW, S */
+#define NGB_ODD_BASE          0x058u /* RW, S */
+#define NGB_ODD_SHIFT         0x05Cu /* RW, S */
+#define NGB_ODD_KERNEL_BASE   0x060u /* RW, memory-attached build */
+
+/* APB byte address width, both kernel windows included */
+#define NGB_APB_ADDR_WIDTH    15
 
 /* Identification value */
 #define NGB_ID_VALUE          0x4E474231u
@@ -38,6 +44,7 @@ typedef uint32_t ngb_reg_t;
 #define NGB_CTRL_START        (1u << 0)
 #define NGB_CTRL_ABORT        (1u << 1)
 #define NGB_CTRL_KLOAD        (1u << 2)
+#define NGB_CTRL_KLOAD_ODD    (1u << 3)
 
 /* STATUS fields */
 #define NGB_STATUS_BUSY       (1u << 0)
@@ -46,6 +53,7 @@ typedef uint32_t ngb_reg_t;
 #define NGB_STATUS_STOPPED    (1u << 3)
 #define NGB_STATUS_PHASE_SHIFT 4
 #define NGB_STATUS_PHASE_MASK (0xFu << NGB_STATUS_PHASE_SHIFT)
+#define NGB_STATUS_KVALID_ODD (1u << 8)
 
 /* Phase codes in STATUS.PHASE */
 #define NGB_PHASE_IDLE        0u
@@ -67,11 +75,14 @@ typedef uint32_t ngb_reg_t;
 #define NGB_IRQ_KLOAD_DONE    (1u << 3)
 #define NGB_IRQ_MASK          0xFu
 
-/* KVALID field */
-#define NGB_KVALID_VALID      (1u << 0)
+/* KVALID fields, one per kernel set */
+#define NGB_KVALID_EVEN       (1u << 0)
+#define NGB_KVALID_ODD        (1u << 1)
+#define NGB_KVALID_VALID      NGB_KVALID_EVEN /* name of the even bit before the odd set */
 
-/* MODE field */
+/* MODE fields */
 #define NGB_MODE_BLEND        (1u << 0)
+#define NGB_MODE_QUAD         (1u << 1)
 
 /* ERR_CAUSE fields */
 #define NGB_ERR_CAUSE_SHIFT   0
@@ -97,6 +108,7 @@ typedef uint32_t ngb_reg_t;
 #define NGB_TARGET_DEV_MASK    0xFFu
 #define NGB_DEFAULT_FREQ_MASK  0x7u
 #define NGB_OUT_SHIFT_MASK     0x1Fu
+#define NGB_ODD_SHIFT_MASK     0x1Fu
 #define NGB_OUT_OFFSET_MASK    0xFFu
 #define NGB_FILL_VALUE_MASK    0xFFu
 #define NGB_BASE_ALIGN_MASK    0x7u
@@ -129,10 +141,12 @@ typedef uint32_t ngb_reg_t;
 #define NGB_ENABLES_TREE      0x0E8u
 #define NGB_ENABLES_NORM      0x0ECu
 
-/* Kernel window, sensor-attached build only */
+/* Kernel windows, sensor-attached build only, one per kernel set */
 #define NGB_KWINDOW_BASE      0x2000u
+#define NGB_KWINDOW_ODD_BASE  0x4000u
 #define NGB_KWINDOW_BYTES     6400u
 #define NGB_KWINDOW_WORD(q, w) (NGB_KWINDOW_BASE + 16u * (10u * (q) + (w)))
+#define NGB_KWINDOW_ODD_WORD(q, w) (NGB_KWINDOW_ODD_BASE + 16u * (10u * (q) + (w)))
 #define NGB_KERNEL_COUNT      40u
 #define NGB_KERNEL_WORDS      10u
 

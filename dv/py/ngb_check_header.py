@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Register header check."""
 
-# Compare the header's offsets, counter bases, window size, ID value, phase
-# codes, error causes and unit numbers with the RTL, then compile the header.
+# Compare the header's offsets, counter bases, window bases and size, command
+# and field bits, ID value, address width, phase codes, error causes and unit
+# numbers with the RTL, then compile the header.
 # Exit 1 on a mismatch and 2 when a file, a value or the compiler is missing.
 
 import re
@@ -40,6 +41,8 @@ def header_values(text):
     values = {}
     for name, value in re.findall(r"^#define\s+(NGB_\w+)\s+(0x[0-9A-Fa-f]+u?|\d+u?)\b", text, re.M):
         values[name] = int(value.rstrip("u"), 0)
+    for name, bit in re.findall(r"^#define\s+(NGB_\w+)\s+\(1u << (\d+)\)", text, re.M):
+        values[name] = 1 << int(bit)
     enables = re.search(r"^#define\s+NGB_ENABLES\(unit\)\s+\((0x[0-9A-Fa-f]+)u", text, re.M)
     if enables:
         values["NGB_ENABLES_BASE"] = int(enables.group(1), 0)
@@ -50,7 +53,9 @@ def rtl_values(csr_text, package_text):
     values = {}
     for name, value in re.findall(r"localparam\s+offset_t\s+OFFSET_(\w+)\s*=\s*([^;]+);", csr_text):
         values[f"NGB_{name}"] = sv_number(value)
-    for name, header_name in (("CYCLE_BASE", "NGB_CYCLES_JOB"), ("ENABLE_BASE", "NGB_ENABLES_BASE")):
+    for name, header_name in (("CYCLE_BASE", "NGB_CYCLES_JOB"), ("ENABLE_BASE", "NGB_ENABLES_BASE"),
+                              ("EVEN_WINDOW_BASE", "NGB_KWINDOW_BASE"),
+                              ("ODD_WINDOW_BASE", "NGB_KWINDOW_ODD_BASE")):
         match = re.search(rf"localparam\s+offset_t\s+{name}\s*=\s*([^;]+);", csr_text)
         if match:
             values[header_name] = sv_number(match.group(1))
@@ -60,6 +65,17 @@ def rtl_values(csr_text, package_text):
     match = re.search(r"ID_VALUE\s*=\s*([^;]+);", csr_text)
     if match:
         values["NGB_ID_VALUE"] = sv_number(match.group(1))
+    for name, value in re.findall(r"\bCOMMAND_(\w+)\s*=\s*(\d+'b[01_]+);", csr_text):
+        values[f"NGB_CTRL_{name}"] = sv_number(value)
+    for register, name, bit in re.findall(
+            r"localparam\s+int\s+(IRQ|STATUS|KVALID|MODE)_(\w+)_BIT\s*=\s*(\d+);", csr_text):
+        values[f"NGB_{register}_{name}"] = 1 << int(bit)
+    match = re.search(r"localparam\s+int\s+STATUS_PHASE_SHIFT\s*=\s*(\d+);", csr_text)
+    if match:
+        values["NGB_STATUS_PHASE_SHIFT"] = int(match.group(1))
+    match = re.search(r"localparam\s+int\s+APB_ADDR_WIDTH\s*=\s*(\d+);", package_text)
+    if match:
+        values["NGB_APB_ADDR_WIDTH"] = int(match.group(1))
     for prefix in ("PHASE", "CAUSE", "UNIT"):
         for name, value in re.findall(rf"\b({prefix}_\w+)\s*=\s*(\d+'d\d+)", package_text):
             values[f"NGB_{name}"] = sv_number(value)
@@ -69,9 +85,11 @@ def rtl_values(csr_text, package_text):
 def main():
     header = header_values(read(HEADER))
     rtl = rtl_values(read(CSR), read(PACKAGE))
-    needed = ("NGB_ID", "NGB_MODE", "NGB_LOAD_WAITS", "NGB_CYCLES_JOB", "NGB_ENABLES_BASE",
-              "NGB_KWINDOW_BYTES", "NGB_ID_VALUE", "NGB_PHASE_IDLE", "NGB_CAUSE_NONE",
-              "NGB_UNIT_FILL")
+    needed = ("NGB_ID", "NGB_MODE", "NGB_ODD_KERNEL_BASE", "NGB_LOAD_WAITS", "NGB_CYCLES_JOB",
+              "NGB_ENABLES_BASE", "NGB_KWINDOW_BASE", "NGB_KWINDOW_ODD_BASE", "NGB_KWINDOW_BYTES",
+              "NGB_ID_VALUE", "NGB_CTRL_START", "NGB_CTRL_KLOAD_ODD", "NGB_IRQ_DONE",
+              "NGB_STATUS_PHASE_SHIFT", "NGB_STATUS_KVALID_ODD", "NGB_KVALID_ODD", "NGB_MODE_QUAD",
+              "NGB_APB_ADDR_WIDTH", "NGB_PHASE_IDLE", "NGB_CAUSE_NONE", "NGB_UNIT_FILL")
     missing = [name for name in needed if name not in rtl]
     if missing:
         fail_setup(f"no RTL value read for {', '.join(missing)}")
