@@ -15,9 +15,12 @@ module ngb_formal_ctl
     input logic                               i_start,
     input logic                               i_abort,
     input logic                               i_kload,
+    input logic                               i_kload_odd,
     input job_config_t                        i_config,
     input logic          [AXI_ADDR_WIDTH-1:0] i_kernel_base,
+    input logic          [AXI_ADDR_WIDTH-1:0] i_odd_kernel_base,
     input logic                               i_kernels_valid,
+    input logic                               i_odd_kernels_valid,
     input logic                               i_window_active,
     input logic                               i_status_pending,
     input logic                               i_apb_access,
@@ -53,6 +56,7 @@ module ngb_formal_ctl
   logic                           abort;
   logic                           fill_start;
   logic                           fill_kload_start;
+  logic                           fill_kload_odd;
   logic                           grad_start;
   logic                           orient_start;
   logic                           segm_start;
@@ -74,12 +78,12 @@ module ngb_formal_ctl
       .i_start            (i_start),
       .i_abort            (i_abort),
       .i_kload            (i_kload),
-      .i_kload_odd        (1'b0),
+      .i_kload_odd        (i_kload_odd),
       .i_config           (i_config),
       .i_kernel_base      (i_kernel_base),
-      .i_odd_kernel_base  ('0),
+      .i_odd_kernel_base  (i_odd_kernel_base),
       .i_kernels_valid    (i_kernels_valid),
-      .i_odd_kernels_valid(1'b0),
+      .i_odd_kernels_valid(i_odd_kernels_valid),
       .i_window_active    (i_window_active),
       .i_status_pending   (i_status_pending),
       .i_apb_access       (i_apb_access),
@@ -98,7 +102,7 @@ module ngb_formal_ctl
       .o_abort            (abort),
       .o_fill_start       (fill_start),
       .o_fill_kload_start (fill_kload_start),
-      .o_fill_kload_odd   (),
+      .o_fill_kload_odd   (fill_kload_odd),
       .i_fill_busy        (i_fill_busy),
       .i_fill_error_valid (i_fill_error_valid),
       .i_fill_error       (i_fill_error),
@@ -127,13 +131,13 @@ module ngb_formal_ctl
 
   // An end event or error report sets a status bit at the next edge
   assign status_event = job_done || job_error || job_aborted || kload_done || error_valid;
-  assign quiet = !busy && !kload_busy && !i_start && !i_kload && !i_window_active &&
+  assign quiet = !busy && !kload_busy && !i_start && !i_kload && !i_kload_odd && !i_window_active &&
       !i_status_pending && !status_event;
 
   // Outputs the properties do not read
   logic unused_outputs;
   assign unused_outputs = ^{qactive, stopped, phase, kload_ok, error_report, unit_enables, abort,
-                            fill_start, fill_kload_start, grad_start, orient_start, segm_start,
+                            fill_start, fill_kload_start, fill_kload_odd, grad_start, orient_start, segm_start,
                             freq_start, kbank_start, gabor_start, wdma_start, wdma_map_start};
 
   // Remember the previous cycle
@@ -190,7 +194,7 @@ module ngb_formal_ctl
 
 `ifdef NGB_FORMAL_CSR
   // Assume the register block refuses commands while busy or stopped
-  assume property (@(posedge i_clk) !i_rst_n || !(i_start || i_kload) ||
+  assume property (@(posedge i_clk) !i_rst_n || !(i_start || i_kload || i_kload_odd) ||
                    (!busy && !kload_busy && qacceptn));
 
   // Prove nothing runs while the request is accepted

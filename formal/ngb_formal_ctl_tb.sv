@@ -18,9 +18,12 @@ module ngb_formal_ctl_tb;
   logic                               start;
   logic                               abort;
   logic                               kload;
+  logic                               kload_odd;
   job_config_t                        job_config;
   logic          [AXI_ADDR_WIDTH-1:0] kernel_base;
+  logic          [AXI_ADDR_WIDTH-1:0] odd_kernel_base;
   logic                               kernels_valid;
+  logic                               odd_kernels_valid;
   logic                               window_active;
   logic                               status_pending;
   logic                               apb_access;
@@ -41,30 +44,33 @@ module ngb_formal_ctl_tb;
   always #5 clk = ~clk;
 
   ngb_formal_ctl u_harness (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_qreqn_sync      (qreqn),
-      .i_start           (start),
-      .i_abort           (abort),
-      .i_kload           (kload),
-      .i_config          (job_config),
-      .i_kernel_base     (kernel_base),
-      .i_kernels_valid   (kernels_valid),
-      .i_window_active   (window_active),
-      .i_status_pending  (status_pending),
-      .i_apb_access      (apb_access),
-      .i_fill_busy       (fill_busy),
-      .i_fill_error_valid(fill_error_valid),
-      .i_fill_error      (fill_error),
-      .i_grad_busy       (grad_busy),
-      .i_orient_busy     (orient_busy),
-      .i_segm_busy       (segm_busy),
-      .i_freq_busy       (freq_busy),
-      .i_freq_fill_in    (freq_fill_in),
-      .i_gabor_busy      (gabor_busy),
-      .i_wdma_busy       (wdma_busy),
-      .i_wdma_error_valid(wdma_error_valid),
-      .i_wdma_error      (wdma_error)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_qreqn_sync       (qreqn),
+      .i_start            (start),
+      .i_abort            (abort),
+      .i_kload            (kload),
+      .i_kload_odd        (kload_odd),
+      .i_config           (job_config),
+      .i_kernel_base      (kernel_base),
+      .i_odd_kernel_base  (odd_kernel_base),
+      .i_kernels_valid    (kernels_valid),
+      .i_odd_kernels_valid(odd_kernels_valid),
+      .i_window_active    (window_active),
+      .i_status_pending   (status_pending),
+      .i_apb_access       (apb_access),
+      .i_fill_busy        (fill_busy),
+      .i_fill_error_valid (fill_error_valid),
+      .i_fill_error       (fill_error),
+      .i_grad_busy        (grad_busy),
+      .i_orient_busy      (orient_busy),
+      .i_segm_busy        (segm_busy),
+      .i_freq_busy        (freq_busy),
+      .i_freq_fill_in     (freq_fill_in),
+      .i_gabor_busy       (gabor_busy),
+      .i_wdma_busy        (wdma_busy),
+      .i_wdma_error_valid (wdma_error_valid),
+      .i_wdma_error       (wdma_error)
   );
 
   // Register block: commands and window accesses decided in the access cycle
@@ -72,6 +78,7 @@ module ngb_formal_ctl_tb;
   logic end_event;
   logic start_request_r;
   logic kload_request_r;
+  logic kload_odd_request_r;
   logic window_request_r;
   logic window_held_r;
 
@@ -79,34 +86,40 @@ module ngb_formal_ctl_tb;
       !window_held_r;
   assign start = start_request_r && command_allowed;
   assign kload = kload_request_r && command_allowed && !start_request_r;
+  assign kload_odd = kload_odd_request_r && command_allowed && !start_request_r && !kload_request_r;
   assign window_active = window_held_r ||
-      (window_request_r && command_allowed && !start_request_r && !kload_request_r);
+      (window_request_r && command_allowed && !start_request_r && !kload_request_r &&
+       !kload_odd_request_r);
   assign end_event = u_harness.job_done || u_harness.job_error || u_harness.job_aborted ||
       u_harness.kload_done || u_harness.error_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      start_request_r  <= 1'b0;
-      kload_request_r  <= 1'b0;
-      window_request_r <= 1'b0;
-      window_held_r    <= 1'b0;
-      abort            <= 1'b0;
-      status_pending   <= 1'b0;
-      apb_access       <= 1'b0;
-      kernels_valid    <= 1'b1;
+      start_request_r     <= 1'b0;
+      kload_request_r     <= 1'b0;
+      kload_odd_request_r <= 1'b0;
+      window_request_r    <= 1'b0;
+      window_held_r       <= 1'b0;
+      abort               <= 1'b0;
+      status_pending      <= 1'b0;
+      apb_access          <= 1'b0;
+      kernels_valid       <= 1'b1;
+      odd_kernels_valid   <= 1'b1;
     end else begin
-      start_request_r  <= random_below(40) == 0;
-      kload_request_r  <= random_below(120) == 0;
-      window_request_r <= random_below(60) == 0;
-      window_held_r    <= window_active && random_below(3) != 0;
-      abort            <= u_harness.busy && random_below(400) == 0;
-      apb_access       <= random_below(8) == 0;
+      start_request_r     <= random_below(40) == 0;
+      kload_request_r     <= random_below(120) == 0;
+      kload_odd_request_r <= random_below(120) == 0;
+      window_request_r    <= random_below(60) == 0;
+      window_held_r       <= window_active && random_below(3) != 0;
+      abort               <= u_harness.busy && random_below(400) == 0;
+      apb_access          <= random_below(8) == 0;
       if (end_event) begin
         status_pending <= 1'b1;
       end else if (random_below(30) == 0) begin
         status_pending <= 1'b0;
       end
       kernels_valid <= random_below(50) != 0;
+      odd_kernels_valid <= random_below(50) != 0;
     end
   end
 
@@ -119,7 +132,10 @@ module ngb_formal_ctl_tb;
       job_config.frame_base <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
       job_config.image_base <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
       job_config.map_base   <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
+      job_config.quad       <= random_below(2) == 0;
+      job_config.odd_base   <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
       kernel_base           <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
+      odd_kernel_base       <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
     end
   end
 
