@@ -1,7 +1,7 @@
 // Kernel bank proof harness
 
 // Every input of the kernel bank except the pool ports is a free input of this
-// harness. For the pool the harness plays the filter: it assigns tags, keeps
+// harness, the quad-mode bit and the half select among them. For the pool the harness plays the filter: it assigns tags, keeps
 // the file given to each step in a slot, reads a file only after its valid bit
 // was seen and releases it later, all at free times and with free tags. The
 // proof reads it with FORMAL defined, which also enables the one-expression
@@ -18,6 +18,8 @@ module ngb_formal_kbank
     input logic                                 i_start,
     input logic                                 i_abort,
     input logic                                 i_blend,
+    input logic                                 i_quad,
+    input logic                                 i_read_odd,
     input logic                                 i_load_valid,
     input logic        [  KSRAM_ADDR_WIDTH-1:0] i_load_address,
     input logic        [  KSRAM_DATA_WIDTH-1:0] i_load_data,
@@ -60,7 +62,7 @@ module ngb_formal_kbank
       .i_start              (i_start),
       .i_abort              (i_abort),
       .i_blend              (i_blend),
-      .i_quad               (1'b0),
+      .i_quad               (i_quad),
       .i_load_valid         (i_load_valid),
       .i_load_address       (i_load_address),
       .i_load_data          (i_load_data),
@@ -84,7 +86,7 @@ module ngb_formal_kbank
       .i_release            (release_files),
       .o_file_valid         (file_valid),
       .i_read_file          (read_file),
-      .i_read_odd           (1'b0),
+      .i_read_odd           (i_read_odd),
       .o_coefficients       (coefficients)
   );
 
@@ -94,6 +96,8 @@ module ngb_formal_kbank
   logic                        previous_plain_r;
   logic                        earlier_plain_r;
   logic                        previous_advance_r;
+  logic                        previous_read_odd_r;
+  logic                        earlier_read_odd_r;
   logic [COEFFICIENT_BITS-1:0] previous_coefficients_r;
   logic                        coefficients_changed;
   logic                        loader_reading;
@@ -104,19 +108,26 @@ module ngb_formal_kbank
     previous_plain_r        <= !i_blend;
     earlier_plain_r         <= previous_plain_r;
     previous_advance_r      <= i_advance;
+    previous_read_odd_r     <= i_read_odd;
+    earlier_read_odd_r      <= previous_read_odd_r;
     previous_coefficients_r <= coefficients;
   end
 
-  // In plain mode the active file changes only at the edge that ends an advance cycle. The
-  // select is registered, so the check starts on the second cycle after reset or a mode change.
-  assign coefficients_changed = previous_running_r && earlier_running_r && previous_plain_r &&
-      earlier_plain_r && !previous_advance_r &&
+  // In plain mode the active file changes only at the edge that ends an advance cycle, and the
+  // half shown only when the half select changes. The select is registered, so the check starts
+  // on the second cycle after reset or a mode change.
+  logic plain_steady;
+
+  assign plain_steady = previous_running_r && earlier_running_r && previous_plain_r &&
+      earlier_plain_r && !previous_advance_r && (previous_read_odd_r == earlier_read_odd_r);
+  assign coefficients_changed = plain_steady &&
       (COEFFICIENT_BITS'(coefficients) != previous_coefficients_r);
   assign loader_reading = u_kbank.loader_reading;
 
-  // Track the job and its mode, the filter works only between start and abort
+  // Track the job and its modes, the filter works only between start and abort
   logic job_running_r;
   logic job_blend_r;
+  logic job_quad_r;
   logic blend_running;
 
   always_ff @(posedge i_clk) begin
@@ -130,8 +141,10 @@ module ngb_formal_kbank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_blend_r <= 1'b0;
+      job_quad_r  <= 1'b0;
     end else if (i_start) begin
       job_blend_r <= i_blend;
+      job_quad_r  <= i_quad;
     end
   end
 
@@ -140,14 +153,15 @@ module ngb_formal_kbank
   // Steps of the filter, one file each
   logic        [           SLOTS-1:0]            slot_busy_r;
   logic        [           SLOTS-1:0]            slot_seen_r;
-  kernel_tag_t                                   slot_tag_r    [     SLOTS];
-  logic        [POOL_INDEX_WIDTH-1:0]            slot_file_r   [     SLOTS];
+  kernel_tag_t                                   slot_tag_r       [     SLOTS];
+  logic        [POOL_INDEX_WIDTH-1:0]            slot_file_r      [     SLOTS];
   logic        [           SLOTS-1:0]            slot_readable;
   logic        [      POOL_FILES-1:0]            reader_files;
   logic        [SLOT_INDEX_WIDTH-1:0]            free_slot;
   logic                                          release_now;
   logic                                          read_now;
-  kernel_tag_t                                   written_tag_r [POOL_FILES];
+  kernel_tag_t                                   written_tag_r    [POOL_FILES];
+  kernel_tag_t                                   written_odd_tag_r[POOL_FILES];
 
   // A step may read its file once it has seen the file's valid bit
   logic        [      POOL_FILES-1:0][SLOTS-1:0] slot_holds;
@@ -210,23 +224,31 @@ module ngb_formal_kbank
     end
   end
 
-  // Note the tag of the load that last wrote each file
+  // Note the tag of the load that last wrote each half of each file
   always_ff @(posedge i_clk) begin
     for (int file = 0; file < POOL_FILES; file++) begin
-      if (u_kbank.file_write[file]) begin
+      if (u_kbank.file_write_even[file]) begin
         written_tag_r[file] <= {u_kbank.load_kernel_r, u_kbank.load_transform_r};
+      end
+      if (u_kbank.file_write_odd[file]) begin
+        written_odd_tag_r[file] <= {u_kbank.load_kernel_r, u_kbank.load_transform_r};
       end
     end
   end
 
-  // Properties of the pool
-  logic reader_file_written;
-  logic wrong_tag_read;
+  // Properties of the pool, over both halves of a file
+  logic [POOL_FILES-1:0] file_written;
+  logic                  reader_file_written;
+  logic                  wrong_tag_read;
+  logic                  wrong_odd_tag_read;
 
-  assign reader_file_written = job_running_r && ((u_kbank.file_write & reader_files) != '0);
+  assign file_written = u_kbank.file_write_even | u_kbank.file_write_odd;
+  assign reader_file_written = job_running_r && ((file_written & reader_files) != '0);
   assign wrong_tag_read = read_now &&
       ((u_kbank.file_tag_r[read_file] != slot_tag_r[i_read_slot]) ||
        (written_tag_r[read_file] != slot_tag_r[i_read_slot]));
+  assign wrong_odd_tag_read = read_now && job_quad_r &&
+      (written_odd_tag_r[read_file] != slot_tag_r[i_read_slot]);
 
   // Outputs the properties do not read
   logic unused_outputs;
@@ -242,17 +264,23 @@ module ngb_formal_kbank
   // Drive the bank as the sequencer does: start and abort apart, the mode bit changed only with
   // one of them, and every read inside the pool
   logic previous_blend_r;
+  logic previous_quad_r;
 
-  always_ff @(posedge i_clk) previous_blend_r <= i_blend;
+  always_ff @(posedge i_clk) begin
+    previous_blend_r <= i_blend;
+    previous_quad_r  <= i_quad;
+  end
 
   always_comb begin
     assume (!(i_start && i_abort));
     assume (i_read_other < POOL_INDEX_WIDTH'(POOL_FILES));
     if (previous_running_r && i_rst_n && !i_start && !i_abort) begin
       assume (i_blend == previous_blend_r);
+      assume (i_quad == previous_quad_r);
     end
     if (job_running_r && !i_start && !i_abort) begin
       assume (i_blend == job_blend_r);
+      assume (i_quad == job_quad_r);
     end
   end
 
@@ -262,12 +290,13 @@ module ngb_formal_kbank
   // Prove no write to a file that a step may read, and that every read finds the assigned tag
   assert property (@(posedge i_clk) !i_rst_n || !reader_file_written);
   assert property (@(posedge i_clk) !i_rst_n || !wrong_tag_read);
+  assert property (@(posedge i_clk) !i_rst_n || !wrong_odd_tag_read);
 
   // Strengthen the induction, the word counters stay in step while loading
   assert property (@(posedge i_clk) !i_rst_n || !u_kbank.word_valid_r ||
                    (u_kbank.word_index_r + 1'b1 == u_kbank.read_word_r));
   assert property (@(posedge i_clk) !i_rst_n || !loader_reading ||
-                   (u_kbank.read_word_r <= KERNEL_WORDS));
+                   (u_kbank.read_word_r <= u_kbank.load_words));
 
   // Helper invariants, computed apart because the proof reads no array inside a property
   logic [POOL_FILES-1:0] count_matches;
@@ -279,7 +308,8 @@ module ngb_formal_kbank
   for (genvar file = 0; file < POOL_FILES; file++) begin : g_file_invariant
     assign count_matches[file] = u_kbank.file_count_r[file] == $countones(slot_holds[file]);
     assign valid_tag_matches[file] = !blend_running || !file_valid[file] ||
-        (written_tag_r[file] == u_kbank.file_tag_r[file]);
+        ((written_tag_r[file] == u_kbank.file_tag_r[file]) &&
+         (!job_quad_r || (written_odd_tag_r[file] == u_kbank.file_tag_r[file])));
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_invariant
@@ -288,7 +318,8 @@ module ngb_formal_kbank
          (u_kbank.file_tag_r[slot_file_r[slot]] == slot_tag_r[slot]));
     assign slot_reads_loaded[slot] = !job_running_r || !slot_readable[slot] ||
         (!u_kbank.file_loading[slot_file_r[slot]] &&
-         (written_tag_r[slot_file_r[slot]] == slot_tag_r[slot]));
+         (written_tag_r[slot_file_r[slot]] == slot_tag_r[slot]) &&
+         (!job_quad_r || (written_odd_tag_r[slot_file_r[slot]] == slot_tag_r[slot])));
   end
 
   assign loading_tag_matches = !loader_reading || !u_kbank.load_blend_r ||
@@ -309,6 +340,8 @@ module ngb_formal_kbank
   // Strengthen the induction, a load keeps the mode it started in
   assert property (@(posedge i_clk) !i_rst_n || !loader_reading ||
                    (u_kbank.load_blend_r == previous_blend_r));
+  assert property (@(posedge i_clk) !i_rst_n || !loader_reading ||
+                   (u_kbank.load_quad_r == previous_quad_r));
   assert property (@(posedge i_clk) !i_rst_n || !next_loaded ||
                    (!u_kbank.load_blend_r && !previous_blend_r));
 
@@ -319,16 +352,39 @@ module ngb_formal_kbank
   assert property (@(posedge i_clk) !i_rst_n || !blend_running ||
                    (!next_loaded && (!loader_reading || u_kbank.load_blend_r)));
   assert property (@(posedge i_clk) !i_rst_n || loading_tag_matches);
+  assert property (@(posedge i_clk) !i_rst_n || !job_running_r || (job_quad_r == previous_quad_r));
+  assert property (@(posedge i_clk) !i_rst_n || !loader_reading || !u_kbank.load_blend_r ||
+                   (u_kbank.load_quad_r == job_quad_r));
+
+  // Strengthen the induction, a running load has written its tag into each half it began
+  localparam int LOAD_WORD_WIDTH = $clog2(2 * KERNEL_WORDS + 1);
+
+  logic [LOAD_WORD_WIDTH-1:0] words_written;
+  logic                       load_even_tag_differs;
+  logic                       load_odd_tag_differs;
+
+  assign words_written = u_kbank.read_word_r - LOAD_WORD_WIDTH'(u_kbank.word_valid_r);
+  assign load_even_tag_differs = loader_reading && u_kbank.load_blend_r && (words_written != '0) &&
+      (written_tag_r[u_kbank.load_target_r] != {u_kbank.load_kernel_r, u_kbank.load_transform_r});
+  assign load_odd_tag_differs = loader_reading && u_kbank.load_blend_r &&
+      (words_written > LOAD_WORD_WIDTH'(KERNEL_WORDS)) &&
+      (written_odd_tag_r[u_kbank.load_target_r] !=
+       {u_kbank.load_kernel_r, u_kbank.load_transform_r});
+
+  assert property (@(posedge i_clk) !i_rst_n || !load_even_tag_differs);
+  assert property (@(posedge i_clk) !i_rst_n || !load_odd_tag_differs);
   assert property (@(posedge i_clk) !i_rst_n || !loader_reading ||
                    (u_kbank.load_target_r < POOL_INDEX_WIDTH'(POOL_FILES)));
 `else
   // The one-expression form serves the proof only
   logic unused_proof_signals;
-  assign unused_proof_signals = ^{coefficients_changed, reader_file_written, wrong_tag_read};
+  assign unused_proof_signals = ^{
+    coefficients_changed, reader_file_written, wrong_tag_read, wrong_odd_tag_read
+  };
 
   // Count property failures and the cycles that exercise each property
   `include "ngb_formal_checks.svh"
-  `NGB_FORMAL_CHECK_COUNTER(8)
+  `NGB_FORMAL_CHECK_COUNTER(9)
 
   initial begin
     u_checks.name[0] = "coefficients stable without advance";
@@ -339,6 +395,7 @@ module ngb_formal_kbank
     u_checks.name[5] = "no write to a file a step may read";
     u_checks.name[6] = "read file carries the assigned tag";
     u_checks.name[7] = "loaded file written by a load of its tag";
+    u_checks.name[8] = "odd half written by a load of its tag";
   end
 
   // Mark the cycles in which each antecedent holds
@@ -347,8 +404,7 @@ module ngb_formal_kbank
 
   assign plain_reading = loader_reading && !u_kbank.load_blend_r;
   assign take_load = u_kbank.take_load;
-  assign check_triggered[0] = previous_running_r && earlier_running_r && previous_plain_r &&
-      earlier_plain_r && !previous_advance_r;
+  assign check_triggered[0] = plain_steady;
   assign check_triggered[1] = u_kbank.word_valid_r && !u_kbank.load_blend_r;
   assign check_triggered[2] = plain_reading;
   assign check_triggered[3] = u_kbank.word_valid_r;
@@ -356,11 +412,10 @@ module ngb_formal_kbank
   assign check_triggered[5] = job_running_r && (reader_files != '0);
   assign check_triggered[6] = read_now;
   assign check_triggered[7] = read_now;
+  assign check_triggered[8] = read_now && job_quad_r;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   previous_running_r && earlier_running_r && previous_plain_r && earlier_plain_r &&
-                   !previous_advance_r |-> (COEFFICIENT_BITS'(coefficients) ==
-                                            previous_coefficients_r))
+                   plain_steady |-> (COEFFICIENT_BITS'(coefficients) == previous_coefficients_r))
   else begin
     u_checks.count_failure(0);
     $display("ngb_formal_kbank: active coefficients changed without advance");
@@ -395,7 +450,7 @@ module ngb_formal_kbank
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   job_running_r |-> ((u_kbank.file_write & reader_files) == '0))
+                   job_running_r |-> ((file_written & reader_files) == '0))
   else begin
     u_checks.count_failure(5);
     $display("ngb_formal_kbank: loader wrote a file that a step may read");
@@ -413,6 +468,13 @@ module ngb_formal_kbank
   else begin
     u_checks.count_failure(7);
     $display("ngb_formal_kbank: read file was written by a load of another tag");
+  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   read_now && job_quad_r |->
+                   (written_odd_tag_r[read_file] == slot_tag_r[i_read_slot]))
+  else begin
+    u_checks.count_failure(8);
+    $display("ngb_formal_kbank: odd half of the read file was written by a load of another tag");
   end
 `endif
 

@@ -7,8 +7,9 @@
 // only a counted file. Any number of column steps may hold files, up to the
 // bank's limit of seven per file. The proof shows the bank rules of the
 // contract, and that a counted file whose valid bit has been seen is not
-// written and holds the tag of its last assignment, both in the file's tag
-// register and in the tag of the load that last wrote it. Verilator reads this
+// written in either half and holds the tag of its last assignment, both in the
+// file's tag register and in the tag of the load that last wrote each half it
+// uses, the odd half in a quad job. Verilator reads this
 // file without FORMAL and runs the same properties as concurrent assertions.
 module ngb_formal_kbank_tag
   import ngb_pkg::*;
@@ -18,6 +19,8 @@ module ngb_formal_kbank_tag
     input  logic                                 i_start,
     input  logic                                 i_abort,
     input  logic                                 i_blend,
+    input  logic                                 i_quad,
+    input  logic                                 i_read_odd,
     input  logic                                 i_load_valid,
     input  logic        [  KSRAM_ADDR_WIDTH-1:0] i_load_address,
     input  logic        [  KSRAM_DATA_WIDTH-1:0] i_load_data,
@@ -57,7 +60,7 @@ module ngb_formal_kbank_tag
       .i_start              (i_start),
       .i_abort              (i_abort),
       .i_blend              (i_blend),
-      .i_quad               (1'b0),
+      .i_quad               (i_quad),
       .i_load_valid         (i_load_valid),
       .i_load_address       (i_load_address),
       .i_load_data          (i_load_data),
@@ -81,7 +84,7 @@ module ngb_formal_kbank_tag
       .i_release            (i_release),
       .o_file_valid         (file_valid),
       .i_read_file          (i_read_file),
-      .i_read_odd           (1'b0),
+      .i_read_odd           (i_read_odd),
       .o_coefficients       (coefficients)
   );
 
@@ -129,13 +132,28 @@ module ngb_formal_kbank_tag
       .o_read_outside      (read_outside)
   );
 
-  // Note the tag of the load that last wrote each file
+  // Note the quad-mode bit of the job
+  logic job_quad_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_quad_r <= 1'b0;
+    end else if (i_start) begin
+      job_quad_r <= i_quad;
+    end
+  end
+
+  // Note the tag of the load that last wrote each half of each file
   kernel_tag_t [POOL_FILES-1:0] written_tag_r;
+  kernel_tag_t [POOL_FILES-1:0] written_odd_tag_r;
 
   always_ff @(posedge i_clk) begin
     for (int file = 0; file < POOL_FILES; file++) begin
-      if (u_kbank.file_write[file]) begin
+      if (u_kbank.file_write_even[file]) begin
         written_tag_r[file] <= {u_kbank.load_kernel_r, u_kbank.load_transform_r};
+      end
+      if (u_kbank.file_write_odd[file]) begin
+        written_odd_tag_r[file] <= {u_kbank.load_kernel_r, u_kbank.load_transform_r};
       end
     end
   end
@@ -144,20 +162,26 @@ module ngb_formal_kbank_tag
   logic [POOL_FILES-1:0] held;
   logic [POOL_FILES-1:0] held_written;
   logic [POOL_FILES-1:0] held_retagged;
+  logic [POOL_FILES-1:0] odd_retagged;
 
   for (genvar file = 0; file < POOL_FILES; file++) begin : g_held
     assign o_counted[file] = count[file] != '0;
     assign held[file] = o_counted[file] && loaded[file];
-    assign held_written[file] = held[file] && u_kbank.file_write[file];
+    assign held_written[file] = held[file] &&
+        (u_kbank.file_write_even[file] || u_kbank.file_write_odd[file]);
+    assign odd_retagged[file] = job_quad_r && (written_odd_tag_r[file] != tag[file]);
     assign held_retagged[file] = held[file] && ((u_kbank.file_tag_r[file] != tag[file]) ||
-                                                (written_tag_r[file] != tag[file]));
+                                                (written_tag_r[file] != tag[file]) ||
+                                                odd_retagged[file]);
   end
 
   assign o_loader_reading = u_kbank.loader_reading;
 
   // Outputs the properties do not read
   logic unused_signals;
-  assign unused_signals = ^{window_read_data, coefficients, read_unloaded, read_outside};
+  assign unused_signals = ^{
+    window_read_data, coefficients, read_unloaded, read_outside, i_read_odd
+  };
 
 `ifdef FORMAL
   // Start in reset
@@ -169,16 +193,19 @@ module ngb_formal_kbank_tag
   // Keep start and abort apart, change the mode bit only with one of them
   logic previous_running_r;
   logic previous_blend_r;
+  logic previous_quad_r;
 
   always_ff @(posedge i_clk) begin
     previous_running_r <= i_rst_n;
     previous_blend_r   <= i_blend;
+    previous_quad_r    <= i_quad;
   end
 
   always_comb begin
     assume (!(i_start && i_abort));
     if (previous_running_r && i_rst_n && !i_start && !i_abort) begin
       assume (i_blend == previous_blend_r);
+      assume (i_quad == previous_quad_r);
     end
   end
 
@@ -214,9 +241,11 @@ module ngb_formal_kbank_tag
     assign tag_differs[file] = tag[file] != u_kbank.file_tag_r[file];
     assign count_outside_job[file] = (count[file] != '0) && !(job_blend && previous_blend_r);
     assign valid_written_other[file] = job_blend && file_valid[file] &&
-        (written_tag_r[file] != u_kbank.file_tag_r[file]);
+        ((written_tag_r[file] != u_kbank.file_tag_r[file]) ||
+         (job_quad_r && (written_odd_tag_r[file] != u_kbank.file_tag_r[file])));
     assign loaded_unsettled[file] = u_contract.loaded_r[file] &&
-        (u_kbank.file_loading[file] || (written_tag_r[file] != u_kbank.file_tag_r[file]));
+        (u_kbank.file_loading[file] || (written_tag_r[file] != u_kbank.file_tag_r[file]) ||
+         (job_quad_r && (written_odd_tag_r[file] != u_kbank.file_tag_r[file])));
   end
 
   assign job_mode_differs = u_contract.job_running_r &&
@@ -235,18 +264,40 @@ module ngb_formal_kbank_tag
   assert property (@(posedge i_clk) !i_rst_n || (valid_written_other == '0));
   assert property (@(posedge i_clk) !i_rst_n || (loaded_unsettled == '0));
   assert property (@(posedge i_clk) !i_rst_n || !loading_tag_differs);
+
+  // Strengthen the induction, a running load has written its tag into each half it began
+  localparam int LOAD_WORD_WIDTH = $clog2(2 * KERNEL_WORDS + 1);
+
+  logic [LOAD_WORD_WIDTH-1:0] words_written;
+  logic                       load_even_tag_differs;
+  logic                       load_odd_tag_differs;
+
+  assign words_written = u_kbank.read_word_r - LOAD_WORD_WIDTH'(u_kbank.word_valid_r);
+  assign load_even_tag_differs = o_loader_reading && u_kbank.load_blend_r && (words_written != '0) &&
+      (written_tag_r[u_kbank.load_target_r] != {u_kbank.load_kernel_r, u_kbank.load_transform_r});
+  assign load_odd_tag_differs = o_loader_reading && u_kbank.load_blend_r &&
+      (words_written > LOAD_WORD_WIDTH'(KERNEL_WORDS)) &&
+      (written_odd_tag_r[u_kbank.load_target_r] !=
+       {u_kbank.load_kernel_r, u_kbank.load_transform_r});
+
+  assert property (@(posedge i_clk) !i_rst_n || !load_even_tag_differs);
+  assert property (@(posedge i_clk) !i_rst_n || !load_odd_tag_differs);
   assert property (@(posedge i_clk) !i_rst_n || !job_mode_differs);
 
   // Strengthen the induction, the word counters stay in step while loading
   assert property (@(posedge i_clk) !i_rst_n || !u_kbank.word_valid_r ||
                    (u_kbank.word_index_r + 1'b1 == u_kbank.read_word_r));
   assert property (@(posedge i_clk) !i_rst_n || !o_loader_reading ||
-                   (u_kbank.read_word_r <= KERNEL_WORDS));
+                   (u_kbank.read_word_r <= u_kbank.load_words));
 
   // Strengthen the induction, a load keeps the mode it started in, and a blend
   // job loads only into the pool
   assert property (@(posedge i_clk) !i_rst_n || !o_loader_reading ||
                    (u_kbank.load_blend_r == previous_blend_r));
+  assert property (@(posedge i_clk) !i_rst_n || !o_loader_reading || !u_kbank.load_blend_r ||
+                   (u_kbank.load_quad_r == job_quad_r));
+  assert property (@(posedge i_clk) !i_rst_n || !u_contract.job_running_r ||
+                   (job_quad_r == previous_quad_r));
   assert property (@(posedge i_clk) !i_rst_n || !o_next_loaded ||
                    (!u_kbank.load_blend_r && !previous_blend_r));
   assert property (@(posedge i_clk) !i_rst_n || !o_loader_reading ||

@@ -20,6 +20,8 @@ module ngb_formal_kbank_tag_tb;
   logic                                 start;
   logic                                 abort;
   logic                                 blend;
+  logic                                 quad;
+  logic                                 read_odd;
   logic                                 load_valid;
   logic        [  KSRAM_ADDR_WIDTH-1:0] load_address;
   logic        [  KSRAM_DATA_WIDTH-1:0] load_data;
@@ -54,6 +56,8 @@ module ngb_formal_kbank_tag_tb;
       .i_start              (start),
       .i_abort              (abort),
       .i_blend              (blend),
+      .i_quad               (quad),
+      .i_read_odd           (read_odd),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -143,15 +147,17 @@ module ngb_formal_kbank_tag_tb;
   endtask
 
   // Request kernels and advance during a plain job, or play the pool in a blend job
-  task automatic run_job(input bit mode, input int abort_step);
+  task automatic run_job(input bit mode, input bit quad_mode, input int abort_step);
     @(posedge clk);
     start <= 1'b1;
     blend <= mode;
+    quad  <= quad_mode;
     @(posedge clk);
     start <= 1'b0;
     for (int step = 0; step < JOB_CYCLES; step++) begin
       @(posedge clk);
-      advance <= 1'b0;
+      advance  <= 1'b0;
+      read_odd <= quad_mode && random_below(2) == 0;
       if (step == abort_step) begin
         clear_inputs();
         abort <= 1'b1;
@@ -184,19 +190,23 @@ module ngb_formal_kbank_tag_tb;
     random_seed(SEED);
     rst_n = 1'b0;
     blend = 1'b0;
+    quad = 1'b0;
+    read_odd = 1'b0;
     clear_inputs();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     $display("kbank_tag harness: %0d jobs with loads and window accesses between them", JOBS);
     for (int job = 0; job < JOBS; job++) begin
       bit mode;
+      bit quad_mode;
       int abort_step;
       mode = job % 2 == 1;
+      quad_mode = job % 4 >= 2;
       abort_step = (job % 3 == 2) ? int'(random_below(JOB_CYCLES)) : JOB_CYCLES;
-      $display("kbank_tag harness: job %0d, %0s mode%0s", job, mode ? "blend" : "plain",
-               abort_step < JOB_CYCLES ? ", aborted" : "");
+      $display("kbank_tag harness: job %0d, %0s mode%0s%0s", job, mode ? "blend" : "plain",
+               quad_mode ? " with QUAD" : "", abort_step < JOB_CYCLES ? ", aborted" : "");
       run_idle();
-      run_job(mode, abort_step);
+      run_job(mode, quad_mode, abort_step);
     end
     repeat (4) @(posedge clk);
     u_harness.u_checks.report(passed, failed);

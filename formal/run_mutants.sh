@@ -13,6 +13,8 @@ mutants=(
   "kbank_load_active|kbank.sby|prove|ngb_kbank.sv|load_target_r <= POOL_INDEX_WIDTH'(!active_r);|load_target_r <= POOL_INDEX_WIDTH'(active_r);"
   "kbank_take_counted|kbank.sby|prove|ngb_kbank.sv|assign file_free[file] = !file_counted[file] \&\& !file_loading[file];|assign file_free[file] = !file_loading[file];"
   "kbank_valid_early|kbank.sby|prove|ngb_kbank.sv|end else if (load_done \&\& file_loading[file] \&\& !i_abort) begin|end else if (file_loading[file] \&\& !i_abort) begin"
+  "kbank_quad_valid_early|kbank.sby|prove|ngb_kbank.sv|assign load_done = word_valid_r \&\& (word_index_r == load_words - 1'b1);|assign load_done = word_valid_r \&\& (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));"
+  "kbank_odd_other_file|kbank.sby|prove|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = file_write[file^1] \&\& word_odd;"
   "ctl_accept_with_start|ctl.sby|mem|ngb_ctl.sv|state_r == PHASE_IDLE \&\& !i_start \&\&|state_r == PHASE_IDLE \&\&"
   "ctl_deny_released_early|ctl.sby|mem|ngb_ctl.sv|if (i_qreqn_sync) begin|if (i_qreqn_sync \|\| power_r == POWER_DENIED) begin"
   "wdma_no_row_skip|wdma.sby|address|ngb_wdma.sv|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT) + AXI_ADDR_WIDTH'(i_config.width);|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT);"
@@ -35,6 +37,8 @@ mutants=(
   "gabor_tag_release_late|tag.sby|filter|ngb_gabor_issue.sv|localparam int ISSUE_TO_RELEASE = ISSUE_TO_TREE + 2;|localparam int ISSUE_TO_RELEASE = ISSUE_TO_TREE + 3;"
   "kbank_tag_hit_full|tag.sby|bank|ngb_kbank.sv|assign file_full[file] = (file_count_r[file] == COUNT_MAX);|assign file_full[file] = 1'b0;"
   "kbank_tag_take_counted|tag.sby|bank|ngb_kbank.sv|assign file_free[file] = !file_counted[file] \&\& !file_loading[file];|assign file_free[file] = !file_loading[file];"
+  "kbank_tag_quad_valid_early|tag.sby|bank|ngb_kbank.sv|assign load_done = word_valid_r \&\& (word_index_r == load_words - 1'b1);|assign load_done = word_valid_r \&\& (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));"
+  "kbank_tag_odd_other_file|tag.sby|bank|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = file_write[file^1] \&\& word_odd;"
 )
 
 # Pick bugs by name when names are given

@@ -728,7 +728,7 @@ module ngb_kbank
 
   for (genvar file = 0; file < POOL_FILES; file++) begin : g_check_half
     assign check_taken[file] = (take_load && !i_abort && (free_file == POOL_INDEX_WIDTH'(file))) ||
-        (check_plain_take && (file == (active_r ? 0 : 1)));
+        (check_plain_take && (POOL_INDEX_WIDTH'(file) == POOL_INDEX_WIDTH'(!active_r)));
     assign check_even_last[file] = file_write_even[file] &&
         (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));
     assign check_odd_last[file] = file_write_odd[file] &&
@@ -761,7 +761,7 @@ module ngb_kbank
                    check_halves[load_skip_r ? POOL_INDEX_WIDTH'(active_r) : load_target_r])
   else $error("ngb_kbank: plain kernel loaded without both halves of a quad job");
 
-  // Check a quad job reads odd words in quad loads only
+  // Check a load keeps the quad mode of its job
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    loader_reading && !i_start |-> (load_quad_r == check_quad_r))
   else
