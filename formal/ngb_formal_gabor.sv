@@ -2,7 +2,8 @@
 
 // The harness plays the frame buffer and the block map around the Gabor filter.
 // Tile data, block-map records, coefficients, the kernel bank's ready and
-// loaded flags and the write credits are free in every cycle, so the proof
+// loaded flags and the write credits of both images are free in every cycle,
+// and quad mode is free for each job, so the proof
 // covers every block map, kernel load time and credit pattern, and more than
 // the engine can produce. These values reach the order only through the steps
 // the strips issue and the tiles the pre-pass visits, and the order is checked
@@ -34,8 +35,11 @@ module ngb_formal_gabor
     input  logic                                                     i_next_ready,
     input  logic                                                     i_next_loaded,
     input  logic signed [       COEF_COUNT-1:0][     COEF_WIDTH-1:0] i_coefficients,
+    // Quad mode of the next job, taken while the filter is idle
+    input  logic                                                     i_quad,
     // Write master
     input  logic                                                     i_credit_return,
+    input  logic                                                     i_odd_credit_return,
     // Coefficient-file pool, read in blend mode only
     input  logic                                                     i_assign_ready,
     input  logic        [ POOL_INDEX_WIDTH-1:0]                      i_assign_file,
@@ -46,7 +50,8 @@ module ngb_formal_gabor
     output logic        [BLOCK_INDEX_WIDTH-1:0]                      o_bmap_address,
     output logic                                                     o_next_valid,
     output logic                                                     o_advance,
-    output logic                                                     o_pixel_valid
+    output logic                                                     o_pixel_valid,
+    output logic                                                     o_odd_valid
 );
 
   localparam int BLOCK_SHIFT = $clog2(BLOCK_SIZE);
@@ -65,7 +70,9 @@ module ngb_formal_gabor
 `endif
 
   // Gabor filter
+  job_config_t                            frame_config;
   job_config_t                            job_config;
+  logic                                   quad_r;
   logic                                   tile_valid;
   tile_request_t                          tile_request;
   logic                                   tile_response;
@@ -78,6 +85,8 @@ module ngb_formal_gabor
   logic          [KERNEL_INDEX_WIDTH-1:0] next_kernel;
   logic          [   TRANSFORM_WIDTH-1:0] next_transform;
   logic          [       PIXEL_WIDTH-1:0] pixel;
+  logic          [       PIXEL_WIDTH-1:0] odd_pixel;
+  logic                                   read_odd;
   logic                                   tree_enable;
   logic                                   norm_enable;
   logic                                   assign_valid;
@@ -122,14 +131,14 @@ module ngb_formal_gabor
       .o_release            (release_files),
       .i_file_valid         (blend ? i_file_valid : '0),
       .o_read_file          (read_file),
-      .o_read_odd           (),
+      .o_read_odd           (read_odd),
       .o_load_wait          (load_wait),
       .o_pixel_valid        (o_pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (i_credit_return),
-      .o_odd_valid          (),
-      .o_odd_pixel          (),
-      .i_odd_credit_return  (1'b0),
+      .o_odd_valid          (o_odd_valid),
+      .o_odd_pixel          (odd_pixel),
+      .i_odd_credit_return  (i_odd_credit_return),
       .o_tree_enable        (tree_enable),
       .o_norm_enable        (norm_enable)
   );
@@ -140,8 +149,9 @@ module ngb_formal_gabor
   logic unused_signals;
   assign unused_signals = ^{tile_request.col_word, write_col_word, write_data, bmap_request.write,
                             bmap_request.write_data, bmap_request.write_mask, next_kernel,
-                            next_transform, pixel, tree_enable, norm_enable, assign_valid,
-                            assign_tag, release_files, read_file, load_wait};
+                            next_transform, pixel, odd_pixel, read_odd, tree_enable,
+                            norm_enable, assign_valid, assign_tag, release_files, read_file,
+                            load_wait};
 
   // Frame buffer and block map, fixed or free frame size
   logic       [SIZE_WIDTH-1:0] frame_height;
@@ -161,10 +171,24 @@ module ngb_formal_gabor
       .i_bmap_valid        (o_bmap_valid),
       .i_bmap_grant        (i_bmap_grant),
       .i_bmap_write        (bmap_request.write),
-      .o_config            (job_config),
+      .o_config            (frame_config),
       .o_tile_valid        (tile_response),
       .o_bmap_read_valid   (bmap_read_valid)
   );
+
+  // Take quad mode while the filter is idle, so that it holds for each job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quad_r <= 1'b0;
+    end else if (!o_busy && !i_start) begin
+      quad_r <= i_quad;
+    end
+  end
+
+  always_comb begin
+    job_config      = frame_config;
+    job_config.quad = quad_r;
+  end
 
   assign frame_height = job_config.height;
   assign block_rows   = block_row_t'(frame_height >> BLOCK_SHIFT);
@@ -203,17 +227,29 @@ module ngb_formal_gabor
   end
 
   // Count the cycles each column step holds the issue point, two per kernel of its half
-  // block in blend mode and two in plain mode
-  // The count wraps as the issue point's pass index does, so a kernel count outside 1 to 4,
-  // which the plan never gives, is not flagged here.
-  localparam int PASS_COUNT_WIDTH = ngb_gabor_pkg::BLEND_INDEX_WIDTH + 1;
+  // block in blend mode and two in plain mode, and twice that for a foreground step in
+  // quad mode. The count wraps as the issue point's pass index does, so a kernel count
+  // outside 1 to 4, which the plan never gives, is not flagged here.
+  localparam int PASS_COUNT_WIDTH = ngb_gabor_pkg::BLEND_INDEX_WIDTH + 2;
 
   logic [PASS_COUNT_WIDTH-1:0] step_passes;
   logic [PASS_COUNT_WIDTH-1:0] passes_left_r;
+  logic                        step_foreground_quad;
   logic                        step_held_wrong;
 
-  assign step_passes = u_gabor.u_issue.blend_step ?
-      PASS_COUNT_WIDTH'({u_gabor.u_issue.step_group.kernels, 1'b0}) : PASS_COUNT_WIDTH'(2);
+  assign step_foreground_quad = quad_r && u_gabor.u_issue.output_foreground;
+
+  always_comb begin
+    if (u_gabor.u_issue.blend_step && step_foreground_quad) begin
+      step_passes = PASS_COUNT_WIDTH'({u_gabor.u_issue.step_group.kernels, 2'b00});
+    end else if (u_gabor.u_issue.blend_step) begin
+      step_passes = PASS_COUNT_WIDTH'({u_gabor.u_issue.step_group.kernels, 1'b0});
+    end else if (step_foreground_quad) begin
+      step_passes = PASS_COUNT_WIDTH'(ngb_gabor_pkg::QUAD_PASSES);
+    end else begin
+      step_passes = PASS_COUNT_WIDTH'(ngb_gabor_pkg::PLAIN_PASSES);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || i_abort) begin
@@ -327,7 +363,7 @@ module ngb_formal_gabor
   // Relate the port count to the count inside the filter
   assert property (@(posedge i_clk) !i_rst_n || (port_read_rows_r == u_gabor.formal_read_rows_r));
 
-  // Prove each column step holds the issue point two cycles per kernel
+  // Prove each column step holds the issue point two cycles per kernel, four in quad mode
   assert property (@(posedge i_clk) !i_rst_n || !step_held_wrong);
 `endif
 
@@ -336,6 +372,8 @@ module ngb_formal_gabor
   cover property (@(posedge i_clk) i_rst_n && write_valid && (port_read_rows_r != '0));
   cover property (@(posedge i_clk) i_rst_n && u_gabor.strips_tile_valid &&
                  (frame_height == SIZE_WIDTH'(MAX_FRAME_HEIGHT)));
+  // Show a step issued in a quad job
+  cover property (@(posedge i_clk) i_rst_n && quad_r && u_gabor.u_issue.go);
 `ifdef NGB_FORMAL_BLEND
   // Show a step issued in blend mode and a half block given a file
   cover property (@(posedge i_clk) i_rst_n && u_gabor.u_issue.go && u_gabor.u_issue.i_blend);
@@ -353,7 +391,7 @@ module ngb_formal_gabor
     u_checks.name[3] = "every tile read told apart by its first row";
     u_checks.name[4] = "written-back count inside the frame";
     u_checks.name[5] = "helper invariants";
-    u_checks.name[6] = "column step held two cycles per kernel";
+    u_checks.name[6] = "column step held two or four cycles per kernel";
   end
 
   // Mark the cycles in which each antecedent holds

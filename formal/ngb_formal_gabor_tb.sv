@@ -2,8 +2,9 @@
 
 // Runs pass 3 jobs through the order harness with a random block map, random
 // block-map grants, a kernel bank model that loads in a random time and write
-// credits returned after a random delay. Some jobs end with an abort or a
-// reset in mid-traffic.
+// credits returned after a random delay. Some jobs run in quad mode, and
+// their odd credits return after a random delay too. Some jobs end with an
+// abort or a reset in mid-traffic.
 module ngb_formal_gabor_tb;
   import ngb_pkg::*;
   import ngb_formal_random_pkg::*;
@@ -33,6 +34,11 @@ module ngb_formal_gabor_tb;
   logic                                                     next_valid;
   logic                                                     advance;
   logic                                                     pixel_valid;
+  logic                                                     quad;
+  logic                                                     odd_valid;
+  logic                                                     odd_credit_return;
+  int unsigned                                              odd_bytes;
+  int unsigned                                              odd_credits_due;
 
   // Kernel bank state
   logic                                                     kernel_loading;
@@ -46,27 +52,49 @@ module ngb_formal_gabor_tb;
       .FRAME_WIDTH (FRAME_WIDTH),
       .FRAME_HEIGHT(FRAME_HEIGHT)
   ) u_harness (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_start         (start),
-      .i_abort         (abort),
-      .i_tile_data     (tile_data),
-      .i_bmap_grant    (bmap_grant),
-      .i_bmap_read_data(bmap_read_data),
-      .i_next_ready    (next_ready),
-      .i_next_loaded   (next_loaded),
-      .i_coefficients  (coefficients),
-      .i_credit_return (credit_return),
-      .i_assign_ready  (1'b0),
-      .i_assign_file   ('0),
-      .i_file_valid    ('0),
-      .o_busy          (busy),
-      .o_bmap_valid    (bmap_valid),
-      .o_bmap_address  (bmap_address),
-      .o_next_valid    (next_valid),
-      .o_advance       (advance),
-      .o_pixel_valid   (pixel_valid)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_start            (start),
+      .i_abort            (abort),
+      .i_tile_data        (tile_data),
+      .i_bmap_grant       (bmap_grant),
+      .i_bmap_read_data   (bmap_read_data),
+      .i_next_ready       (next_ready),
+      .i_next_loaded      (next_loaded),
+      .i_coefficients     (coefficients),
+      .i_quad             (quad),
+      .i_credit_return    (credit_return),
+      .i_odd_credit_return(odd_credit_return),
+      .i_assign_ready     (1'b0),
+      .i_assign_file      ('0),
+      .i_file_valid       ('0),
+      .o_busy             (busy),
+      .o_bmap_valid       (bmap_valid),
+      .o_bmap_address     (bmap_address),
+      .o_next_valid       (next_valid),
+      .o_advance          (advance),
+      .o_pixel_valid      (pixel_valid),
+      .o_odd_valid        (odd_valid)
   );
+
+  // Return 8 bytes of odd credit in a random share of the cycles once they have arrived
+  always @(posedge clk) begin
+    bit returning;
+    returning = (odd_credits_due != 0) && (random_below(3) == 0);
+    if (!rst_n || start) begin
+      odd_bytes         <= 0;
+      odd_credits_due   <= 0;
+      odd_credit_return <= 1'b0;
+    end else begin
+      odd_credit_return <= returning;
+      odd_credits_due <= odd_credits_due +
+          ((odd_valid && (odd_bytes % CREDIT_RETURN_BYTES == CREDIT_RETURN_BYTES - 1)) ? 1 : 0) -
+          (returning ? 1 : 0);
+      if (odd_valid) begin
+        odd_bytes <= odd_bytes + 1;
+      end
+    end
+  end
 
   // Frame buffer, block map and write master
   ngb_formal_gabor_traffic #(
@@ -148,6 +176,7 @@ module ngb_formal_gabor_tb;
     int failed;
     random_seed(SEED);
     coefficients = '0;
+    quad = 1'b0;
     u_traffic.leave_reset();
     for (int job = 0; job < JOBS; job++) begin
       job_end_e ending;
@@ -160,6 +189,8 @@ module ngb_formal_gabor_tb;
         default: ending = END_NORMAL;
       endcase
       make_records(shape);
+      quad = random_below(2) == 0;
+      if (quad) shape = {shape, ", quad mode"};
       u_traffic.run_job(ending, shape);
     end
     u_harness.u_checks.report(passed, failed);
