@@ -663,10 +663,13 @@ module ngb_formal_blend
     assert property (@(posedge i_clk) !i_rst_n || !failures[term]);
   end
 
-  // Prove the helper invariants, which close the induction
+  // Prove the helper invariants, which close the induction. The bounded task
+  // of the deliberate test bugs leaves them out to keep its steps short.
+`ifndef NGB_FORMAL_NO_HELPERS
   for (genvar helper = 0; helper < HELPERS; helper++) begin : g_helper
     assert property (@(posedge i_clk) !i_rst_n || !helper_failures[helper]);
   end
+`endif
 
   // Show a four-kernel output, a fill byte, a strip end, a fill byte right after four kernels,
   // and a foreground output after a flush that cut a step

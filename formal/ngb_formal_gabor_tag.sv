@@ -5,11 +5,13 @@
 // order harness does. The pool ports of the kernel bank are free, bound only by
 // the bank rules of ngb_formal_pool_contract, which the bank half proves. The
 // harness carries the tag of each kernel beside the filter. A copy of the plan
-// queue holds the tags of each planned half block, a register holds the tags of
-// the half block at the issue point, and a pipeline holds the tag of each tree
-// pass up to the file select. The queue copy also holds the strip and half-block
-// index of each planned half block. A tree pass is used when it is valid and
-// foreground. The proof shows the filter rules of the contract, that the plan and
+// queue holds the tags of each planned foreground half block, a register holds
+// the tags of the half block at the issue point, and a pipeline holds the tag of
+// each tree pass up to the file select. The queue copy also holds the strip and
+// half-block index of each planned foreground half block. The planner counts
+// the background half blocks between them, and every half block between the
+// issue point and the planner that the queue does not hold is background in the
+// record buffers. A tree pass is used when it is valid and foreground. The proof shows the filter rules of the contract, that the plan and
 // the issue point agree on the foreground bit of every half block, that every
 // used pass names a file whose last assignment was for the tag of the pass's
 // kernel, that each file's count equals the filter's claims, and that a half
@@ -57,6 +59,11 @@ module ngb_formal_gabor_tag
   localparam int HOLDER_WIDTH = 5;
   localparam int TAGS_BITS = BLEND_KERNELS * $bits(kernel_tag_t);
   localparam int GROUP_WIDTH = BLOCK_COL_WIDTH + 1;
+  // The planner's queue entry, a background count above a plan
+  localparam int PLAN_BITS = $bits(group_plan_t);
+  localparam int GAP_WIDTH = GROUP_WIDTH + 2;
+  localparam int DISTANCE_WIDTH = GAP_WIDTH + 2;
+  localparam int GROUP_SLOTS = 2 * MAX_BLOCKS_X;
   // The issue point releases a half block's files two cycles after its last select
   localparam int RELEASE_STAGES = ISSUE_TO_TREE + 2;
   // State codes of the plan, the issue point and the record fetch, as their enums encode them
@@ -93,6 +100,33 @@ module ngb_formal_gabor_tag
       next.group = position.group + 1'b1;
     end
     return next;
+  endfunction
+
+  // Count the half blocks from one position to a later one at most two strips on.
+  // Any other pair, or a position past the last half block of a strip, gives -1.
+  function automatic logic signed [DISTANCE_WIDTH-1:0] distance(
+      input position_t from, input position_t to, input logic [GROUP_WIDTH:0] groups);
+    logic [STRIP_WIDTH-1:0] strips;
+    logic signed [DISTANCE_WIDTH-1:0] result;
+    strips = to.strip - from.strip;
+    result = $signed(DISTANCE_WIDTH'(to.group)) - $signed(DISTANCE_WIDTH'(from.group));
+    if (strips == STRIP_WIDTH'(1)) begin
+      result = result + $signed(DISTANCE_WIDTH'(groups));
+    end else if (strips == STRIP_WIDTH'(2)) begin
+      result = result + $signed(DISTANCE_WIDTH'({groups, 1'b0}));
+    end else if (strips != '0) begin
+      result = '1;
+    end
+    if ((result < 0) || ({1'b0, from.group} >= groups) || ({1'b0, to.group} >= groups)) begin
+      result = '1;
+    end
+    return result;
+  endfunction
+
+  // Tell whether one position comes before another in plan order
+  function automatic logic precedes(input position_t first, input position_t second);
+    return (first.strip < second.strip) ||
+        ((first.strip == second.strip) && (first.group < second.group));
   endfunction
 
   // Gabor filter
@@ -194,6 +228,7 @@ module ngb_formal_gabor_tag
 
   // Copy the plan queue with the position and the tags of each half block
   logic                                       plan_push;
+  logic                                       plan_pop;
   logic                                       group_take;
   position_t                                  plan_position;
   queue_entry_t                               push_entry;
@@ -205,12 +240,12 @@ module ngb_formal_gabor_tag
   group_tags_t                                head_tags;
 
   assign plan_push = u_gabor.u_plan.push;
+  assign plan_pop = u_gabor.u_plan.pop;
   assign group_take = u_gabor.group_take;
   assign plan_position.strip = u_gabor.u_plan.strip_r;
   assign plan_position.group = u_gabor.u_plan.group_r;
   assign push_entry.position = plan_position;
-  assign push_entry.tags = u_gabor.u_plan.lookup ? u_gabor.u_plan.found_tags :
-      u_gabor.u_plan.pending_tags_r;
+  assign push_entry.tags = u_gabor.u_plan.pending_tags_r;
 
   ngb_fifo #(
       .WIDTH(ENTRY_BITS),
@@ -220,7 +255,7 @@ module ngb_formal_gabor_tag
       .i_rst_n    (i_rst_n && !i_start && !i_abort),
       .i_push     (plan_push),
       .i_push_data(push_entry),
-      .i_pop      (group_take),
+      .i_pop      (plan_pop),
       .o_head     (queue_head),
       .o_count    (queue_count),
       .o_empty    (queue_empty),
@@ -438,6 +473,7 @@ module ngb_formal_gabor_tag
   logic         [BLEND_COUNT_WIDTH-1:0]                   assigned_kernels;
   group_plan_t                                            group;
   group_plan_t  [      PLAN_GROUPS-1:0]                   queued;
+  logic         [      PLAN_GROUPS-1:0][   GAP_WIDTH-1:0] queued_gap;
   queue_entry_t [      PLAN_GROUPS-1:0]                   queued_entries;
   group_tags_t  [      PLAN_GROUPS-1:0]                   queued_tags;
   logic         [      PLAN_GROUPS-1:0]                   queued_valid;
@@ -451,7 +487,8 @@ module ngb_formal_gabor_tag
   assign group = u_gabor.u_issue.group_r;
 
   for (genvar slot = 0; slot < PLAN_GROUPS; slot++) begin : g_queued
-    assign queued[slot] = group_plan_t'(u_gabor.u_plan.u_groups.storage_r[slot]);
+    assign queued[slot] = group_plan_t'(u_gabor.u_plan.u_groups.storage_r[slot][PLAN_BITS-1:0]);
+    assign queued_gap[slot] = u_gabor.u_plan.u_groups.storage_r[slot][PLAN_BITS+:GAP_WIDTH];
     assign queued_entries[slot] = queue_entry_t'(u_tag_queue.storage_r[slot]);
     assign queued_tags[slot] = queued_entries[slot].tags;
     assign queued_valid[slot] = (32'(u_gabor.u_plan.u_groups.count_r) == PLAN_GROUPS) ||
@@ -502,7 +539,6 @@ module ngb_formal_gabor_tag
   logic      [GROUP_WIDTH-1:0] issue_group;
   position_t                   issue_position;
   position_t                   issue_next;
-  position_t                   plan_expected;
   logic      [PLAN_GROUPS-1:0] queued_placed;
 
   assign issue_group = GROUP_WIDTH'(u_gabor.u_issue.output_column >> GROUP_SHIFT);
@@ -517,26 +553,48 @@ module ngb_formal_gabor_tag
     end
   end
 
-  // Expect the plan one half block past the last queued one
+  // Count the half blocks of a strip, 32 at the widest frame, where the planner's count wraps to 0
+  logic [GROUP_WIDTH:0] frame_groups;
+
+  assign frame_groups = job_config.width[SIZE_WIDTH-1:GROUP_SHIFT];
+
+  // Place the plan past the last queued half block and the background ones after it
+  logic      [GAP_WIDTH-1:0] tail;
+  logic      [GAP_WIDTH-1:0] head_taken;
+  logic                      plan_placed;
+  position_t                 last_queued;
+  logic                      tail_from_queue;
+
+  assign tail = u_gabor.u_plan.tail_r;
+  assign head_taken = u_gabor.u_plan.head_taken_r;
+
   always_comb begin
-    plan_expected = issue_next;
+    last_queued = issue_next;
+    tail_from_queue = 1'b0;
     for (int slot = 0; slot < PLAN_GROUPS; slot++) begin
       if (queued_valid[slot] &&
           ((32'(u_gabor.u_plan.u_groups.count_r) == 1) ||
            (32'(u_gabor.u_plan.u_groups.read_pointer_r) != slot))) begin
-        plan_expected = next_position(queued_entries[slot].position, u_gabor.u_plan.groups);
+        last_queued = queued_entries[slot].position;
+        tail_from_queue = 1'b1;
       end
     end
+    plan_placed = distance(last_queued, plan_position, frame_groups) ==
+        $signed(DISTANCE_WIDTH'(tail) + DISTANCE_WIDTH'(tail_from_queue));
   end
 
-  // Place each queued half block in plan order after the issue point, the queue holds two
+  // Place each queued half block in plan order after the issue point and the
+  // background half blocks before it, the queue holds two
   always_comb begin
     for (int slot = 0; slot < PLAN_GROUPS; slot++) begin
       if (32'(u_gabor.u_plan.u_groups.read_pointer_r) == slot) begin
-        queued_placed[slot] = queued_entries[slot].position == issue_next;
+        queued_placed[slot] = (head_taken <= queued_gap[slot]) &&
+            (distance(issue_next, queued_entries[slot].position, frame_groups) ==
+             $signed(DISTANCE_WIDTH'(queued_gap[slot] - head_taken)));
       end else begin
-        queued_placed[slot] = queued_entries[slot].position ==
-            next_position(queued_entries[1-slot].position, u_gabor.u_plan.groups);
+        queued_placed[slot] = distance(queued_entries[1-slot].position,
+                                       queued_entries[slot].position, frame_groups) ==
+            $signed(DISTANCE_WIDTH'(queued_gap[slot]) + DISTANCE_WIDTH'(1));
       end
     end
   end
@@ -561,6 +619,30 @@ module ngb_formal_gabor_tag
                 queued_entries[slot].position.group[GROUP_WIDTH-1:1]].foreground) ||
            (queued_entries[slot].position.strip >= fetched) ||
            (queued_entries[slot].position.strip < u_gabor.u_issue.strip_r));
+    end
+  end
+
+  // Check every half block from the issue point to the plan that the queue
+  // does not hold is background in the record buffers
+  logic background_wrong;
+
+  always_comb begin
+    background_wrong = 1'b0;
+    for (int strip_step = 0; strip_step < 2; strip_step++) begin
+      for (int slot = 0; slot < GROUP_SLOTS; slot++) begin
+        position_t place;
+        logic      counted;
+        place.strip = u_gabor.u_issue.strip_r + STRIP_WIDTH'(strip_step);
+        place.group = GROUP_WIDTH'(slot);
+        counted = issue_running && ({1'b0, place.group} < frame_groups) &&
+            !precedes(place, issue_next) && precedes(place, plan_position);
+        for (int entry = 0; entry < PLAN_GROUPS; entry++) begin
+          counted &= !(queued_valid[entry] && (queued_entries[entry].position == place));
+        end
+        background_wrong |= counted &&
+            (u_gabor.u_records.choice_r[place.strip[0]][place.group[GROUP_WIDTH-1:1]].foreground ||
+             (place.strip >= fetched));
+      end
     end
   end
 
@@ -616,7 +698,7 @@ module ngb_formal_gabor_tag
   end
 
   // Helper invariants, one bit each, true when one fails
-  localparam int HELPERS = 24;
+  localparam int HELPERS = 26;
 
   logic [    HELPERS-1:0] helper_failures;
   logic [ISSUE_TO_TREE:1] stage_failures;
@@ -699,18 +781,25 @@ module ngb_formal_gabor_tag
     // Queued half blocks follow the issue point in plan order, and the plan follows them
     helper_failures[19] = issue_running && ((queued_valid & ~queued_placed) != '0);
     helper_failures[20] = issue_running &&
-        ((u_gabor.u_plan.state_r == PLAN_IDLE_STATE) || (plan_position != plan_expected) ||
+        ((u_gabor.u_plan.state_r == PLAN_IDLE_STATE) || !plan_placed ||
          ((u_gabor.u_plan.state_r == PLAN_DONE_STATE) ?
           ((plan_position.strip != u_gabor.u_plan.strips) || (plan_position.group != '0)) :
           (plan_position.strip >= u_gabor.u_plan.strips)));
     helper_failures[21] = !issue_running &&
-        ((u_gabor.u_plan.u_groups.count_r != '0) || held_r ||
+        ((u_gabor.u_plan.u_groups.count_r != '0) || held_r || (tail != '0) ||
          (u_gabor.u_plan.state_r == PLAN_LOOKUP_STATE) || planning);
     // Each half block the filter holds has the foreground bit of its buffered record
-    helper_failures[22] = (queued_record_wrong != '0) || pending_record_wrong || group_record_wrong;
+    helper_failures[22] = (queued_record_wrong != '0) || pending_record_wrong ||
+        group_record_wrong || background_wrong;
     // A held step keeps the foreground bit of its half block
     helper_failures[23] = holding && u_gabor.u_issue.info_r.output_valid &&
         (u_gabor.u_issue.info_r.foreground != group.foreground);
+    // Background half blocks are taken of the head's count only while a plan is queued
+    helper_failures[24] = u_gabor.u_plan.u_groups.o_empty ? (head_taken != '0) :
+        (head_taken > u_gabor.u_plan.head_entry.gap);
+    // The plan has looked up only half blocks of fetched strips
+    helper_failures[25] = issue_running && (plan_position.strip >= fetched) &&
+        !((plan_position.strip == fetched) && (plan_position.group == '0));
   end
 
   // A used pass names a loaded pool file of its tag, and a claim keeps it counted
