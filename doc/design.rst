@@ -216,12 +216,16 @@ and clears the counts with the flushed filter. In plain mode the same loader
 fills files 0 and 1 as active and shadow, and the registered select keeps the
 cycle timing of the swap.
 
-Output bytes. Gabor sends one byte per cycle at most, for each strip the bytes
-of rows ``2s`` and ``2s + 1`` column by column. It issues a column only when
-its credit counter allows. The counter starts at 512 bytes, each column costs
-2, and each credit pulse from wdma returns 8. Wdma keeps one 256-byte queue
-per row and returns credits in pairs, once a beat of each row has left, so
-neither row's queue can overflow.
+Output bytes. Gabor sends the enhanced image on the even lane and, in quad
+mode, the odd image on the odd lane, each at most one byte per cycle. On each
+lane the bytes of strip ``s`` come column by column, row ``2s`` then row
+``2s + 1``. Gabor issues a column only when the credit counter of every lane
+in use allows. Each counter starts at 512 bytes, each column costs 2, and each
+credit pulse from wdma returns 8, ``o_credit_return`` for the even lane and
+``o_odd_credit_return`` for the odd lane. Wdma keeps one 256-byte queue per
+row and image and returns the credits of an image in pairs, once a beat of
+each of its rows has left, so no queue can overflow. How wdma fills and
+drains the queues is in Write master.
 
 Pass 3
 ------
@@ -366,6 +370,77 @@ issue point waits while a file of the next half block is not loaded.
 its first step for its plan or its loads and for nothing else, so a cycle
 that also waits for records, normalized rows or write credits is not counted
 in ``LOAD_WAITS``.
+
+Write master
+------------
+
+``ngb_wdma`` packs the bytes of each lane into 64-bit words and keeps them in
+four row queues of 32 words (256 bytes) each. A queue has its own planner,
+which walks the queue's rows of the image from the first beat to the last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Rows
+     - First address
+     - Used
+   * - 0
+     - ``2s`` of the enhanced image
+     - ``IMAGE_BASE``
+     - always
+   * - 1
+     - ``2s + 1`` of the enhanced image
+     - ``IMAGE_BASE + W``
+     - always
+   * - 2
+     - ``2s`` of the odd image
+     - ``ODD_BASE``
+     - quad mode
+   * - 3
+     - ``2s + 1`` of the odd image
+     - ``ODD_BASE + W``
+     - quad mode
+
+Queues 0 and 1 share one array of 4,096 bits and queues 2 and 3 a second one,
+because the flow takes no memory of more than 4,096 bits. Both arrays are
+flops. With ``MODE.QUAD`` clear the odd lane is not read, the planners of
+queues 2 and 3 start as done and the two queues stay empty.
+
+Bursts. A planner's next burst ends at 16 beats, at the end of the row or at
+the 4 KB boundary, whichever comes first, and it is ready once all its words
+are in the queue. The map has a planner of its own over an 8-beat record buffer
+that the block map fills during the drain. In each cycle that the address
+channel is free and fewer than 4 bursts are outstanding, the picker issues
+one ready burst. The two images take turns. After a burst of one image the
+queues of the other image go first, and within an image row ``2s`` goes
+before row ``2s + 1``. The map goes last. With QUAD clear the odd queues are
+never ready, so the order and every cycle are those of the enhanced image
+alone. A four-entry FIFO keeps the source and length of each issued burst for
+the data channel, which sends the bursts in address order, and a second one
+keeps each burst's address for its response.
+
+Queue size. In quad mode a foreground column step takes 4 cycles and puts one
+byte into each of the four queues, so a queue fills a 16-beat burst in 512
+cycles while the four queues' bursts need 64 cycles of the data channel. A
+256-byte queue holds a second burst while the first waits, so with the write
+channel always ready a queue never runs out of room and the strips never wait
+for credit. A queue of one burst would stall the strips while the bursts of
+the other three queues hold the data channel.
+
+Credits. Each image has its own pair counter. A beat of row ``2s`` that leaves
+while a beat of row ``2s + 1`` is ahead, or the reverse, adds 2 pulses to the
+image's pending count, and one pulse leaves per cycle. Busy stays high until
+both pending counts are 0 and every response is in.
+
+Area. The odd queues add 4,096 flops with their write enables and a 32-to-1
+read mux of 64 bits per queue. With the area of ``sg13g2_dfrbpq_1``
+(49.0 µm²) and ``sg13g2_mux2_1`` (18.1 µm²) from the typical Liberty file,
+that is about 0.20 mm² of flops and about 0.15 mm² of enable and read muxes,
+an estimate that has not been synthesized. One ``RM_IHPSG13_1P_64x64`` macro
+(784.5 µm by 64.4 µm, 0.05 mm²) would hold both odd queues, at the cost of a
+read-ahead register for the data channel and a write port shared with the
+reads.
 
 Budgets
 -------

@@ -1,12 +1,13 @@
 // Write master proof harness
 
-// The harness plays the sequencer, the filter, the block map and an AXI write
-// slave around the write master, and follows one chosen byte address through a
-// job. The chosen byte is written at most once, only inside the image or the
-// map, with the byte the filter or the block map gave for it, and a job that
-// ends without error or abort has written it. The proof reads it with FORMAL
-// defined and picks the chosen address and both bases freely. Verilator reads
-// it without FORMAL and runs the same properties as concurrent assertions.
+// The harness plays the sequencer, the filter with both byte lanes, the block
+// map and an AXI write slave around the write master, and follows one chosen
+// byte address through a job. The chosen byte is written at most once, only
+// inside the two images or the map, with the byte the filter or the block map
+// gave for it, and a job that ends without error or abort has written it. The
+// proof reads it with FORMAL defined and picks the chosen address, the three
+// bases and the quad mode bit freely. Verilator reads it without FORMAL and runs
+// the same properties as concurrent assertions.
 module ngb_formal_wdma
   import ngb_pkg::*;
 #(
@@ -21,10 +22,14 @@ module ngb_formal_wdma
     input logic                      i_abort,
     input logic [AXI_ADDR_WIDTH-1:0] i_image_base,
     input logic [AXI_ADDR_WIDTH-1:0] i_map_base,
+    input logic [AXI_ADDR_WIDTH-1:0] i_odd_base,
+    input logic                      i_quad,
     input logic [AXI_ADDR_WIDTH-1:0] i_chosen_address,
     // Filter
     input logic                      i_pixel_valid,
     input logic [   PIXEL_WIDTH-1:0] i_pixel,
+    input logic                      i_odd_valid,
+    input logic [   PIXEL_WIDTH-1:0] i_odd_pixel,
     // Block map
     input logic                      i_bmap_grant,
     input logic [  RECORD_WIDTH-1:0] i_bmap_read_data,
@@ -57,6 +62,8 @@ module ngb_formal_wdma
   // Configuration, fixed for the whole run
   address_t    image_base;
   address_t    map_base;
+  address_t    odd_base;
+  logic        quad;
   address_t    chosen_address;
   job_config_t job_config;
 
@@ -64,18 +71,22 @@ module ngb_formal_wdma
   // Registers that hold their unconstrained initial value
   address_t    free_image_base_r;
   address_t    free_map_base_r;
+  address_t    free_odd_base_r;
   address_t    free_chosen_address_r;
   job_config_t free_config;
 
   always_ff @(posedge i_clk) begin
     free_image_base_r     <= free_image_base_r;
     free_map_base_r       <= free_map_base_r;
+    free_odd_base_r       <= free_odd_base_r;
     free_chosen_address_r <= free_chosen_address_r;
     free_config           <= free_config;
   end
 
   assign image_base     = free_image_base_r;
   assign map_base       = free_map_base_r;
+  assign odd_base       = free_odd_base_r;
+  assign quad           = free_config.quad;
   assign chosen_address = free_chosen_address_r;
 `else
   job_config_t free_config;
@@ -83,6 +94,8 @@ module ngb_formal_wdma
   assign free_config    = '0;
   assign image_base     = i_image_base;
   assign map_base       = i_map_base;
+  assign odd_base       = i_odd_base;
+  assign quad           = i_quad;
   assign chosen_address = i_chosen_address;
 `endif
 
@@ -92,6 +105,8 @@ module ngb_formal_wdma
     job_config.height     = SIZE_WIDTH'(FRAME_HEIGHT);
     job_config.image_base = image_base;
     job_config.map_base   = map_base;
+    job_config.odd_base   = odd_base;
+    job_config.quad       = quad;
   end
 
   // Write master
@@ -99,6 +114,7 @@ module ngb_formal_wdma
   logic                               error_valid;
   error_report_t                      error_report;
   logic                               credit_return;
+  logic                               odd_credit_return;
   logic                               bmap_valid;
   bmap_request_t                      bmap_request;
   logic                               bmap_read_valid;
@@ -129,9 +145,9 @@ module ngb_formal_wdma
       .i_pixel_valid      (i_pixel_valid),
       .i_pixel            (i_pixel),
       .o_credit_return    (credit_return),
-      .i_odd_valid        (1'b0),
-      .i_odd_pixel        ('0),
-      .o_odd_credit_return(),
+      .i_odd_valid        (i_odd_valid),
+      .i_odd_pixel        (i_odd_pixel),
+      .o_odd_credit_return(odd_credit_return),
       .o_bmap_valid       (bmap_valid),
       .o_bmap_request     (bmap_request),
       .i_bmap_grant       (i_bmap_grant),
@@ -165,18 +181,35 @@ module ngb_formal_wdma
   // Place the chosen byte
   address_t                         chosen_beat_address;
   logic     [       BEAT_SHIFT-1:0] chosen_lane;
+  address_t                         chosen_even_offset;
+  address_t                         chosen_odd_offset;
   address_t                         chosen_image_offset;
   address_t                         chosen_map_offset;
+  logic                             chosen_in_even;
+  logic                             chosen_in_odd;
   logic                             chosen_in_image;
+  logic                             chosen_image;
+  logic                             chosen_row;
+  logic     [                  1:0] chosen_queue;
+  logic     [                  2:0] chosen_source;
   logic                             chosen_in_map;
   logic     [BLOCK_INDEX_WIDTH-1:0] chosen_record;
   logic     [                  1:0] chosen_record_lane;
 
   assign chosen_beat_address = {chosen_address[AXI_ADDR_WIDTH-1:BEAT_SHIFT], BEAT_SHIFT'(0)};
   assign chosen_lane = chosen_address[BEAT_SHIFT-1:0];
-  assign chosen_image_offset = chosen_address - image_base;
+  assign chosen_even_offset = chosen_address - image_base;
+  assign chosen_odd_offset = chosen_address - odd_base;
   assign chosen_map_offset = chosen_address - map_base;
-  assign chosen_in_image = chosen_image_offset < address_t'(IMAGE_BYTES);
+  // The odd image exists only in quad mode, image 1 is the odd image
+  assign chosen_in_even = chosen_even_offset < address_t'(IMAGE_BYTES);
+  assign chosen_in_odd = quad && (chosen_odd_offset < address_t'(IMAGE_BYTES));
+  assign chosen_in_image = chosen_in_even || chosen_in_odd;
+  assign chosen_image = chosen_in_odd;
+  assign chosen_image_offset = chosen_image ? chosen_odd_offset : chosen_even_offset;
+  assign chosen_row = chosen_image_offset[$clog2(FRAME_WIDTH)];
+  assign chosen_queue = {chosen_image, chosen_row};
+  assign chosen_source = chosen_in_image ? {1'b0, chosen_queue} : 3'd4;
   assign chosen_in_map = chosen_map_offset < address_t'(MAP_BYTES);
   assign chosen_record = BLOCK_INDEX_WIDTH'(chosen_map_offset >> 2);
   assign chosen_record_lane = chosen_map_offset[1:0];
@@ -221,43 +254,56 @@ module ngb_formal_wdma
     end
   end
 
-  // Follow the filter, its credits and the address of its next byte
-  logic     [ PIXEL_COUNT_WIDTH-1:0] pixel_count_r;
-  logic     [CREDIT_COUNT_WIDTH-1:0] credit_r;
-  address_t                          pixel_address_r;
-  logic     [         COL_WIDTH-1:0] pixel_col_r;
-  logic                              pixel_odd_r;
-  logic                              pixel_chosen;
-  logic                              filter_done;
+  // Follow each lane of the filter, its credits and the address of its next byte
+  logic     [1:0]                         lane_valid;
+  logic     [1:0][       PIXEL_WIDTH-1:0] lane_pixel;
+  logic     [1:0]                         lane_credit_return;
+  logic     [1:0][ PIXEL_COUNT_WIDTH-1:0] pixel_count_r;
+  logic     [1:0][CREDIT_COUNT_WIDTH-1:0] credit_r;
+  address_t [1:0]                         pixel_address_r;
+  logic     [1:0][         COL_WIDTH-1:0] pixel_col_r;
+  logic     [1:0]                         pixel_odd_r;
+  logic     [1:0]                         lane_done;
+  logic                                   pixel_chosen;
+  logic                                   filter_done;
 
-  assign filter_done  = pixel_count_r == PIXEL_COUNT_WIDTH'(IMAGE_BYTES);
-  assign pixel_chosen = i_pixel_valid && (pixel_address_r == chosen_address);
+  assign lane_valid = {i_odd_valid, i_pixel_valid};
+  assign lane_pixel = {i_odd_pixel, i_pixel};
+  assign lane_credit_return = {odd_credit_return, credit_return};
+  assign lane_done[0] = pixel_count_r[0] == PIXEL_COUNT_WIDTH'(IMAGE_BYTES);
+  assign lane_done[1] = !quad || pixel_count_r[1] == PIXEL_COUNT_WIDTH'(IMAGE_BYTES);
+  assign filter_done = lane_done == 2'b11;
+  assign pixel_chosen = chosen_in_image && lane_valid[chosen_image] &&
+      (pixel_address_r[chosen_image] == chosen_address);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      pixel_count_r   <= '0;
-      credit_r        <= CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
-      pixel_address_r <= image_base;
-      pixel_col_r     <= '0;
-      pixel_odd_r     <= 1'b0;
-    end else begin
-      credit_r <= credit_r +
-          (credit_return ? CREDIT_COUNT_WIDTH'(CREDIT_RETURN_BYTES) : '0) -
-          ((i_pixel_valid && !pixel_odd_r) ? CREDIT_COUNT_WIDTH'(CREDITS_PER_COLUMN) : '0);
-      if (i_pixel_valid) begin
-        pixel_count_r <= pixel_count_r + 1'b1;
-        pixel_odd_r   <= !pixel_odd_r;
-        if (!pixel_odd_r) begin
-          // Go down to the odd row
-          pixel_address_r <= pixel_address_r + address_t'(FRAME_WIDTH);
-        end else if (32'(pixel_col_r) == FRAME_WIDTH - 1) begin
-          // Go to the first column of the next strip
-          pixel_address_r <= pixel_address_r + 1'b1;
-          pixel_col_r     <= '0;
-        end else begin
-          // Go up to the next column of the even row
-          pixel_address_r <= pixel_address_r - address_t'(FRAME_WIDTH) + 1'b1;
-          pixel_col_r     <= pixel_col_r + 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!i_rst_n || i_start) begin
+        pixel_count_r[lane]   <= '0;
+        credit_r[lane]        <= CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
+        pixel_address_r[lane] <= (lane == 0) ? image_base : odd_base;
+        pixel_col_r[lane]     <= '0;
+        pixel_odd_r[lane]     <= 1'b0;
+      end else begin
+        credit_r[lane] <= credit_r[lane] +
+            (lane_credit_return[lane] ? CREDIT_COUNT_WIDTH'(CREDIT_RETURN_BYTES) : '0) -
+            ((lane_valid[lane] && !pixel_odd_r[lane]) ? CREDIT_COUNT_WIDTH'(CREDITS_PER_COLUMN) :
+             '0);
+        if (lane_valid[lane]) begin
+          pixel_count_r[lane] <= pixel_count_r[lane] + 1'b1;
+          pixel_odd_r[lane]   <= !pixel_odd_r[lane];
+          if (!pixel_odd_r[lane]) begin
+            // Go down to the odd row
+            pixel_address_r[lane] <= pixel_address_r[lane] + address_t'(FRAME_WIDTH);
+          end else if (32'(pixel_col_r[lane]) == FRAME_WIDTH - 1) begin
+            // Go to the first column of the next strip
+            pixel_address_r[lane] <= pixel_address_r[lane] + 1'b1;
+            pixel_col_r[lane]     <= '0;
+          end else begin
+            // Go up to the next column of the even row
+            pixel_address_r[lane] <= pixel_address_r[lane] - address_t'(FRAME_WIDTH) + 1'b1;
+            pixel_col_r[lane]     <= pixel_col_r[lane] + 1'b1;
+          end
         end
       end
     end
@@ -288,9 +334,9 @@ module ngb_formal_wdma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       expected_valid_r <= 1'b0;
-    end else if (pixel_chosen && chosen_in_image && !expected_valid_r) begin
+    end else if (pixel_chosen && !expected_valid_r) begin
       expected_valid_r <= 1'b1;
-      expected_r       <= i_pixel;
+      expected_r       <= lane_pixel[chosen_image];
     end else if (record_chosen && !expected_valid_r) begin
       expected_valid_r <= 1'b1;
       expected_r       <= i_bmap_read_data[PIXEL_WIDTH*chosen_record_lane+:PIXEL_WIDTH];
@@ -419,13 +465,15 @@ module ngb_formal_wdma
   assign missing_at_end = job_end && !aborted_r && !failed_r && (chosen_in_image || chosen_in_map) &&
       !written_r;
   assign data_before_address = w_transfer && (w_bursts_r == aw_presented_r) && !aw_new;
-  assign credit_overflow = credit_r > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
+  assign credit_overflow = credit_r[0] > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES) ||
+      credit_r[1] > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
 
   // Environment rules, one expression each
   logic start_legal;
   logic map_start_legal;
   logic abort_legal;
   logic pixel_legal;
+  logic odd_pixel_legal;
   logic response_legal;
   logic buffers_apart;
   logic record_stable;
@@ -435,24 +483,34 @@ module ngb_formal_wdma
   // The drain starts once, after the last byte, and never after an abort
   assign map_start_legal = !i_map_start || (job_r && filter_done && !map_started_r && !aborted_r);
   assign abort_legal = !i_abort || !i_start;
-  // The filter sends its bytes in order while it holds credit, and stops at an abort
+  // Each lane sends its bytes in order while it holds credit, and stops at an abort. The
+  // odd lane sends only in quad mode.
   assign pixel_legal = !i_pixel_valid ||
-      (job_r && !aborted_r && !filter_done &&
-       (pixel_odd_r || credit_r >= CREDIT_COUNT_WIDTH'(CREDITS_PER_COLUMN)));
+      (job_r && !aborted_r && pixel_count_r[0] != PIXEL_COUNT_WIDTH'(IMAGE_BYTES) &&
+       (pixel_odd_r[0] || credit_r[0] >= CREDIT_COUNT_WIDTH'(CREDITS_PER_COLUMN)));
+  assign odd_pixel_legal = !i_odd_valid ||
+      (quad && job_r && !aborted_r && pixel_count_r[1] != PIXEL_COUNT_WIDTH'(IMAGE_BYTES) &&
+       (pixel_odd_r[1] || credit_r[1] >= CREDIT_COUNT_WIDTH'(CREDITS_PER_COLUMN)));
   // The slave answers a burst only after its address and its last beat
   assign response_legal = !i_bvalid || (responses_owed != '0);
-  // The image and the map do not share a beat and do not wrap at 4 GB
+  // The images and the map do not share a beat and do not wrap at 4 GB
   assign buffers_apart = image_base[BEAT_SHIFT-1:0] == '0 && map_base[BEAT_SHIFT-1:0] == '0 &&
       image_base <= address_t'(-IMAGE_BYTES) && map_base <= address_t'(-MAP_BEAT_BYTES) &&
       (map_base - image_base >= address_t'(IMAGE_BYTES)) &&
-      (image_base - map_base >= address_t'(MAP_BEAT_BYTES));
+      (image_base - map_base >= address_t'(MAP_BEAT_BYTES)) &&
+      (!quad || (odd_base[BEAT_SHIFT-1:0] == '0 && odd_base <= address_t'(-IMAGE_BYTES) &&
+                 (odd_base - image_base >= address_t'(IMAGE_BYTES)) &&
+                 (image_base - odd_base >= address_t'(IMAGE_BYTES)) &&
+                 (map_base - odd_base >= address_t'(IMAGE_BYTES)) &&
+                 (odd_base - map_base >= address_t'(MAP_BEAT_BYTES))));
   // The block map returns the same record on every read
   assign record_stable = !record_chosen || !expected_valid_r || !chosen_in_map ||
       (i_bmap_read_data[PIXEL_WIDTH*chosen_record_lane+:PIXEL_WIDTH] == expected_r);
 
-  // Proof helpers. Image beats are counted per row queue, queue 0 for even rows and
-  // queue 1 for odd rows, in the order the write master plans them. A helper
-  // invariant holds on every reachable cycle and lets the induction close.
+  // Proof helpers. Image beats are counted per row queue in the order the write master
+  // plans them, queue 0 for even rows and queue 1 for odd rows of the enhanced image,
+  // queues 2 and 3 the same for the odd image. A helper invariant holds on every
+  // reachable cycle and lets the induction close.
   localparam int WIDTH_SHIFT = $clog2(FRAME_WIDTH);
   localparam int ROW_BEATS = FRAME_WIDTH / BEAT_BYTES;
   localparam int STRIP_ROWS = FRAME_HEIGHT / 2;
@@ -474,27 +532,41 @@ module ngb_formal_wdma
   endfunction
 
   // Planned position of each queue and of the map
-  position_t plan_position          [2];
-  position_t presented_position     [2];
-  logic      plan_shape_ok          [2];
-  address_t  aw_image_offset;
-  logic      aw_in_image;
-  logic      aw_in_map;
-  address_t  aw_map_offset;
-  position_t aw_beats;
-  position_t map_position;
-  position_t map_presented_position;
-  logic      map_shape_ok;
+  position_t       plan_position          [4];
+  position_t       presented_position     [4];
+  logic            plan_shape_ok          [4];
+  address_t        aw_even_offset;
+  address_t        aw_odd_offset;
+  address_t        aw_image_offset;
+  logic            aw_in_even;
+  logic            aw_in_odd;
+  logic            aw_in_image;
+  logic      [1:0] aw_queue;
+  logic            aw_in_map;
+  address_t        aw_map_offset;
+  position_t       aw_beats;
+  position_t       map_position;
+  position_t       map_presented_position;
+  logic            map_shape_ok;
 
-  assign aw_image_offset = awaddr - image_base;
+  assign aw_even_offset = awaddr - image_base;
+  assign aw_odd_offset = awaddr - odd_base;
   assign aw_map_offset = awaddr - map_base;
-  assign aw_in_image = aw_image_offset < address_t'(IMAGE_BYTES);
+  assign aw_in_even = aw_even_offset < address_t'(IMAGE_BYTES);
+  assign aw_in_odd = quad && (aw_odd_offset < address_t'(IMAGE_BYTES));
+  assign aw_in_image = aw_in_even || aw_in_odd;
+  assign aw_image_offset = aw_in_odd ? aw_odd_offset : aw_even_offset;
+  assign aw_queue = {aw_in_odd, beat_queue(aw_image_offset)};
   assign aw_in_map = aw_map_offset < address_t'(MAP_BEAT_BYTES);
   assign aw_beats = position_t'(awlen) + 1'b1;
 
   always_comb begin
-    for (int queue = 0; queue < 2; queue++) begin
-      if (u_wdma.plan_done_r[queue]) begin
+    for (int queue = 0; queue < 4; queue++) begin
+      if (queue >= 2 && !quad) begin
+        // Nothing is planned for the odd image without quad mode
+        plan_position[queue] = '0;
+        plan_shape_ok[queue] = u_wdma.plan_done_r[queue];
+      end else if (u_wdma.plan_done_r[queue]) begin
         plan_position[queue] = position_t'(QUEUE_BEATS);
         plan_shape_ok[queue] = 1'b1;
       end else begin
@@ -504,13 +576,13 @@ module ngb_formal_wdma
         plan_shape_ok[queue] = u_wdma.plan_beats_left_r[queue] != '0 &&
             32'(u_wdma.plan_beats_left_r[queue]) <= ROW_BEATS &&
             32'(u_wdma.plan_rows_left_r[queue]) < STRIP_ROWS &&
-            u_wdma.plan_address_r[queue] == image_base +
-            address_t'((2 * (STRIP_ROWS - 1 - 32'(u_wdma.plan_rows_left_r[queue])) + queue) *
+            u_wdma.plan_address_r[queue] == ((queue >= 2) ? odd_base : image_base) +
+            address_t'((2 * (STRIP_ROWS - 1 - 32'(u_wdma.plan_rows_left_r[queue])) + queue % 2) *
                        FRAME_WIDTH) +
             address_t'((ROW_BEATS - 32'(u_wdma.plan_beats_left_r[queue])) * BEAT_BYTES);
       end
       presented_position[queue] = plan_position[queue] -
-          ((aw_new && aw_in_image && beat_queue(aw_image_offset) == 1'(queue)) ? aw_beats : '0);
+          ((aw_new && aw_in_image && aw_queue == 2'(queue)) ? aw_beats : '0);
     end
     if (!u_wdma.map_active_r) begin
       map_position = '0;
@@ -528,14 +600,31 @@ module ngb_formal_wdma
     map_presented_position = map_position - ((aw_new && aw_in_map) ? aw_beats : '0);
   end
 
-  // A new burst that leaves both the image and the map
+  // A new burst that leaves both images and the map
   logic aw_outside;
 
   assign aw_outside = aw_new &&
-      !((aw_image_offset <= address_t'(IMAGE_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
-         aw_image_offset < address_t'(IMAGE_BYTES)) ||
+      !((aw_even_offset <= address_t'(IMAGE_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
+         aw_even_offset < address_t'(IMAGE_BYTES)) ||
+        (quad && aw_odd_offset <= address_t'(IMAGE_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
+         aw_odd_offset < address_t'(IMAGE_BYTES)) ||
         (aw_map_offset <= address_t'(MAP_BEAT_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
          aw_map_offset < address_t'(MAP_BEAT_BYTES)));
+
+  // Every burst queued for the data channel names a row queue in use or the map
+  logic sources_legal;
+
+  always_comb begin
+    sources_legal = 1'b1;
+    for (int entry = 0; entry < MAX_OUTSTANDING_BURSTS; entry++) begin
+      logic [2:0] source;
+      source = u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.read_pointer_r+entry[1:0]][
+          BEAT_INDEX_WIDTH+:3];
+      if (entry < 32'(u_wdma.write_burst_count) && (source > 3'd4 || (!quad && source[1]))) begin
+        sources_legal = 1'b0;
+      end
+    end
+  end
 
   // Helper invariants, each true on every reachable cycle
   logic plan_consistent;
@@ -544,8 +633,12 @@ module ngb_formal_wdma
   logic channel_counts_consistent;
 
   assign plan_consistent = !(u_wdma.busy_r || job_r) ||
-      (plan_shape_ok[0] && plan_shape_ok[1] && map_shape_ok && job_r &&
-       (!u_wdma.map_active_r || 32'(u_wdma.map_records_r) == MAP_RECORDS));
+      (plan_shape_ok[0] && plan_shape_ok[1] && plan_shape_ok[2] && plan_shape_ok[3] &&
+       map_shape_ok && job_r && (!u_wdma.map_active_r || 32'(u_wdma.map_records_r) == MAP_RECORDS) &&
+       sources_legal && (quad ||
+       (u_wdma.ready_words_r[2] == '0 && u_wdma.ready_words_r[3] == '0 &&
+        u_wdma.stored_words_r[2] == '0 && u_wdma.stored_words_r[3] == '0 &&
+        u_wdma.odd_credit_pending_r == '0 && u_wdma.odd_beat_balance_r == '0)));
 
   // The burst that holds the chosen beat is still queued for the data channel
   burst_count_t       target_distance;
@@ -568,15 +661,12 @@ module ngb_formal_wdma
        (covered_r && 32'(target_distance) < 32'(u_wdma.write_burst_count) &&
         (target_distance != '0 || w_beat_r <= target_beat_r) &&
         u_wdma.u_burst_fifo.storage_r[target_slot][BEAT_INDEX_WIDTH-1:0] >= target_beat_r &&
-        u_wdma.u_burst_fifo.storage_r[target_slot][BEAT_INDEX_WIDTH+:2] ==
-        (chosen_in_image ? {1'b0, beat_queue(
-      chosen_image_offset
-  )} : 2'd2)))));
+        u_wdma.u_burst_fifo.storage_r[target_slot][BEAT_INDEX_WIDTH+:3] == chosen_source))));
   // A job ends with all bursts planned and answered unless it stopped on an abort or error
   assign end_consistent =
       (!u_wdma.busy_r || !u_wdma.stopping_r || aborted_r || failed_r) &&
       (!job_r || u_wdma.busy_r ||
-       (u_wdma.stopping_r || (u_wdma.plan_done_r == 2'b11 && u_wdma.map_plan_done_r)));
+       (u_wdma.stopping_r || (u_wdma.plan_done_r == '1 && u_wdma.map_plan_done_r)));
   // A new address is the burst just planned, within one row or the map
   assign aw_consistent = !aw_new ||
       (u_wdma.busy_r && awaddr[BEAT_SHIFT-1:0] == '0 && 32'(awlen) < 16 &&
@@ -584,18 +674,16 @@ module ngb_formal_wdma
          32'(aw_image_offset[WIDTH_SHIFT-1:BEAT_SHIFT]) + 32'(aw_beats) <= ROW_BEATS &&
          beat_position(
       aw_image_offset
-  ) + aw_beats == plan_position[beat_queue(
-      aw_image_offset
-  )]) || (aw_in_map && u_wdma.map_active_r &&
-          position_t'(aw_map_offset >> BEAT_SHIFT) + aw_beats == map_position)));
+  ) + aw_beats == plan_position[aw_queue]) ||
+      (aw_in_map && u_wdma.map_active_r &&
+       position_t'(aw_map_offset >> BEAT_SHIFT) + aw_beats == map_position)));
   // The chosen beat was covered exactly when it lies before the presented position
   assign covered_consistent = !(u_wdma.busy_r || job_r) ||
       (covered_r == (chosen_in_image ?
           (beat_position(
       chosen_image_offset
-  ) < presented_position[beat_queue(
-      chosen_image_offset
-  )]) : ((chosen_beat_address - map_base) < address_t'(MAP_BEAT_BYTES)) ?
+  ) < presented_position[chosen_queue]) :
+      ((chosen_beat_address - map_base) < address_t'(MAP_BEAT_BYTES)) ?
       (position_t'((chosen_beat_address - map_base) >> BEAT_SHIFT) < map_presented_position) :
       1'b0));
   // Bursts issued, presented, accepted and answered agree with the address queue
@@ -624,59 +712,54 @@ module ngb_formal_wdma
       (!aw_new || 32'(u_wdma.write_burst_count) != 1 || w_beat_r == '0) &&
       (!aw_new ||
        (u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.write_pointer_r - 1'b1] ==
-        {(aw_in_image ? {1'b0, beat_queue(
-      aw_image_offset
-  )} : 2'd2), awlen[BEAT_INDEX_WIDTH-1:0]}));
+        {(aw_in_image ? {1'b0, aw_queue} : 3'd4), awlen[BEAT_INDEX_WIDTH-1:0]}));
 
-  // Bytes the write master took, words it completed and beats it sent per queue
-  int taken_bytes;
-  int queue_bytes[2];
-  int completed_words[2];
-  int sent_beats[2];
-  int queued_beats[2];
+  // Bytes the write master took per image, words it completed and beats it sent per queue
+  int taken_bytes[2];
+  int queue_bytes[4];
+  int completed_words[4];
+  int sent_beats[4];
+  int queued_beats[4];
   int beats_before_target;
   int queued_map_beats;
-  logic [1:0] chosen_source;
-  int filter_columns;
+  int filter_columns[2];
+  int fewer_sent[2];
   int chosen_index;
   int chosen_position;
-  int fewer_sent;
-  logic chosen_queue;
   logic buffer_consistent;
   logic credit_consistent;
   logic chosen_data_consistent;
 
   always_comb begin
-    taken_bytes = 32'(u_wdma.input_strip_r) * 2 * FRAME_WIDTH + 2 * 32'(u_wdma.input_col_r) +
-        32'(u_wdma.input_odd_r);
-    queue_bytes[0] = (taken_bytes + 1) / 2;
-    queue_bytes[1] = taken_bytes / 2;
-    for (int queue = 0; queue < 2; queue++) begin
+    for (int image = 0; image < 2; image++) begin
+      taken_bytes[image] = 32'(u_wdma.input_strip_r[image]) * 2 * FRAME_WIDTH +
+          2 * 32'(u_wdma.input_col_r[image]) + 32'(u_wdma.input_row_r[image]);
+      queue_bytes[2*image] = (taken_bytes[image] + 1) / 2;
+      queue_bytes[2*image+1] = taken_bytes[image] / 2;
+    end
+    for (int queue = 0; queue < 4; queue++) begin
       completed_words[queue] = queue_bytes[queue] / BEAT_BYTES;
       sent_beats[queue] = completed_words[queue] - 32'(u_wdma.stored_words_r[queue]);
       queued_beats[queue] = 0;
     end
     // Count beats still queued on the data channel, per queue, and those ahead of the chosen beat
-    chosen_queue = beat_queue(chosen_image_offset);
-    chosen_source = chosen_in_image ? {1'b0, chosen_queue} : 2'd2;
     beats_before_target = 0;
     queued_map_beats = 0;
     for (int entry = 0; entry < MAX_OUTSTANDING_BURSTS; entry++) begin
       logic [                 1:0] slot;
-      logic [                 1:0] source;
+      logic [                 2:0] source;
       logic [BEAT_INDEX_WIDTH-1:0] last_beat;
       int                          remaining;
       slot = u_wdma.u_burst_fifo.read_pointer_r + entry[1:0];
       {source, last_beat} = u_wdma.u_burst_fifo.storage_r[slot];
       remaining = 32'(last_beat) + 1 - ((entry == 0) ? 32'(u_wdma.write_beat_r) : 0);
       if (entry < 32'(u_wdma.write_burst_count)) begin
-        if (source == 2'd0) begin
-          queued_beats[0] += remaining;
+        for (int queue = 0; queue < 4; queue++) begin
+          if (source == 3'(queue)) begin
+            queued_beats[queue] += remaining;
+          end
         end
-        if (source == 2'd1) begin
-          queued_beats[1] += remaining;
-        end
-        if (source == 2'd2) begin
+        if (source == 3'd4) begin
           queued_map_beats += remaining;
         end
         if (entry < 32'(target_distance) && source == chosen_source) begin
@@ -684,57 +767,70 @@ module ngb_formal_wdma
         end
       end
     end
-    filter_columns = (32'(pixel_count_r) + 1) / 2;
-    fewer_sent = (sent_beats[0] < sent_beats[1]) ? sent_beats[0] : sent_beats[1];
+    for (int image = 0; image < 2; image++) begin
+      filter_columns[image] = (32'(pixel_count_r[image]) + 1) / 2;
+      fewer_sent[image] = (sent_beats[2*image] < sent_beats[2*image+1]) ? sent_beats[2*image] :
+          sent_beats[2*image+1];
+    end
     chosen_index = 32'(chosen_image_offset >> (WIDTH_SHIFT + 1)) * 2 * FRAME_WIDTH +
         2 * 32'(chosen_image_offset[WIDTH_SHIFT-1:0]) + 32'(chosen_image_offset[WIDTH_SHIFT]);
     chosen_position = 32'(beat_position(chosen_image_offset));
   end
 
   // Queues: pointers, counts and planned beats agree with the bytes taken and beats sent
-  assign buffer_consistent = !u_wdma.busy_r || (
-      (u_wdma.stopping_r ? (taken_bytes <= 32'(pixel_count_r)) :
-                           (taken_bytes == 32'(pixel_count_r))) &&
-      (32'(u_wdma.input_col_r) < FRAME_WIDTH) && (32'(u_wdma.input_strip_r) <= STRIP_ROWS) &&
-      (pixel_odd_r == pixel_count_r[0]) &&
-      (32'(pixel_col_r) == (32'(pixel_count_r) / 2) % FRAME_WIDTH) &&
-      (pixel_address_r == image_base +
-       address_t'((32'(pixel_count_r) / (2 * FRAME_WIDTH)) * 2 * FRAME_WIDTH) +
-       address_t'(32'(pixel_odd_r) * FRAME_WIDTH) + address_t'(pixel_col_r)) &&
-      (32'(u_wdma.stored_words_r[0]) <= completed_words[0]) &&
-      (32'(u_wdma.stored_words_r[1]) <= completed_words[1]) &&
-      ((queue_bytes[0] + BEAT_BYTES - 1) / BEAT_BYTES <= sent_beats[0] + 32) &&
-      ((queue_bytes[1] + BEAT_BYTES - 1) / BEAT_BYTES <= sent_beats[1] + 32) &&
-      (32'(u_wdma.write_pointer_r[0]) == completed_words[0] % 32) &&
-      (32'(u_wdma.write_pointer_r[1]) == completed_words[1] % 32) &&
-      (32'(u_wdma.read_pointer_r[0]) == sent_beats[0] % 32) &&
-      (32'(u_wdma.read_pointer_r[1]) == sent_beats[1] % 32) &&
-      (32'(u_wdma.ready_words_r[0]) + 32'(plan_position[0]) == completed_words[0]) &&
-      (32'(u_wdma.ready_words_r[1]) + 32'(plan_position[1]) == completed_words[1]) &&
-      (sent_beats[0] + queued_beats[0] == 32'(plan_position[0])) &&
-      (sent_beats[1] + queued_beats[1] == 32'(plan_position[1])));
+  always_comb begin
+    buffer_consistent = 1'b1;
+    for (int image = 0; image < 2; image++) begin
+      buffer_consistent &=
+          (u_wdma.stopping_r ? (taken_bytes[image] <= 32'(pixel_count_r[image])) :
+                               (taken_bytes[image] == 32'(pixel_count_r[image]))) &&
+          (32'(u_wdma.input_col_r[image]) < FRAME_WIDTH) &&
+          (32'(u_wdma.input_strip_r[image]) <= STRIP_ROWS) &&
+          (pixel_odd_r[image] == pixel_count_r[image][0]) &&
+          (32'(pixel_col_r[image]) == (32'(pixel_count_r[image]) / 2) % FRAME_WIDTH) &&
+          (pixel_address_r[image] == ((image == 0) ? image_base : odd_base) +
+           address_t'((32'(pixel_count_r[image]) / (2 * FRAME_WIDTH)) * 2 * FRAME_WIDTH) +
+           address_t'(32'(pixel_odd_r[image]) * FRAME_WIDTH) + address_t'(pixel_col_r[image]));
+    end
+    for (int queue = 0; queue < 4; queue++) begin
+      buffer_consistent &=
+          (32'(u_wdma.stored_words_r[queue]) <= completed_words[queue]) &&
+          ((queue_bytes[queue] + BEAT_BYTES - 1) / BEAT_BYTES <= sent_beats[queue] + 32) &&
+          (32'(u_wdma.write_pointer_r[queue]) == completed_words[queue] % 32) &&
+          (32'(u_wdma.read_pointer_r[queue]) == sent_beats[queue] % 32) &&
+          (32'(u_wdma.ready_words_r[queue]) + 32'(plan_position[queue]) ==
+           completed_words[queue]) &&
+          (sent_beats[queue] + queued_beats[queue] == 32'(plan_position[queue]));
+    end
+    buffer_consistent = !u_wdma.busy_r || buffer_consistent;
+  end
 
-  // Credits held by the filter, owed by the write master and freed by sent beat pairs
+  // Credits held by each lane, owed by the write master and freed by sent beat pairs
   assign credit_consistent = !u_wdma.busy_r ?
-      (u_wdma.credit_pending_r == '0 && !credit_overflow) : (
-      (32'(credit_r) + 2 * filter_columns + 8 * 32'(u_wdma.credit_pending_r) ==
-       IMAGE_BUFFER_BYTES + 16 * fewer_sent) &&
-      (32'(u_wdma.beat_balance_r) == sent_beats[0] - sent_beats[1]));
+      (u_wdma.credit_pending_r == '0 && u_wdma.odd_credit_pending_r == '0 && !credit_overflow) : (
+      (32'(credit_r[0]) + 2 * filter_columns[0] + 8 * 32'(u_wdma.credit_pending_r) ==
+       IMAGE_BUFFER_BYTES + 16 * fewer_sent[0]) &&
+      (32'(u_wdma.beat_balance_r) == sent_beats[0] - sent_beats[1]) &&
+      (32'(credit_r[1]) + 2 * filter_columns[1] + 8 * 32'(u_wdma.odd_credit_pending_r) ==
+       IMAGE_BUFFER_BYTES + 16 * fewer_sent[1]) &&
+      (32'(u_wdma.odd_beat_balance_r) == sent_beats[2] - sent_beats[3]));
 
   // The chosen byte waits in its buffer slot from the cycle it is taken until it is sent
   logic chosen_capture_consistent;
   logic chosen_target_consistent;
   logic chosen_slot_consistent;
 
-  assign chosen_capture_consistent = (expected_valid_r == (chosen_index < 32'(pixel_count_r))) &&
-      (32'(pixel_count_r) <= IMAGE_BYTES);
+  assign chosen_capture_consistent =
+      (expected_valid_r == (chosen_index < 32'(pixel_count_r[chosen_image]))) &&
+      (32'(pixel_count_r[0]) <= IMAGE_BYTES) && (32'(pixel_count_r[1]) <= IMAGE_BYTES);
   assign chosen_target_consistent = !target_valid_r ||
       (chosen_position == sent_beats[chosen_queue] + beats_before_target + 32'(target_beat_r) -
        ((target_distance == '0) ? 32'(w_beat_r) : 0));
   logic [PIXEL_WIDTH-1:0] chosen_slot_byte;
-  assign chosen_slot_byte =
-      u_wdma.image_buffer_r[chosen_queue][chosen_position[4:0]][PIXEL_WIDTH*chosen_lane+:PIXEL_WIDTH];
-  assign chosen_slot_consistent = chosen_index >= taken_bytes ||
+  assign chosen_slot_byte = chosen_image ?
+      u_wdma.odd_buffer_r[chosen_row][chosen_position[4:0]][PIXEL_WIDTH*chosen_lane+:PIXEL_WIDTH] :
+      u_wdma.image_buffer_r[chosen_row][chosen_position[4:0]][PIXEL_WIDTH*chosen_lane+:PIXEL_WIDTH];
+  assign chosen_slot_consistent = chosen_index >= taken_bytes[chosen_image] ||
       chosen_position < sent_beats[chosen_queue] || chosen_slot_byte == expected_r;
   assign chosen_data_consistent = !u_wdma.busy_r || !chosen_in_image ||
       (chosen_capture_consistent && chosen_target_consistent && chosen_slot_consistent);
@@ -778,6 +874,7 @@ module ngb_formal_wdma
   assume property (@(posedge i_clk) !i_rst_n || map_start_legal);
   assume property (@(posedge i_clk) !i_rst_n || abort_legal);
   assume property (@(posedge i_clk) !i_rst_n || pixel_legal);
+  assume property (@(posedge i_clk) !i_rst_n || odd_pixel_legal);
   assume property (@(posedge i_clk) !i_rst_n || response_legal);
   assume property (@(posedge i_clk) buffers_apart);
   assume property (@(posedge i_clk) !i_rst_n || record_stable);
@@ -840,7 +937,7 @@ module ngb_formal_wdma
 
   // Count property failures and the cycles that exercise each property
   `include "ngb_formal_checks.svh"
-  `NGB_FORMAL_CHECK_COUNTER(26)
+  `NGB_FORMAL_CHECK_COUNTER(28)
 
   initial begin
     u_checks.name[0]  = "chosen beat covered by one burst";
@@ -869,6 +966,8 @@ module ngb_formal_wdma
     u_checks.name[23] = "helper: map records consistent";
     u_checks.name[24] = "helper: chosen map byte consistent";
     u_checks.name[25] = "helper: newest burst consistent";
+    u_checks.name[26] = "environment: odd filter bytes";
+    u_checks.name[27] = "helper: queued bursts name queues in use";
   end
 
   // Mark the cycles in which each antecedent holds
@@ -878,7 +977,7 @@ module ngb_formal_wdma
   assign check_triggered[3]  = chosen_write;
   assign check_triggered[4]  = job_end && !aborted_r && !failed_r;
   assign check_triggered[5]  = w_transfer;
-  assign check_triggered[6]  = credit_return;
+  assign check_triggered[6]  = credit_return || odd_credit_return;
   assign check_triggered[7]  = i_start;
   assign check_triggered[8]  = i_map_start;
   assign check_triggered[9]  = i_abort;
@@ -898,6 +997,8 @@ module ngb_formal_wdma
   assign check_triggered[23] = busy && u_wdma.map_active_r;
   assign check_triggered[24] = busy && chosen_in_map;
   assign check_triggered[25] = aw_new;
+  assign check_triggered[26] = i_odd_valid;
+  assign check_triggered[27] = wvalid;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (aw_new && aw_covers_chosen) |-> !covered_r)
@@ -944,7 +1045,7 @@ module ngb_formal_wdma
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   credit_return |=> credit_r <= CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES))
+                   (credit_return || odd_credit_return) |=> !credit_overflow)
   else begin
     u_checks.count_failure(6);
     $display("ngb_formal_wdma: credits above the buffer size");
@@ -1007,6 +1108,12 @@ module ngb_formal_wdma
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) newest_consistent)
   else u_checks.count_failure(25);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_odd_valid |-> odd_pixel_legal)
+  else u_checks.count_failure(26);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sources_legal)
+  else u_checks.count_failure(27);
 `endif
 
 endmodule

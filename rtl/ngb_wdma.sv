@@ -58,11 +58,16 @@ module ngb_wdma
   localparam int BURST_BEAT_WIDTH = $clog2(MAX_BURST_BEATS);
   localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int BEAT_COUNT_WIDTH = 10;
-  // One queue per row of a strip, each half of the image buffer
-  localparam int QUEUES = 2;
-  localparam int QUEUE_WORDS = IMAGE_BUFFER_BYTES / (QUEUES * BEAT_BYTES);
+  // One queue per row of a strip and image, each image buffer in two halves
+  localparam int ROWS = 2;
+  localparam int IMAGES = 2;
+  localparam int QUEUES = IMAGES * ROWS;
+  localparam int QUEUE_WORDS = IMAGE_BUFFER_BYTES / (ROWS * BEAT_BYTES);
   localparam int QUEUE_POINTER_WIDTH = $clog2(QUEUE_WORDS);
   localparam int QUEUE_COUNT_WIDTH = QUEUE_POINTER_WIDTH + 1;
+  localparam int QUEUE_INDEX_WIDTH = $clog2(QUEUES);
+  localparam int IMAGE_EVEN = 0;
+  localparam int IMAGE_ODD = 1;
   // Map records, two to a beat
   localparam int MAP_POINTER_WIDTH = $clog2(MAP_BUFFER_BEATS);
   localparam int RECORD_BYTES = RECORD_WIDTH / 8;
@@ -71,7 +76,7 @@ module ngb_wdma
   localparam int RECORD_COUNT_WIDTH = BLOCK_INDEX_WIDTH + 1;
   localparam int MAP_BEAT_WIDTH = RECORD_COUNT_WIDTH - 1;
   localparam int BLOCK_SHIFT = $clog2(BLOCK_SIZE);
-  // Credits owed to the filter, two for each pair of row beats
+  // Credits owed to the filter, two for each pair of row beats of one image
   localparam int CREDIT_WIDTH = 7;
   localparam int CREDITS_PER_PAIR = 2;
   localparam int OUTSTANDING_WIDTH = $clog2(MAX_OUTSTANDING + 1);
@@ -79,11 +84,15 @@ module ngb_wdma
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
   typedef logic [QUEUE_POINTER_WIDTH-1:0] queue_pointer_t;
   typedef logic [QUEUE_COUNT_WIDTH-1:0] queue_count_t;
+  typedef logic [QUEUE_INDEX_WIDTH-1:0] queue_index_t;
 
-  typedef enum logic [1:0] {
-    SOURCE_EVEN = 2'd0,
-    SOURCE_ODD  = 2'd1,
-    SOURCE_MAP  = 2'd2
+  // Burst sources, the four row queues by image and row, then the map
+  typedef enum logic [2:0] {
+    SOURCE_EVEN_FIRST  = 3'd0,
+    SOURCE_EVEN_SECOND = 3'd1,
+    SOURCE_ODD_FIRST   = 3'd2,
+    SOURCE_ODD_SECOND  = 3'd3,
+    SOURCE_MAP         = 3'd4
   } source_e;
 
   // Burst waiting for its write data
@@ -95,22 +104,24 @@ module ngb_wdma
   // Control state
   logic                                    busy_r;
   logic                                    stopping_r;
-  // Image buffer and input position
-  logic           [    AXI_DATA_WIDTH-1:0] image_buffer_r    [          QUEUES] [QUEUE_WORDS];
-  logic           [         COL_WIDTH-1:0] input_col_r;
-  logic                                    input_odd_r;
-  logic           [         ROW_WIDTH-1:0] input_strip_r;
-  queue_pointer_t                          write_pointer_r   [          QUEUES];
-  queue_pointer_t                          read_pointer_r    [          QUEUES];
-  queue_count_t                            ready_words_r     [          QUEUES];
-  queue_count_t                            stored_words_r    [          QUEUES];
+  // Image buffers and input position of each image
+  logic           [    AXI_DATA_WIDTH-1:0] image_buffer_r       [            ROWS] [QUEUE_WORDS];
+  logic           [    AXI_DATA_WIDTH-1:0] odd_buffer_r         [            ROWS] [QUEUE_WORDS];
+  logic           [         COL_WIDTH-1:0] input_col_r          [          IMAGES];
+  logic           [            IMAGES-1:0] input_row_r;
+  logic           [         ROW_WIDTH-1:0] input_strip_r        [          IMAGES];
+  queue_pointer_t                          write_pointer_r      [          QUEUES];
+  queue_pointer_t                          read_pointer_r       [          QUEUES];
+  queue_count_t                            ready_words_r        [          QUEUES];
+  queue_count_t                            stored_words_r       [          QUEUES];
   // Image burst planners
-  logic           [    AXI_ADDR_WIDTH-1:0] plan_address_r    [          QUEUES];
-  beats_t                                  plan_beats_left_r [          QUEUES];
-  logic           [         ROW_WIDTH-1:0] plan_rows_left_r  [          QUEUES];
+  logic           [    AXI_ADDR_WIDTH-1:0] plan_address_r       [          QUEUES];
+  beats_t                                  plan_beats_left_r    [          QUEUES];
+  logic           [         ROW_WIDTH-1:0] plan_rows_left_r     [          QUEUES];
   logic           [            QUEUES-1:0] plan_done_r;
+  logic                                    odd_turn_r;
   // Map buffer, reads and planner
-  logic           [    AXI_DATA_WIDTH-1:0] map_buffer_r      [MAP_BUFFER_BEATS];
+  logic           [    AXI_DATA_WIDTH-1:0] map_buffer_r         [MAP_BUFFER_BEATS];
   logic                                    map_active_r;
   logic                                    map_plan_done_r;
   logic           [RECORD_COUNT_WIDTH-1:0] map_records_r;
@@ -128,15 +139,19 @@ module ngb_wdma
   // Credits and error
   logic signed    [      CREDIT_WIDTH-1:0] beat_balance_r;
   logic           [      CREDIT_WIDTH-1:0] credit_pending_r;
+  logic signed    [      CREDIT_WIDTH-1:0] odd_beat_balance_r;
+  logic           [      CREDIT_WIDTH-1:0] odd_credit_pending_r;
   logic                                    error_valid_r;
   error_report_t                           error_r;
 
   // Combinational signals
   beats_t                                  row_beats;
-  beats_t                                  image_burst_beats [          QUEUES];
+  beats_t                                  image_burst_beats    [          QUEUES];
   logic           [            QUEUES-1:0] image_ready;
   beats_t                                  map_burst_beats;
   logic                                    map_ready;
+  logic           [            QUEUES-1:0] ready_in_turn;
+  queue_index_t                            select_queue;
   logic                                    select_valid;
   source_e                                 select_source;
   logic           [    AXI_ADDR_WIDTH-1:0] select_address;
@@ -145,8 +160,9 @@ module ngb_wdma
   logic                                    response;
   logic                                    response_error;
   logic                                    stop_now;
-  logic                                    pixel_take;
+  logic           [            IMAGES-1:0] byte_take;
   logic           [            QUEUES-1:0] word_complete;
+  queue_pointer_t                          input_word           [          IMAGES];
   logic                                    write_beat;
   burst_t                                  write_burst;
   logic                                    write_pending;
@@ -167,6 +183,7 @@ module ngb_wdma
   logic                                    write_burst_empty;
   logic                                    write_burst_full;
   logic                                    credit_add;
+  logic                                    odd_credit_add;
   logic                                    quiet;
 
   // Limit a burst by the 4 KB page and the burst size
@@ -213,24 +230,41 @@ module ngb_wdma
         (beats_t'(map_ready_beats_r) >= map_burst_beats);
   end
 
-  // Pick the next burst, even row first to keep the rows level
+  // Pick the next burst, the two images in turn and the first row of each ahead
+  assign ready_in_turn = odd_turn_r ? {image_ready[1:0], image_ready[3:2]} : image_ready;
+
   always_comb begin
+    select_queue = '0;
+    for (int rank = QUEUES - 1; rank >= 0; rank--) begin
+      if (ready_in_turn[rank]) begin
+        select_queue = queue_index_t'(rank) ^ {odd_turn_r, 1'b0};
+      end
+    end
     select_valid   = 1'b1;
-    select_source  = SOURCE_EVEN;
+    select_source  = source_e'(select_queue);
     select_address = plan_address_r[0];
     select_beats   = image_burst_beats[0];
-    if (image_ready[0]) begin
-      select_source = SOURCE_EVEN;
-    end else if (image_ready[1]) begin
-      select_source  = SOURCE_ODD;
-      select_address = plan_address_r[1];
-      select_beats   = image_burst_beats[1];
-    end else if (map_ready) begin
+    // Select by constant indices, so the planner registers stay flops in the proof
+    for (int queue = 1; queue < QUEUES; queue++) begin
+      if (32'(select_queue) == queue) begin
+        select_address = plan_address_r[queue];
+        select_beats   = image_burst_beats[queue];
+      end
+    end
+    if (image_ready == '0) begin
       select_source  = SOURCE_MAP;
       select_address = map_address_r;
       select_beats   = map_burst_beats;
-    end else begin
-      select_valid = 1'b0;
+      select_valid   = map_ready;
+    end
+  end
+
+  // Give the other image the next turn after an image burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy_r) begin
+      odd_turn_r <= 1'b0;
+    end else if (issue && select_source != SOURCE_MAP) begin
+      odd_turn_r <= !select_queue[1];
     end
   end
 
@@ -272,7 +306,8 @@ module ngb_wdma
   assign write_pending = !write_burst_empty;
 
   // Sequence the job
-  assign quiet = outstanding_empty && (credit_pending_r == '0) && (map_request_r == map_receive_r);
+  assign quiet = outstanding_empty && (credit_pending_r == '0) && (odd_credit_pending_r == '0) &&
+      (map_request_r == map_receive_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,39 +329,50 @@ module ngb_wdma
     end
   end
 
-  // Pack bytes into the row queues
-  assign pixel_take = i_pixel_valid && busy_r && !stopping_r;
+  // Pack bytes into the row queues, odd bytes only in quad mode
+  assign byte_take[IMAGE_EVEN] = i_pixel_valid && busy_r && !stopping_r;
+  assign byte_take[IMAGE_ODD]  = i_odd_valid && busy_r && !stopping_r && i_config.quad;
   always_comb begin
-    for (int queue = 0; queue < QUEUES; queue++) begin
-      word_complete[queue] = pixel_take && (32'(input_odd_r) == queue) &&
-          (input_col_r[BEAT_SHIFT-1:0] == '1);
+    for (int image = 0; image < IMAGES; image++) begin
+      input_word[image] = input_row_r[image] ? write_pointer_r[ROWS*image+1] :
+          write_pointer_r[ROWS*image];
+      for (int row = 0; row < ROWS; row++) begin
+        word_complete[ROWS*image+row] = byte_take[image] &&
+            (32'(input_row_r[image]) == row) && (input_col_r[image][BEAT_SHIFT-1:0] == '1);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pixel_take) begin
-      image_buffer_r[input_odd_r][write_pointer_r[input_odd_r]]
-          [PIXEL_WIDTH*input_col_r[BEAT_SHIFT-1:0]+:PIXEL_WIDTH] <= i_pixel;
+    if (byte_take[IMAGE_EVEN]) begin
+      image_buffer_r[input_row_r[IMAGE_EVEN]][input_word[IMAGE_EVEN]]
+          [PIXEL_WIDTH*input_col_r[IMAGE_EVEN][BEAT_SHIFT-1:0]+:PIXEL_WIDTH] <= i_pixel;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      input_col_r   <= '0;
-      input_odd_r   <= 1'b0;
-      input_strip_r <= '0;
-    end else if (!busy_r) begin
-      input_col_r   <= '0;
-      input_odd_r   <= 1'b0;
-      input_strip_r <= '0;
-    end else if (pixel_take) begin
-      input_odd_r <= !input_odd_r;
-      if (input_odd_r) begin
-        if (SIZE_WIDTH'(input_col_r) == i_config.width - 1'b1) begin
-          input_col_r   <= '0;
-          input_strip_r <= input_strip_r + 1'b1;
-        end else begin
-          input_col_r <= input_col_r + 1'b1;
+    if (byte_take[IMAGE_ODD]) begin
+      odd_buffer_r[input_row_r[IMAGE_ODD]][input_word[IMAGE_ODD]]
+          [PIXEL_WIDTH*input_col_r[IMAGE_ODD][BEAT_SHIFT-1:0]+:PIXEL_WIDTH] <= i_odd_pixel;
+    end
+  end
+
+  // Follow column, row and strip of each image's next byte
+  always_ff @(posedge i_clk) begin
+    for (int image = 0; image < IMAGES; image++) begin
+      if (!i_rst_n || !busy_r) begin
+        input_col_r[image]   <= '0;
+        input_row_r[image]   <= 1'b0;
+        input_strip_r[image] <= '0;
+      end else if (byte_take[image]) begin
+        input_row_r[image] <= !input_row_r[image];
+        if (input_row_r[image]) begin
+          if (SIZE_WIDTH'(input_col_r[image]) == i_config.width - 1'b1) begin
+            input_col_r[image]   <= '0;
+            input_strip_r[image] <= input_strip_r[image] + 1'b1;
+          end else begin
+            input_col_r[image] <= input_col_r[image] + 1'b1;
+          end
         end
       end
     end
@@ -361,9 +407,10 @@ module ngb_wdma
       if (!i_rst_n) begin
         plan_done_r[queue] <= 1'b1;
       end else if (!busy_r) begin
-        plan_done_r[queue] <= 1'b0;
-        plan_address_r[queue]    <= i_config.image_base +
-            ((queue == 0) ? '0 : AXI_ADDR_WIDTH'(i_config.width));
+        // Plan no odd image without quad mode
+        plan_done_r[queue] <= (queue / ROWS == IMAGE_ODD) && !i_config.quad;
+        plan_address_r[queue]    <= ((queue / ROWS == IMAGE_ODD) ? i_config.odd_base :
+            i_config.image_base) + ((queue % ROWS == 0) ? '0 : AXI_ADDR_WIDTH'(i_config.width));
         plan_beats_left_r[queue] <= row_beats;
         plan_rows_left_r[queue] <= ROW_WIDTH'(i_config.height[SIZE_WIDTH-1:1] - 1'b1);
       end else if (issue && 32'(select_source) == queue) begin
@@ -506,8 +553,10 @@ module ngb_wdma
   always_comb begin
     o_wstrb = '1;
     case (write_burst.source)
-      SOURCE_EVEN: o_wdata = image_buffer_r[0][read_pointer_r[0]];
-      SOURCE_ODD:  o_wdata = image_buffer_r[1][read_pointer_r[1]];
+      SOURCE_EVEN_FIRST:  o_wdata = image_buffer_r[0][read_pointer_r[0]];
+      SOURCE_EVEN_SECOND: o_wdata = image_buffer_r[1][read_pointer_r[1]];
+      SOURCE_ODD_FIRST:   o_wdata = odd_buffer_r[0][read_pointer_r[2]];
+      SOURCE_ODD_SECOND:  o_wdata = odd_buffer_r[1][read_pointer_r[3]];
       default: begin
         o_wdata = map_buffer_r[map_sent_r[MAP_POINTER_WIDTH-1:0]];
         // Write only the low record of an odd last beat
@@ -521,7 +570,7 @@ module ngb_wdma
   assign o_wvalid = write_pending;
   assign o_wlast  = (write_beat_r == write_burst.last_beat);
 
-  // Return two credits for every pair of even and odd row beats sent
+  // Return two credits for every pair of first and second row beats sent
   always_comb begin
     credit_add = 1'b0;
     if (image_beat_sent[0] && beat_balance_r < 0) begin
@@ -549,6 +598,34 @@ module ngb_wdma
 
   assign o_credit_return = (credit_pending_r != '0);
 
+  // Return odd image credits the same way
+  always_comb begin
+    odd_credit_add = 1'b0;
+    if (image_beat_sent[2] && odd_beat_balance_r < 0) begin
+      odd_credit_add = 1'b1;
+    end
+    if (image_beat_sent[3] && odd_beat_balance_r > 0) begin
+      odd_credit_add = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy_r) begin
+      odd_beat_balance_r   <= '0;
+      odd_credit_pending_r <= '0;
+    end else begin
+      if (image_beat_sent[2]) begin
+        odd_beat_balance_r <= odd_beat_balance_r + 1'b1;
+      end else if (image_beat_sent[3]) begin
+        odd_beat_balance_r <= odd_beat_balance_r - 1'b1;
+      end
+      odd_credit_pending_r <= odd_credit_pending_r - CREDIT_WIDTH'(odd_credit_pending_r != '0) +
+          (odd_credit_add ? CREDIT_WIDTH'(CREDITS_PER_PAIR) : '0);
+    end
+  end
+
+  assign o_odd_credit_return = (odd_credit_pending_r != '0);
+
   // Report every failing burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -575,29 +652,33 @@ module ngb_wdma
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.frame_base,
-                           i_config.height[0], input_strip_r, write_burst_full, i_config.quad,
-                           i_config.odd_shift, i_config.odd_base, i_odd_valid, i_odd_pixel};
-
-  // Write no odd image yet
-  assign o_odd_credit_return = 1'b0;
+                           i_config.height[0], input_strip_r[IMAGE_EVEN],
+                           input_strip_r[IMAGE_ODD], write_burst_full, i_config.odd_shift};
 
 `ifndef SYNTHESIS
-  // Count bytes and credits for the checks
-  int unsigned   check_bytes_in;
-  int unsigned   check_credits;
-  int unsigned   check_image_beats;
+  // Count bytes, credits and beats of each image for the checks
+  int unsigned   check_bytes_in   [IMAGES];
+  int unsigned   check_credits    [IMAGES];
+  int unsigned   check_image_beats[IMAGES];
+  logic          credit_return    [IMAGES];
   logic          page_crossed;
   bmap_request_t bmap_request_q;
 
+  assign credit_return[IMAGE_EVEN] = o_credit_return;
+  assign credit_return[IMAGE_ODD]  = o_odd_credit_return;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (!busy_r && i_start)) begin
-      check_bytes_in    <= 0;
-      check_credits     <= 0;
-      check_image_beats <= 0;
-    end else begin
-      check_bytes_in    <= check_bytes_in + 32'(pixel_take);
-      check_credits     <= check_credits + 32'(o_credit_return);
-      check_image_beats <= check_image_beats + 32'(image_beat_sent != '0);
+    for (int image = 0; image < IMAGES; image++) begin
+      if (!i_rst_n || (!busy_r && i_start)) begin
+        check_bytes_in[image]    <= 0;
+        check_credits[image]     <= 0;
+        check_image_beats[image] <= 0;
+      end else begin
+        check_bytes_in[image] <= check_bytes_in[image] + 32'(byte_take[image]);
+        check_credits[image] <= check_credits[image] + 32'(credit_return[image]);
+        check_image_beats[image] <= check_image_beats[image] +
+            32'(image_beat_sent[ROWS*image+:ROWS] != '0);
+      end
     end
   end
 
@@ -649,21 +730,40 @@ module ngb_wdma
                                  !(outstanding_count == OUTSTANDING_WIDTH'(1) && awvalid_r)))
   else $error("ngb_wdma: write response before its burst");
 
-  // Check a byte never lands on an unsent word
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   pixel_take |-> (32'(stored_words_r[input_odd_r]) < QUEUE_WORDS))
-  else $error("ngb_wdma: image buffer overflow");
+  for (genvar image = 0; image < IMAGES; image++) begin : g_image_checks
+    // Check a byte never lands on an unsent word
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     byte_take[image] |->
+                     (32'(stored_words_r[ROWS*image+32'(input_row_r[image])]) < QUEUE_WORDS))
+    else $error("ngb_wdma: image %0d buffer overflow", image);
 
-  // Check sent words were complete
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (image_beat_sent[0] |-> stored_words_r[0] != '0) and
-                   (image_beat_sent[1] |-> stored_words_r[1] != '0))
-  else $error("ngb_wdma: image buffer underflow");
+    // Check sent words were complete
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (image_beat_sent[ROWS*image] |-> stored_words_r[ROWS*image] != '0) and
+                     (image_beat_sent[ROWS*image+1] |-> stored_words_r[ROWS*image+1] != '0))
+    else $error("ngb_wdma: image %0d buffer underflow", image);
 
-  // Check bytes beyond the frame
+    // Check bytes beyond the frame
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     byte_take[image] |->
+                     (input_strip_r[image] < ROW_WIDTH'(i_config.height[SIZE_WIDTH-1:1])))
+    else $error("ngb_wdma: image %0d byte beyond the frame", image);
+
+    // Check credits never run ahead of sent beats or taken bytes, nor behind the buffer size
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     check_credits[image] <= check_image_beats[image] &&
+                     CREDIT_RETURN_BYTES * check_credits[image] <= check_bytes_in[image] &&
+                     check_bytes_in[image] <=
+                     IMAGE_BUFFER_BYTES + CREDIT_RETURN_BYTES * check_credits[image])
+    else $error("ngb_wdma: image %0d credit count out of range", image);
+  end
+
+  // Check no odd byte arrives and no odd burst is planned without quad mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   pixel_take |-> (input_strip_r < ROW_WIDTH'(i_config.height[SIZE_WIDTH-1:1])))
-  else $error("ngb_wdma: byte beyond the frame");
+                   (busy_r && !i_config.quad) |->
+                   (!i_odd_valid && plan_done_r[QUEUES-1:ROWS] == '1 &&
+                    stored_words_r[2] == '0 && stored_words_r[3] == '0))
+  else $error("ngb_wdma: odd image traffic without quad mode");
 
   // Check a record lands on a free map slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -671,12 +771,6 @@ module ngb_wdma
                                           MAP_BEAT_WIDTH'(MAP_BUFFER_BEATS) &&
                                           map_receive_r < map_request_r))
   else $error("ngb_wdma: map buffer overflow or unrequested record");
-
-  // Check credits never run ahead of freed bytes or behind the buffer size
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   check_credits <= check_image_beats &&
-                   check_bytes_in <= IMAGE_BUFFER_BYTES + CREDIT_RETURN_BYTES * check_credits)
-  else $error("ngb_wdma: credit count negative");
 
   // Check map request held until granted
   always_ff @(posedge i_clk) bmap_request_q <= o_bmap_request;
@@ -687,8 +781,8 @@ module ngb_wdma
 
   // Check idle outputs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !busy_r |-> (!o_awvalid && !o_wvalid && !o_credit_return && !o_error_valid &&
-                                !o_bmap_valid))
+                   !busy_r |-> (!o_awvalid && !o_wvalid && !o_credit_return &&
+                                !o_odd_credit_return && !o_error_valid && !o_bmap_valid))
   else $error("ngb_wdma: output active while idle");
 `endif
 

@@ -21,6 +21,9 @@ module tb_wdma;
   logic                                pixel_valid;
   logic           [   PIXEL_WIDTH-1:0] pixel;
   logic                                credit_return;
+  logic                                odd_valid;
+  logic           [   PIXEL_WIDTH-1:0] odd_pixel;
+  logic                                odd_credit_return;
   logic                                bmap_valid;
   bmap_request_t                       bmap_request;
   logic                                bmap_grant;
@@ -67,9 +70,9 @@ module tb_wdma;
       .i_pixel_valid      (pixel_valid),
       .i_pixel            (pixel),
       .o_credit_return    (credit_return),
-      .i_odd_valid        (1'b0),
-      .i_odd_pixel        ('0),
-      .o_odd_credit_return(),
+      .i_odd_valid        (odd_valid),
+      .i_odd_pixel        (odd_pixel),
+      .o_odd_credit_return(odd_credit_return),
       .o_bmap_valid       (bmap_valid),
       .o_bmap_request     (bmap_request),
       .i_bmap_grant       (bmap_grant),
@@ -99,7 +102,9 @@ module tb_wdma;
   int width;
   int height;
   int records;
+  logic quad;
   logic [AXI_ADDR_WIDTH-1:0] image_base;
+  logic [AXI_ADDR_WIDTH-1:0] odd_base;
   logic [AXI_ADDR_WIDTH-1:0] map_base;
   int job_number;
   longint unsigned cycle;
@@ -112,88 +117,157 @@ module tb_wdma;
     return mixed[23:16];
   endfunction
 
+  function automatic logic [7:0] odd_byte(input int row, input int col);
+    logic [31:0] mixed;
+    mixed = (32'(job_number) * 32'h0007_0001 + 32'(row) * 32'h0000_7F4B + 32'(col)) * 32'h85EB_CA6B;
+    return mixed[15:8];
+  endfunction
+
+  // Expected byte of an image, 0 the enhanced image and 1 the odd image
+  function automatic logic [7:0] expected_byte(input int image, input int row, input int col);
+    return (image == 0) ? image_byte(row, col) : odd_byte(row, col);
+  endfunction
+
   function automatic logic [31:0] map_record(input int index);
     return (32'(index) * 32'h2545_F491) ^ (32'(job_number) << 24);
   endfunction
 
-  // Filter model: credits, column pacing and pipeline latency
+  // Filter model: credits of both lanes, column steps, pipeline latency and lane gaps
   int unsigned pacing_random_percent;
   int unsigned pipeline_latency;
-  int credit;
+  int unsigned gap_percent;
+  int unsigned foreground_percent;
+  int unsigned max_kernels;
+  int credit[2];
+  int lowest_credit[2];
+  int credit_pulses[2];
+  int bytes_emitted[2];
   int columns_issued;
-  int strip_phase;
-  int bytes_emitted;
+  int step_wait;
+  int overhead_left;
   int credit_stall_cycles;
-  int credit_pulses;
-  int lowest_credit;
+  longint unsigned ideal_filter_cycles;
   logic filter_running;
   typedef struct {
     longint unsigned emit_cycle;
     int row;
     int col;
   } byte_t;
-  byte_t emit_queue[$];
+  byte_t lane_queue[2][$];
+
+  // Queue the two bytes of a column on one lane
+  function automatic void queue_column(input int lane, input int row, input int col,
+                                       input longint unsigned emit_cycle);
+    byte_t entry;
+    entry.col = col;
+    for (int half = 0; half < 2; half++) begin
+      entry.row = row + half;
+      entry.emit_cycle = emit_cycle + 64'(half);
+      lane_queue[lane].push_back(entry);
+    end
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n || start) begin
       pixel_valid <= 1'b0;
-      credit = IMAGE_BUFFER_BYTES;
+      odd_valid   <= 1'b0;
       columns_issued = 0;
-      strip_phase = 0;
-      bytes_emitted = 0;
-      credit_pulses = 0;
+      step_wait = 0;
+      overhead_left = 0;
       credit_stall_cycles = 0;
-      lowest_credit = IMAGE_BUFFER_BYTES;
-      emit_queue.delete();
+      ideal_filter_cycles = 0;
+      for (int lane = 0; lane < 2; lane++) begin
+        credit[lane] = IMAGE_BUFFER_BYTES;
+        lowest_credit[lane] = IMAGE_BUFFER_BYTES;
+        credit_pulses[lane] = 0;
+        bytes_emitted[lane] = 0;
+        lane_queue[lane].delete();
+      end
     end else begin
+      // Take credits back
       if (credit_return) begin
-        credit += CREDIT_RETURN_BYTES;
-        credit_pulses++;
-        if (credit > IMAGE_BUFFER_BYTES) begin
+        credit[0] += CREDIT_RETURN_BYTES;
+        credit_pulses[0]++;
+        if (credit[0] > IMAGE_BUFFER_BYTES) begin
           checker_errors.add_at(cycle, "credit above the buffer size");
         end
       end
-      // Issue a column every other cycle of the strip, if credit allows
-      if (filter_running && columns_issued < width * height / 2) begin
-        logic issue_slot;
-        issue_slot = (strip_phase < 2 * width) && (strip_phase % 2 == 0);
-        if (pacing_random_percent != 0) begin
-          issue_slot &= (filter_random.range(99, 0) < pacing_random_percent);
+      if (odd_credit_return) begin
+        credit[1] += CREDIT_RETURN_BYTES;
+        credit_pulses[1]++;
+        if (!quad) begin
+          checker_errors.add_at(cycle, "odd credit returned without quad mode");
         end
-        if (issue_slot || (strip_phase < 2 * width && strip_phase % 2 == 1)) begin
-          if (strip_phase % 2 == 1) begin
-            strip_phase++;
-          end else if (credit >= 2) begin
-            byte_t column;
-            credit -= 2;
-            if (credit < lowest_credit) lowest_credit = credit;
-            column.row = 2 * (columns_issued / width);
-            column.col = columns_issued % width;
-            column.emit_cycle = cycle + 64'(pipeline_latency);
-            emit_queue.push_back(column);
+        if (credit[1] > IMAGE_BUFFER_BYTES) begin
+          checker_errors.add_at(cycle, "odd credit above the buffer size");
+        end
+      end
+      // Start a column step when the last one is over and both lanes have credit
+      if (filter_running && columns_issued < width * height / 2) begin
+        if (step_wait != 0) begin
+          step_wait--;
+        end else if (overhead_left != 0) begin
+          overhead_left--;
+        end else if (pacing_random_percent == 0 || filter_random.range(
+                99, 0
+            ) < pacing_random_percent) begin
+          if (credit[0] >= 2 && (!quad || credit[1] >= 2)) begin
+            int row;
+            int col;
+            int step_cycles;
+            longint unsigned emit_cycle;
+            row = 2 * (columns_issued / width);
+            col = columns_issued % width;
+            emit_cycle = cycle + 64'(pipeline_latency);
+            step_cycles = 2;
+            if (!quad) begin
+              queue_column(0, row, col, emit_cycle);
+            end else if (filter_random.range(99, 0) >= foreground_percent) begin
+              // Background step, both lanes in the same two cycles
+              queue_column(0, row, col, emit_cycle);
+              queue_column(1, row, col, emit_cycle);
+            end else begin
+              // Foreground step, even rows then odd rows after the last kernel
+              step_cycles = 4 * int'(filter_random.range(max_kernels, 1));
+              queue_column(0, row, col, emit_cycle + 64'(step_cycles - 4));
+              queue_column(1, row, col, emit_cycle + 64'(step_cycles - 2));
+            end
+            credit[0] -= 2;
+            if (quad) credit[1] -= 2;
+            for (int lane = 0; lane < 2; lane++) begin
+              if (credit[lane] < lowest_credit[lane]) lowest_credit[lane] = credit[lane];
+            end
+            ideal_filter_cycles += 64'(step_cycles);
             columns_issued++;
-            strip_phase++;
+            step_wait = step_cycles - 1;
+            if (col == width - 1) begin
+              overhead_left = STRIP_OVERHEAD;
+              ideal_filter_cycles += 64'(STRIP_OVERHEAD);
+            end
           end else begin
             credit_stall_cycles++;
           end
-        end else if (strip_phase >= 2 * width) begin
-          strip_phase++;
-        end
-        if (strip_phase == 2 * width + STRIP_OVERHEAD) begin
-          strip_phase = 0;
         end
       end
-      // Hand bytes over, even row then odd row
+      // Hand bytes over in order on each lane, with random gaps
       pixel_valid <= 1'b0;
-      if (emit_queue.size() != 0 && cycle >= emit_queue[0].emit_cycle) begin
-        pixel_valid <= 1'b1;
-        pixel <= image_byte(emit_queue[0].row, emit_queue[0].col);
-        bytes_emitted++;
-        if (emit_queue[0].row % 2 == 0) begin
-          emit_queue[0].row++;
-        end else begin
-          void'(emit_queue.pop_front());
+      odd_valid   <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_queue[lane].size() != 0 && cycle >= lane_queue[lane][0].emit_cycle &&
+            (gap_percent == 0 || filter_random.range(
+                99, 0
+            ) >= gap_percent)) begin
+          byte_t entry;
+          entry = lane_queue[lane].pop_front();
+          bytes_emitted[lane]++;
+          if (lane == 0) begin
+            pixel_valid <= 1'b1;
+            pixel <= image_byte(entry.row, entry.col);
+          end else begin
+            odd_valid <= 1'b1;
+            odd_pixel <= odd_byte(entry.row, entry.col);
+          end
         end
       end
     end
@@ -258,8 +332,31 @@ module tb_wdma;
   beat_t wbeat_q;
   logic awvalid_seen;
   logic [AXI_ADDR_WIDTH-1:0] failed_bursts[$];
-  byte unsigned image_written[];
+  byte unsigned image_written[2][];
   byte unsigned map_written[];
+  int bus_log;
+
+  // Image that holds an address, 0 enhanced, 1 odd, or -1 for none
+  function automatic int image_of(input logic [AXI_ADDR_WIDTH-1:0] address);
+    if (address - image_base < 32'(width * height)) return 0;
+    if (quad && address - odd_base < 32'(width * height)) return 1;
+    return -1;
+  endfunction
+
+  function automatic logic regions_overlap();
+    longint image_start = longint'(image_base);
+    longint odd_start = longint'(odd_base);
+    longint map_start_address = longint'(map_base);
+    longint image_bytes = longint'(width * height);
+    longint map_bytes = longint'(records * 4);
+    return (image_start < map_start_address + map_bytes && map_start_address < image_start + image_bytes) ||
+        (odd_start < map_start_address + map_bytes && map_start_address < odd_start + image_bytes) ||
+        (odd_start < image_start + image_bytes && image_start < odd_start + image_bytes);
+  endfunction
+
+  function automatic logic [AXI_ADDR_WIDTH-1:0] base_of(input int image);
+    return (image == 0) ? image_base : odd_base;
+  endfunction
 
   // Position of a byte in the filter's output order
   function automatic int output_index(input int row, input int col);
@@ -270,20 +367,21 @@ module tb_wdma;
   task automatic check_burst_buffered(input logic [AXI_ADDR_WIDTH-1:0] address, input int beats);
     int offset;
     int last_byte;
-    offset = int'(address - image_base);
-    last_byte = offset + beats * 8 - 1;
-    if (offset >= 0 && last_byte < width * height) begin
-      if (offset / width != last_byte / width) begin
+    int image;
+    image = image_of(address);
+    if (image >= 0) begin
+      offset = int'(address - base_of(image));
+      last_byte = offset + beats * 8 - 1;
+      if (last_byte >= width * height || offset / width != last_byte / width) begin
         checker_errors.add_at(cycle, "image burst crosses a row end");
-      end
-      if (output_index(last_byte / width, last_byte % width) >= bytes_emitted) begin
+      end else if (output_index(last_byte / width, last_byte % width) >= bytes_emitted[image]) begin
         checker_errors.add_at(cycle, $sformatf("address %h issued before its data", address));
       end
     end else begin
       offset = int'(address - map_base);
       last_byte = offset + beats * 8 - 1;
       if (offset < 0 || offset >= records * 4) begin
-        checker_errors.add_at(cycle, $sformatf("burst at %h outside image and map", address));
+        checker_errors.add_at(cycle, $sformatf("burst at %h outside images and map", address));
       end else if (last_byte / 4 >= map_requests + 1 && last_byte / 4 < records) begin
         checker_errors.add_at(cycle, $sformatf("map address %h issued before its records", address
                               ));
@@ -296,18 +394,25 @@ module tb_wdma;
     for (int lane = 0; lane < 8; lane++) begin
       if (beat.strobe[lane]) begin
         int offset;
-        offset = int'(address + 32'(lane) - image_base);
-        if (offset >= 0 && offset < width * height) begin
+        int image;
+        image = image_of(address + 32'(lane));
+        if (image >= 0) begin
           logic [7:0] expected;
-          expected = image_byte(offset / width, offset % width);
-          if (image_written[offset] != 0) begin
-            checker_errors.add_at(cycle, $sformatf("image byte %0d written twice", offset));
+          offset   = int'(address + 32'(lane) - base_of(image));
+          expected = expected_byte(image, offset / width, offset % width);
+          if (image_written[image][offset] != 0) begin
+            checker_errors.add_at(cycle, $sformatf("image %0d byte %0d written twice", image, offset
+                                  ));
           end
-          image_written[offset]++;
+          image_written[image][offset]++;
           if (beat.data[8*lane+:8] != expected) begin
-            checker_errors.add_at(
-                cycle, $sformatf(
-                "image byte %0d is %h expected %h", offset, beat.data[8*lane+:8], expected));
+            checker_errors.add_at(cycle, $sformatf(
+                                  "image %0d byte %0d is %h expected %h",
+                                  image,
+                                  offset,
+                                  beat.data[8*lane+:8],
+                                  expected
+                                  ));
           end
         end else begin
           offset = int'(address + 32'(lane) - map_base);
@@ -327,8 +432,8 @@ module tb_wdma;
                                     ));
             end
           end else begin
-            checker_errors.add_at(cycle, $sformatf(
-                                  "byte written outside image and map at %h", address + 32'(lane)));
+            checker_errors.add_at(
+                cycle, $sformatf("byte written outside images and map at %h", address + 32'(lane)));
           end
         end
       end
@@ -360,6 +465,15 @@ module tb_wdma;
         check_burst_buffered(awaddr, 32'(awlen) + 1);
       end
       awvalid_seen <= awvalid && !awready;
+      // Log the channels when asked
+      if (bus_log != 0) begin
+        if (awvalid && awready) $fdisplay(bus_log, "%0d AW %h %0d", cycle, awaddr, awlen);
+        if (wvalid && wready) $fdisplay(bus_log, "%0d W %h %h %0d", cycle, wdata, wstrb, wlast);
+        if (bvalid && bready) $fdisplay(bus_log, "%0d B %0d", cycle, bresp);
+        if (credit_return) $fdisplay(bus_log, "%0d CREDIT", cycle);
+        if (odd_credit_return) $fdisplay(bus_log, "%0d ODD_CREDIT", cycle);
+        if (!busy) $fdisplay(bus_log, "%0d IDLE", cycle);
+      end
       // Take a response
       if (bvalid && bready) begin
         void'(response_queue.pop_front());
@@ -497,18 +611,25 @@ module tb_wdma;
                          input logic [AXI_ADDR_WIDTH-1:0] job_map_base, input int abort_cycle,
                          input logic abort_on_error, output int cycles, output logic timed_out);
     int   error_cycle;
+    int   map_step;
     logic map_started;
     width = job_width;
     height = job_height;
     records = (width / 16) * (height / 16);
     image_base = job_image_base;
     map_base = job_map_base;
-    image_written = new[width * height];
+    image_written[0] = new[width * height];
+    image_written[1] = new[width * height];
     map_written = new[records * 4];
+    if (regions_overlap()) begin
+      checker_errors.add("test setup: images and map overlap");
+    end
     job_config = '0;
+    job_config.quad = quad;
     job_config.width = SIZE_WIDTH'(width);
     job_config.height = SIZE_WIDTH'(height);
     job_config.image_base = image_base;
+    job_config.odd_base = odd_base;
     job_config.map_base = map_base;
     @(negedge clk);
     start = 1'b1;
@@ -516,11 +637,13 @@ module tb_wdma;
     start = 1'b0;
     filter_running = 1'b1;
     map_started = 1'b0;
+    map_step = -1;
     error_cycle = -1;
     timed_out = 1'b0;
     cycles = 1;
     for (int step = 0;; step++) begin
-      if (step == abort_cycle) begin
+      if (step == abort_cycle || (abort_cycle == ABORT_IN_MAP && map_step >= 0 &&
+                                  step == map_step + MAP_ABORT_DELAY)) begin
         abort = 1'b1;
         stop_seen = 1'b1;
         filter_running = 1'b0;
@@ -529,11 +652,13 @@ module tb_wdma;
         abort = 1'b1;
       end
       // Start the map once the filter has handed over every byte
-      if (!map_started && !stop_seen && bytes_emitted == width * height) begin
+      if (!map_started && !stop_seen && bytes_emitted[0] == width * height &&
+          (!quad || bytes_emitted[1] == width * height)) begin
         repeat (2) @(negedge clk);
         cycles += 2;
         map_start   = 1'b1;
         map_started = 1'b1;
+        map_step    = step;
       end
       @(negedge clk);
       cycles++;
@@ -558,7 +683,10 @@ module tb_wdma;
   // Count bytes written once, and bytes left unwritten
   function automatic int unwritten_bytes();
     int missing = 0;
-    foreach (image_written[offset]) missing += int'(image_written[offset] == 0);
+    foreach (image_written[0][offset]) missing += int'(image_written[0][offset] == 0);
+    if (quad) begin
+      foreach (image_written[1][offset]) missing += int'(image_written[1][offset] == 0);
+    end
     foreach (map_written[offset]) missing += int'(map_written[offset] == 0);
     return missing;
   endfunction
@@ -568,19 +696,28 @@ module tb_wdma;
                 "%s (%0d checker errors)", detail, checker_errors.count));
   endtask
 
-  // Write a whole image and map and check every byte
+  // Write whole images and map and check every byte. A budget run also checks that no column
+  // waits for write space and that the job ends within the strip formula plus the drain.
   task automatic test_job(input string name, input int job_width, input int job_height,
                           input logic [AXI_ADDR_WIDTH-1:0] job_image_base,
-                          input logic [AXI_ADDR_WIDTH-1:0] job_map_base, input int budget_cycles);
+                          input logic [AXI_ADDR_WIDTH-1:0] job_odd_base,
+                          input logic [AXI_ADDR_WIDTH-1:0] job_map_base, input logic with_budget);
     int cycles;
+    int budget_cycles;
     logic timed_out;
     int missing;
     string detail;
+    logic credits_ok;
     clear_state();
+    odd_base = job_odd_base;
     run_job(job_width, job_height, job_image_base, job_map_base, -1, 1'b0, cycles, timed_out);
     missing = unwritten_bytes();
-    detail  = $sformatf("%0dx%0d, %0d records, %0d cycles", width, height, records, cycles);
-    if (budget_cycles != 0) begin
+    // Allow the map, the last responses and, in quad mode, the last 16-beat bursts of the two
+    // odd rows, which leave after the last byte like those of the enhanced image
+    budget_cycles = int'(ideal_filter_cycles) + int'(pipeline_latency) + records + 100 +
+        (quad ? 2 * 16 : 0);
+    detail = $sformatf("%0dx%0d, %0d records, %0d cycles", width, height, records, cycles);
+    if (with_budget) begin
       detail = {detail, $sformatf(" (budget %0d)", budget_cycles)};
     end
     detail = {
@@ -595,35 +732,47 @@ module tb_wdma;
     detail = {
       detail,
       $sformatf(
-          ", %0d credit pulses, lowest credit %0d bytes, %0d credit stall cycles",
-          credit_pulses,
-          lowest_credit,
+          ", %0d/%0d credit pulses, lowest credit %0d/%0d bytes, %0d credit stall cycles",
+          credit_pulses[0],
+          credit_pulses[1],
+          lowest_credit[0],
+          lowest_credit[1],
           credit_stall_cycles
       )
     };
     detail = {detail, $sformatf(", %0d long stalls", stall_count)};
+    credits_ok = credit[0] == IMAGE_BUFFER_BYTES && credit_pulses[0] == width * height / 8;
+    if (quad) begin
+      credits_ok &= credit[1] == IMAGE_BUFFER_BYTES && credit_pulses[1] == width * height / 8;
+    end else begin
+      credits_ok &= credit_pulses[1] == 0;
+    end
     judge(name,
           !timed_out && missing == 0 && reports.size() == 0 && outstanding == 0 &&
-          address_queue.size() == 0 && data_queue.size() == 0 &&
-          credit == IMAGE_BUFFER_BYTES && credit_pulses == width * height / 8 &&
-          (budget_cycles == 0 || cycles <= budget_cycles),
+          address_queue.size() == 0 && data_queue.size() == 0 && credits_ok &&
+          (!with_budget || (cycles <= budget_cycles && credit_stall_cycles == 0)),
           detail);
   endtask
 
   // Fail bursts while others are in flight
+  localparam logic [AXI_ADDR_WIDTH-1:0] ERROR_IMAGE_BASE = 32'h0100_0F00;
+  localparam logic [AXI_ADDR_WIDTH-1:0] ERROR_ODD_BASE = 32'h0180_0F40;
+  localparam logic [AXI_ADDR_WIDTH-1:0] ERROR_MAP_BASE = 32'h0200_0F80;
+
   task automatic test_error(input string name, input int job_width, input int job_height,
-                            input int unsigned error_offsets[$], input logic in_map,
+                            input logic [AXI_ADDR_WIDTH-1:0] addresses[$],
                             input logic [1:0] response, input logic abort_on_error,
                             input int min_reports);
     int   cycles;
     logic timed_out;
     logic ok;
     clear_state();
-    foreach (error_offsets[entry]) begin
-      error_address.push_back((in_map ? 32'h0200_0F80 : 32'h0100_0F00) + error_offsets[entry]);
+    foreach (addresses[entry]) begin
+      error_address.push_back(addresses[entry]);
       error_response.push_back(response);
     end
-    run_job(job_width, job_height, 32'h0100_0F00, 32'h0200_0F80, -1, abort_on_error, cycles,
+    odd_base = ERROR_ODD_BASE;
+    run_job(job_width, job_height, ERROR_IMAGE_BASE, ERROR_MAP_BASE, -1, abort_on_error, cycles,
             timed_out);
     ok = !timed_out && outstanding == 0 && address_queue.size() == 0 &&
         data_queue.size() == 0 && reports.size() >= min_reports && aw_after_stop <= 1 &&
@@ -647,12 +796,16 @@ module tb_wdma;
           ));
   endtask
 
-  // Abort while bursts are in flight
+  // Abort while bursts are in flight, at a step or a few cycles after the map starts
+  localparam int ABORT_IN_MAP = -2;
+  localparam int MAP_ABORT_DELAY = 6;
+
   task automatic test_abort(input string name, input int job_width, input int job_height,
                             input int abort_cycle);
     int   cycles;
     logic timed_out;
     clear_state();
+    odd_base = 32'h0340_0000;
     run_job(job_width, job_height, 32'h0300_0000, 32'h0300_8000, abort_cycle, 1'b0, cycles,
             timed_out);
     judge(name,
@@ -667,12 +820,31 @@ module tb_wdma;
           ));
   endtask
 
-  int unsigned failing_strip[$];
+  // Set the mode of the next jobs and the foreground share and kernels of quad mode
+  task automatic set_quad(input logic on, input int unsigned foreground,
+                          input int unsigned kernels);
+    quad = on;
+    foreground_percent = foreground;
+    max_kernels = kernels;
+  endtask
+
+  logic [AXI_ADDR_WIDTH-1:0] failing[$];
+
+  // Print a section title, and mark it in the bus log
+  task automatic section(input string title);
+    $display("%s", title);
+    if (bus_log != 0) $fdisplay(bus_log, "%0d SECTION %s", cycle, title);
+  endtask
 
   initial begin
+    string bus_log_name;
     filter_random = new(SEED);
     grant_random = new(SEED, 1);
     slave_random = new(SEED, 2);
+    bus_log = 0;
+    if ($value$plusargs("bus_log=%s", bus_log_name)) begin
+      bus_log = $fopen(bus_log_name, "w");
+    end
     cycle = 0;
     job_number = 0;
     start = 1'b0;
@@ -682,60 +854,144 @@ module tb_wdma;
     job_config = '0;
     pipeline_latency = 12;
     pacing_random_percent = 0;
+    gap_percent = 0;
     grant_percent = 100;
+    set_quad(1'b0, 0, 1);
     set_slave(100, 100, 0, 2, 2);
     clear_state();
 
     u_clock.reset(5);
     repeat (2) @(negedge clk);
 
-    $display("Throughput with an always-ready slave");
-    // Budget: H/2 strips of 2W+28 cycles, plus pipeline, map and response latency
-    test_job("ready_256x400", 256, 400, 32'h0001_0000, 32'h0003_0000,
-             200 * (2 * 256 + 28) + 12 + 400 + 100);
-    test_job("ready_64x64_page", 64, 64, 32'h0000_0FC8, 32'h0000_2FF8,
-             32 * (2 * 64 + 28) + 12 + 16 + 100);
-    test_job("ready_256x400_page", 256, 400, 32'h0004_0F08, 32'h0006_0FF0,
-             200 * (2 * 256 + 28) + 12 + 400 + 100);
+    // Run the jobs without quad mode first, so that their bus log compares alone
+    section("Throughput with an always-ready slave");
+    test_job("ready_256x400", 256, 400, 32'h0001_0000, 32'h0003_1000, 32'h0003_0000, 1'b1);
+    test_job("ready_64x64_page", 64, 64, 32'h0000_0FC8, 32'h0000_1FC8, 32'h0000_2FF8, 1'b1);
+    test_job("ready_256x400_page", 256, 400, 32'h0004_0F08, 32'h0006_2F08, 32'h0006_0FF0, 1'b1);
     pipeline_latency = 80;
-    test_job("ready_256x400_filter_latency_80", 256, 400, 32'h0008_0F08, 32'h000A_0FF0,
-             200 * (2 * 256 + 28) + 80 + 400 + 100);
+    test_job("ready_256x400_filter_latency_80", 256, 400, 32'h0008_0F08, 32'h000A_2F08,
+             32'h000A_0FF0, 1'b1);
     pipeline_latency = 12;
 
-    $display("Random backpressure and long stalls");
+    section("Random backpressure and long stalls");
     set_slave(60, 70, 3, 1, 30);
     grant_percent = 60;
-    test_job("random_64x64", 64, 64, 32'h1000_0FE0, 32'h1000_3FF0, 0);
-    test_job("random_80x80_odd_map", 80, 80, 32'h1100_0F10, 32'h1100_4FE8, 0);
-    test_job("random_256x64", 256, 64, 32'h1200_0E08, 32'h1200_8F00, 0);
-    test_job("random_112x80_odd_map", 112, 80, 32'h1300_0008, 32'h1300_6FF8, 0);
+    test_job("random_64x64", 64, 64, 32'h1000_0FE0, 32'h1000_2000, 32'h1000_3FF0, 1'b0);
+    test_job("random_80x80_odd_map", 80, 80, 32'h1100_0F10, 32'h1100_2F10, 32'h1100_4FE8, 1'b0);
+    test_job("random_256x64", 256, 64, 32'h1200_0E08, 32'h1200_4E08, 32'h1200_8F00, 1'b0);
+    test_job("random_112x80_odd_map", 112, 80, 32'h1300_0008, 32'h1300_3008, 32'h1300_6FF8, 1'b0);
     pacing_random_percent = 70;
     pipeline_latency = 40;
-    test_job("random_pacing_256x400", 256, 400, 32'h1400_0FF8, 32'h1404_0000, 0);
+    test_job("random_pacing_256x400", 256, 400, 32'h1400_0FF8, 32'h1402_0FF8, 32'h1404_0000, 1'b0);
     pacing_random_percent = 0;
     pipeline_latency = 12;
 
-    $display("Write errors");
+    section("Write errors");
     set_slave(80, 80, 0, 5, 40);
-    test_error("slverr_image", 128, 128, '{6000}, 1'b0, 2'b10, 1'b1, 1);
-    test_error("decerr_image_no_abort", 256, 64, '{3000}, 1'b0, 2'b11, 1'b0, 1);
+    test_error("slverr_image", 128, 128, '{ERROR_IMAGE_BASE + 6000}, 2'b10, 1'b1, 1);
+    test_error("decerr_image_no_abort", 256, 64, '{ERROR_IMAGE_BASE + 3000}, 2'b11, 1'b0, 1);
     // Fail a whole strip so that several failing bursts are in flight
-    failing_strip.delete();
-    for (int offset = 8192; offset < 8192 + 512; offset += 32) failing_strip.push_back(offset);
-    test_error("failing_bursts_in_flight", 256, 128, failing_strip, 1'b0, 2'b10, 1'b1, 2);
-    test_error("decerr_map", 80, 80, '{40}, 1'b1, 2'b11, 1'b1, 1);
-    test_error("slverr_first_burst", 64, 64, '{0}, 1'b0, 2'b10, 1'b1, 1);
+    failing.delete();
+    for (int offset = 8192; offset < 8192 + 512; offset += 32) begin
+      failing.push_back(ERROR_IMAGE_BASE + offset);
+    end
+    test_error("failing_bursts_in_flight", 256, 128, failing, 2'b10, 1'b1, 2);
+    test_error("decerr_map", 80, 80, '{ERROR_MAP_BASE + 40}, 2'b11, 1'b1, 1);
+    test_error("slverr_first_burst", 64, 64, '{ERROR_IMAGE_BASE}, 2'b10, 1'b1, 1);
     set_slave(60, 70, 0, 1, 30);
-    test_job("job_after_errors", 80, 64, 32'h0500_0000, 32'h0500_4000, 0);
+    test_job("job_after_errors", 80, 64, 32'h0500_0000, 32'h0500_2000, 32'h0500_4000, 1'b0);
 
-    $display("Abort");
+    section("Abort");
     set_slave(70, 70, 2, 1, 30);
     test_abort("abort_image", 256, 128, 3000);
     test_abort("abort_early", 64, 64, 5);
     test_abort("abort_map", 64, 64, 32 * (2 * 64 + 28) + 30);
     set_slave(100, 100, 0, 2, 2);
-    test_job("job_after_abort", 64, 80, 32'h0600_0FF0, 32'h0600_4000, 0);
+    test_job("job_after_abort", 64, 80, 32'h0600_0FF0, 32'h0600_5000, 32'h0600_4000, 1'b0);
 
+    section("Quad mode with an always-ready slave");
+    grant_percent = 100;
+    set_quad(1'b1, 100, 1);
+    test_job("quad_ready_256x400", 256, 400, 32'h2001_0000, 32'h2003_0000, 32'h2005_0000, 1'b1);
+    test_job("quad_ready_64x64_page", 64, 64, 32'h2000_0FC8, 32'h2000_1FE0, 32'h2000_2FF8, 1'b1);
+    test_job("quad_ready_80x80_odd_map", 80, 80, 32'h2010_0F10, 32'h2010_2F88, 32'h2010_4FE8, 1'b1);
+    test_job("quad_ready_256x400_page", 256, 400, 32'h2004_0F08, 32'h2006_0FF8, 32'h2008_0FF0,
+             1'b1);
+    set_quad(1'b1, 0, 1);
+    test_job("quad_ready_256x400_background", 256, 400, 32'h2008_0F08, 32'h200A_0F80, 32'h200C_0FF0,
+             1'b1);
+    set_quad(1'b1, 60, 1);
+    test_job("quad_ready_256x400_mixed", 256, 400, 32'h200C_0000, 32'h200E_0808, 32'h2010_0FF0,
+             1'b1);
+    set_quad(1'b1, 80, 4);
+    test_job("quad_ready_256x400_blend", 256, 400, 32'h2010_8000, 32'h2013_0F08, 32'h2015_0000,
+             1'b1);
+    pipeline_latency = 80;
+    set_quad(1'b1, 100, 1);
+    test_job("quad_ready_256x400_filter_latency_80", 256, 400, 32'h2018_0F08, 32'h201A_0F08,
+             32'h201C_0FF0, 1'b1);
+    pipeline_latency = 12;
+
+    section("Quad mode with random backpressure, lane gaps and long stalls");
+    set_slave(60, 70, 3, 1, 30);
+    grant_percent = 60;
+    gap_percent   = 30;
+    set_quad(1'b1, 70, 1);
+    test_job("quad_random_64x64", 64, 64, 32'h3000_0FE0, 32'h3000_2FF0, 32'h3000_3FF0, 1'b0);
+    test_job("quad_random_80x80_odd_map", 80, 80, 32'h3100_0F10, 32'h3100_2F58, 32'h3100_4FE8,
+             1'b0);
+    set_quad(1'b1, 70, 3);
+    test_job("quad_random_256x400", 256, 400, 32'h3200_0FF8, 32'h3202_0F00, 32'h3204_0000, 1'b0);
+    set_slave(100, 25, 0, 1, 10);
+    test_job("quad_w_backpressure_112x80", 112, 80, 32'h3300_0008, 32'h3300_3F08, 32'h3300_6FF8,
+             1'b0);
+    set_slave(20, 100, 0, 1, 10);
+    test_job("quad_aw_backpressure_112x80", 112, 80, 32'h3400_0008, 32'h3400_3F08, 32'h3400_6FF8,
+             1'b0);
+    set_slave(90, 90, 0, 60, 120);
+    test_job("quad_slow_responses_80x80", 80, 80, 32'h3500_0F10, 32'h3500_2F58, 32'h3500_4FE8,
+             1'b0);
+    pacing_random_percent = 70;
+    pipeline_latency = 40;
+    set_slave(60, 70, 3, 1, 30);
+    test_job("quad_random_pacing_256x64", 256, 64, 32'h3600_0FF8, 32'h3601_0FF8, 32'h3604_0000,
+             1'b0);
+    pacing_random_percent = 0;
+    pipeline_latency = 12;
+    gap_percent = 0;
+
+    section("Quad mode write errors");
+    set_quad(1'b1, 70, 1);
+    set_slave(80, 80, 0, 5, 40);
+    test_error("quad_slverr_odd_image", 128, 128, '{ERROR_ODD_BASE + 6000}, 2'b10, 1'b1, 1);
+    test_error("quad_decerr_odd_image_no_abort", 256, 64, '{ERROR_ODD_BASE + 3000}, 2'b11, 1'b0, 1);
+    test_error("quad_slverr_image", 128, 128, '{ERROR_IMAGE_BASE + 6000}, 2'b10, 1'b1, 1);
+    // Fail a strip of both images so that failing bursts of each are in flight
+    failing.delete();
+    for (int offset = 8192; offset < 8192 + 512; offset += 32) begin
+      failing.push_back(ERROR_IMAGE_BASE + offset);
+      failing.push_back(ERROR_ODD_BASE + offset);
+    end
+    test_error("quad_failing_bursts_both_images", 256, 128, failing, 2'b10, 1'b1, 4);
+    test_error("quad_decerr_map", 80, 80, '{ERROR_MAP_BASE + 40}, 2'b11, 1'b1, 1);
+    test_error("quad_slverr_first_odd_burst", 64, 64, '{ERROR_ODD_BASE}, 2'b10, 1'b1, 1);
+
+    section("Quad mode abort");
+    set_slave(70, 70, 2, 1, 30);
+    gap_percent = 20;
+    test_abort("quad_abort_image", 256, 128, 3000);
+    test_abort("quad_abort_early", 64, 64, 5);
+    test_abort("quad_abort_map", 64, 64, ABORT_IN_MAP);
+    gap_percent = 0;
+    set_slave(100, 100, 0, 2, 2);
+    test_job("quad_job_after_abort", 64, 80, 32'h0700_0FF0, 32'h0700_5008, 32'h0700_4000, 1'b0);
+
+    section("Quad mode clear after quad jobs");
+    set_quad(1'b0, 0, 1);
+    set_slave(60, 70, 0, 1, 30);
+    test_job("plain_after_quad_80x80", 80, 80, 32'h0800_0F10, 32'h0800_2F58, 32'h0800_4FE8, 1'b0);
+
+    if (bus_log != 0) $fclose(bus_log);
     tally.finish();
   end
 
