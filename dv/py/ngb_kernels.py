@@ -39,14 +39,15 @@ def gabor_float(theta_deg, period):
 
 
 def gabor_odd_float(theta_deg, period):
-    """Return the odd Gabor with the scale of the even one of the same angle and period."""
+    """Return the odd Gabor with the scale of the even one of the same angle and period, or
+    a smaller one where the odd kernel would exceed the 10-bit peak."""
     dr, dc = np.mgrid[-RADIUS:RADIUS + 1, -RADIUS:RADIUS + 1].astype(float)
     theta = np.radians(theta_deg)
     envelope = np.exp(-(dr ** 2 + dc ** 2) / (2.0 * SIGMA ** 2))
     g = envelope * np.cos(2.0 * np.pi * (dc * np.sin(theta) - dr * np.cos(theta)) / period)
     g0 = g - envelope * g.sum() / envelope.sum()
     h = envelope * np.sin(2.0 * np.pi * (dc * np.sin(theta) - dr * np.cos(theta)) / period)
-    return h * PEAK / np.abs(g0).max()
+    return h * PEAK / max(np.abs(g0).max(), np.abs(h).max())
 
 
 def round_half_away(values):
@@ -66,9 +67,7 @@ def canonical_odd_float(o, f):
 
 
 def canonical_odd_quantized(o, f):
-    """Return the stored odd kernel. Kernels (2, 7), (3, 7) and (4, 7) peak above 511, so
-    their largest taps saturate at +-511, which keeps them antisymmetric."""
-    return np.clip(round_half_away(canonical_odd_float(o, f)), -PEAK, PEAK).astype(np.int64)
+    return round_half_away(canonical_odd_float(o, f)).astype(np.int64)
 
 
 # Dihedral transforms of the specification
@@ -269,8 +268,8 @@ def odd_self_check():
             if abs(unquantized.sum()) > 1e-9:
                 print("FAIL odd kernel %d does not sum to zero" % q)
                 failures += 1
-            if np.abs(stored - unquantized).max() > max(0.5, np.abs(unquantized).max() - PEAK):
-                print("FAIL odd kernel %d is more than rounding or saturation off" % q)
+            if np.abs(stored - unquantized).max() > 0.5 or np.abs(stored).max() > PEAK:
+                print("FAIL odd kernel %d is more than rounding off or outside 10 bits" % q)
                 failures += 1
             if not np.array_equal(table[q], coefficients(stored)):
                 print("FAIL odd kernel %d packing round trip" % q)
@@ -300,12 +299,6 @@ def main(argv=None):
              peaks.max() / 2 ** shift))
     if args.check:
         return 0
-
-    saturated = [(o, f, int(np.abs(round_half_away(canonical_odd_float(o, f))).max()))
-                 for o in range(ORIENTATIONS) for f in range(FREQUENCIES)
-                 if np.abs(round_half_away(canonical_odd_float(o, f))).max() > PEAK]
-    for o, f, peak in saturated:
-        print("odd kernel (%d, %d) peaks at %d, its largest taps saturate at %d" % (o, f, peak, PEAK))
 
     os.makedirs(args.out, exist_ok=True)
     for name, odd in (("kernels.hex", False), ("kernels_odd.hex", True)):
