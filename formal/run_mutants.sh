@@ -15,6 +15,7 @@ mutants=(
   "kbank_valid_early|kbank.sby|prove|ngb_kbank.sv|end else if (load_done \&\& file_loading[file] \&\& !i_abort) begin|end else if (file_loading[file] \&\& !i_abort) begin"
   "kbank_quad_valid_early|kbank.sby|prove|ngb_kbank.sv|assign load_done = word_valid_r \&\& (word_index_r == load_words - 1'b1);|assign load_done = word_valid_r \&\& (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));"
   "kbank_odd_other_file|kbank.sby|prove|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = file_write[file^1] \&\& word_odd;"
+  "kbank_odd_unwritten|kbank.sby|prove|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = 1'b0;"
   "ctl_accept_with_start|ctl.sby|mem|ngb_ctl.sv|state_r == PHASE_IDLE \&\& !i_start \&\&|state_r == PHASE_IDLE \&\&"
   "ctl_deny_released_early|ctl.sby|mem|ngb_ctl.sv|if (i_qreqn_sync) begin|if (i_qreqn_sync \|\| power_r == POWER_DENIED) begin"
   "wdma_no_row_skip|wdma.sby|address|ngb_wdma.sv|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT) + AXI_ADDR_WIDTH'(i_config.width);|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT);"
@@ -39,6 +40,7 @@ mutants=(
   "kbank_tag_take_counted|tag.sby|bank|ngb_kbank.sv|assign file_free[file] = !file_counted[file] \&\& !file_loading[file];|assign file_free[file] = !file_loading[file];"
   "kbank_tag_quad_valid_early|tag.sby|bank|ngb_kbank.sv|assign load_done = word_valid_r \&\& (word_index_r == load_words - 1'b1);|assign load_done = word_valid_r \&\& (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));"
   "kbank_tag_odd_other_file|tag.sby|bank|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = file_write[file^1] \&\& word_odd;"
+  "kbank_tag_odd_unwritten|tag.sby|bank|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = 1'b0;"
 )
 
 # Pick bugs by name when names are given
