@@ -38,8 +38,9 @@ synchronizer of the Q-channel request, one clock gate per unit and the units.
    * - ``ngb_freq``
      - pass 2 signatures, peak rule and fill-in
    * - ``ngb_kbank``
-     - kernel SRAM, dihedral loader, six coefficient files (active and shadow
-       in plain mode, a pool in blend mode)
+     - kernel SRAM of both kernel sets, dihedral loader, six coefficient
+       files with an even and an odd half (active and shadow in plain mode, a
+       pool in blend mode)
    * - ``ngb_gabor``
      - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes,
        and in blend mode the planner and the weight stage
@@ -200,6 +201,20 @@ the active ones and the active tag is valid. Gabor pulses ``o_advance`` when
 the first output of the block reaches the multipliers, and the files swap. The
 loader never writes the active file.
 
+Odd halves. Each coefficient file holds the 113 even coefficients and the 112
+odd coefficients of its kernel. With ``MODE.QUAD`` clear the loader reads only
+the 10 even words, with the cycles given above. In a quad job it reads the 10
+odd words of the same kernel (words ``400 + 10q`` to ``400 + 10q + 9``) right
+after the even ones, so a load takes 21 cycles, and the file is loaded only
+when both halves are written. Each odd coefficient comes from the lane of the
+even coefficient at the same index. The loader negates it when the transform
+reaches it through its mirror (``s > 112``) and, for transforms 1 and 2, once
+more for the bin sign. Transforms 4 to 7, which the bin table never uses, take
+the sign of transforms 0 to 3. Gabor names the half with ``i_read_odd`` one
+cycle ahead, as it names the file, and the odd half shows coefficient 112 as
+0. A plain-mode quad block takes 64 cycles and a blend-mode quad strip leaves
+about 54 of 64 cycles for two loads, so the longer load fits both modes.
+
 Coefficient-file pool. In blend mode the kernel bank keeps its six coefficient
 files as a pool. Each file has a tag (kernel and transform), a valid bit and a
 count of the column-step groups that name it. Gabor assigns each distinct tag
@@ -207,14 +222,15 @@ of a group once before the group issues and releases it once when the group's
 last tree pass has left the multipliers. A tag that is valid or being loaded
 is taken at once. A new tag is taken when the loader is free and some file has
 a zero count, preferring an invalid file, and its load starts. The loader
-writes only that file, and its valid bit rises when the load completes. Gabor
-reads a file only after its valid bit rose, and names it one cycle ahead
-because the file select is registered in front of the multipliers. Every
-valid bit clears at a start and at every kernel-SRAM write, and the counts
-clear at a start. An abort drops the running load, so its file stays invalid,
-and clears the counts with the flushed filter. In plain mode the same loader
-fills files 0 and 1 as active and shadow, and the registered select keeps the
-cycle timing of the swap.
+writes only that file, and its valid bit rises when the load of both halves in
+a quad job, or of the even half otherwise, completes. Gabor reads a file only
+after its valid bit rose, and names it one cycle ahead because the file select
+is registered in front of the multipliers. Every valid bit clears at a start
+and at every kernel-SRAM write of either set, and the counts clear at a start.
+An abort drops the running load, so its file stays invalid, and clears the
+counts with the flushed filter. In plain mode the same loader fills files 0
+and 1 as active and shadow, and the registered select keeps the cycle timing
+of the swap.
 
 Output bytes. Gabor sends one byte per cycle at most, for each strip the bytes
 of rows ``2s`` and ``2s + 1`` column by column. It issues a column only when

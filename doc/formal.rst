@@ -60,9 +60,12 @@ Results
 -------
 
 Measured by ``formal/run_formal.sh``, the script behind ``make formal``, on the
-shared build machine. Times vary with the load of the machine. The kernel-bank
-row comes from ``FORMAL_TIMEOUT=900 formal/run_formal.sh kbank``, run on its
-own after the coefficient-file pool was added. The blend and Gabor rows come
+shared build machine. Times vary with the load of the machine. The ``kbank``
+and ``kbank_tag`` rows come from ``FORMAL_JOBS=2 FORMAL_TIMEOUT=900
+formal/run_formal.sh kbank kbank_tag``, run beside other jobs with a load
+average near 22 after the odd halves of the coefficient files were added, and
+the ``kbank_tag_cover`` row from ``formal/run_formal.sh kbank_tag_cover`` after
+the same change. The blend and Gabor rows come
 from ``FORMAL_JOBS=1 formal/run_formal.sh blend_weight blend_cover gabor_order
 gabor_order_pdr gabor_cover gabor_blend gabor_blend_cover``, run on its own
 beside other jobs with a load average near 9, which took 135 s in all. The
@@ -126,13 +129,15 @@ near 9, took 10 s and 136 s.
      - PASS
    * - ``kbank``
      - ``ngb_kbank``
-     - in plain mode the loader never writes the active coefficient file and
-       the active coefficients change only after an advance. In blend mode no
+     - in plain mode the loader never writes either half of the active
+       coefficient file and the active coefficients change only after an
+       advance or a change of the half select. In blend mode no half of a
        file that a step may read is written, a load takes only a file whose
-       count is zero, and every read finds the tag its step was assigned
+       count is zero, and every read finds the tag its step was assigned in
+       the even half and, in a quad job, in the odd half
      - smtbmc bitwuzla
      - 4
-     - 12 s
+     - 138 s
      - PASS
    * - ``ctl_mem``
      - ``ngb_ctl``
@@ -219,11 +224,12 @@ near 9, took 10 s and 136 s.
    * - ``kbank_tag``
      - ``ngb_kbank``
      - the bank's pool rules for a filter bound only by the filter's rules,
-       and that a counted file whose valid bit was seen is not written and
-       holds the tag of its last assignment
+       and that a counted file whose valid bit was seen is not written in
+       either half and holds the tag of its last assignment, in the odd half
+       too in a quad job
      - smtbmc bitwuzla
      - 4
-     - 2 s
+     - 24 s
      - PASS
    * - ``kbank_tag_cover``
      - ``ngb_kbank``
@@ -231,7 +237,7 @@ near 9, took 10 s and 136 s.
        bounded cover, not a proof)
      - smtbmc bitwuzla
      - cover depth 16
-     - 7 s
+     - 32 s
      - PASS
    * - ``gabor_tag``
      - ``ngb_gabor``
@@ -331,7 +337,8 @@ Kernel bank
 -----------
 
 The harness ``ngb_formal_kbank`` leaves the plain-mode inputs, the kernel load
-port, the window, ``i_start``, ``i_abort`` and ``i_blend`` free. For the
+port, the window, ``i_start``, ``i_abort``, ``i_blend``, ``i_quad`` and
+``i_read_odd`` free. For the
 coefficient-file pool of blend mode it plays the filter. It offers free tags
 for assignment, keeps the file given to each step in one of two slots, lets a
 step read its file only once the file's valid bit was seen, and releases
@@ -345,11 +352,15 @@ so the one-expression assertions inside it are proved as well.
      - Meaning
    * - coefficients stable (harness)
      - in plain mode ``o_coefficients`` holds its value in every cycle that
-       follows a cycle without ``i_advance``, from the second cycle after
-       reset or a mode change, because the file select is registered
+       follows a cycle without ``i_advance`` in which ``i_read_odd`` kept its
+       value, from the second cycle after reset or a mode change, because the
+       file and half select is registered
    * - active file never written (inside ``ngb_kbank``)
-     - no plain-mode coefficient word is written into the active file, and a
-       plain load never targets it
+     - no plain-mode coefficient word is written into either half of the
+       active file, and a plain load never targets it
+   * - odd words only in quad loads (inside ``ngb_kbank``)
+     - an odd kernel word arrives only in a load that started with
+       ``i_quad`` set, and a load without it reads at most 10 words
    * - word only while loading (inside ``ngb_kbank``)
      - coefficient words arrive only while the loader reads
    * - no load into a counted file (inside ``ngb_kbank``)
@@ -358,11 +369,15 @@ so the one-expression assertions inside it are proved as well.
      - a file whose count is not zero is written only by the load that took
        it, while its valid bit is still clear
    * - no write to a file a step may read (harness)
-     - while a job runs, no coefficient word is written into a file that a
-       step holds after seeing its valid bit
+     - while a job runs, no coefficient word is written into either half of
+       a file that a step holds after seeing its valid bit
    * - read finds the assigned tag (harness)
      - when a step reads its file, the file's tag and the tag of the load
-       that last wrote the file both equal the tag the step was assigned
+       that last wrote the file's even half both equal the tag the step was
+       assigned
+   * - odd half of the assigned tag (harness)
+     - in a quad job, when a step reads its file, the tag of the load that
+       last wrote the file's odd half equals the tag the step was assigned
 
 Because an assignment that starts a load adds one to the count at once, a
 file's count is not zero while it loads. The plan's property "no write to a
@@ -379,8 +394,10 @@ The harness drives the bank as the sequencer does, or more freely.
      - Rule
    * - ``i_start``, ``i_abort``
      - any cycle, never both together
-   * - ``i_blend``
-     - changes only in a cycle with ``i_start`` or ``i_abort``
+   * - ``i_blend``, ``i_quad``
+     - change only in a cycle with ``i_start`` or ``i_abort``
+   * - ``i_read_odd``
+     - free in every cycle
    * - pool ports
      - driven by the harness between a start and an abort of a blend job:
        an assignment only with a slot free, a release only of a held slot,
@@ -394,11 +411,12 @@ with the properties: the word counters stay in step, the loader state is
 legal, no tag is resident in two files, each count equals the slots that hold
 its file, a held file keeps its step's tag, a readable file is not loading and
 was last written under its step's tag, a valid file was last written under its
-own tag, a load keeps the mode it started in, a plain load targets file 0 or
-1, and a plain job leaves the pool empty.
+own tag in each half its job uses, a running pool load has written its tag
+into each half it began, a load keeps the blend and quad modes it started in,
+a plain load targets file 0 or 1, and a plain job leaves the pool empty.
 
 The proof reads ``formal/ngb_formal_sram_sp.sv`` in place of the RAM model. It
-stores nothing and returns a free word on every cycle, because the 400 x 128
+stores nothing and returns a free word on every cycle, because the 800 x 128
 array is too large for the solver. The properties do not depend on the RAM
 content, so they hold for the real RAM as well. ``read_slang`` reads the arrays
 as flops, because the pool compares the count and tag of every file in one
@@ -750,11 +768,13 @@ part of the result.
        file is released at any other time
    * - held file not written
      - ``kbank_tag``
-     - no coefficient word is written into a counted, loaded file
+     - no coefficient word is written into either half of a counted, loaded
+       file
    * - held file keeps its tag
      - ``kbank_tag``
      - a counted, loaded file's tag register and the tag of the load that last
-       wrote it both equal the tag of its last assignment
+       wrote its even half both equal the tag of its last assignment, and so
+       does the tag of the load that last wrote its odd half in a quad job
 
 Together they give the rule of the blending plan. The file that a used pass
 names is counted and loaded, so it has not been written since its valid bit
@@ -783,7 +803,12 @@ steps may hold files, up to the bank's limit of 7 per file, which lifts the
 two-step limit of the ``kbank`` proof for these properties. The induction
 closes at depth 4 through helper invariants. They state that the contract's
 counts and tags equal the bank's own, that counts are non-zero only in a blend
-job, and that a valid or loaded file was last written by a load of its tag.
+job, that a valid or loaded file was last written by a load of its tag in each
+half the job uses, that a running pool load has written its tag into each half
+it began, and that a pool load keeps the quad mode of its job. The harness
+takes the job's quad mode from ``i_quad`` at the start, because the contract
+does not carry it, and assumes, as for ``i_blend``, that ``i_quad`` changes
+only with a start or an abort.
 
 The filter half, ``ngb_formal_gabor_tag``, runs the filter in blend mode with
 the frame size free, as ``gabor_blend`` does, and the pool ports bound only by
@@ -881,9 +906,11 @@ invariants, and that every job ends within 100,000 cycles.
      - 26
    * - ``kbank``
      - 12 jobs, alternately plain with kernel requests and advances and blend
-       with tag assignments, reads and releases over four slots, four of them
-       aborted, with kernel loads and window accesses between them
-     - 8
+       with tag assignments, reads and releases over four slots, every other
+       pair with ``i_quad`` set and a random half select, four of them
+       aborted, with kernel loads and window accesses of both kernel sets
+       between them
+     - 9
    * - ``ctl``
      - 20,000 cycles of random commands, unit busy times, errors and
        Q-channel requests
@@ -903,8 +930,9 @@ invariants, and that every job ends within 100,000 cycles.
    * - ``kbank_tag``
      - 12 jobs, alternately plain with kernel requests and advances and blend
        with held assignments of eight kernels in two transforms, releases of
-       counted files and reads of any file, four of them aborted, with kernel
-       loads and window accesses between them
+       counted files and reads of any file, every other pair with ``i_quad``
+       set and a random half select, four of them aborted, with kernel loads
+       and window accesses of both kernel sets between them
      - 6
    * - ``gabor_tag``
      - 8 blend jobs of 64 x 64 on the real kernel bank, its kernel SRAM
@@ -934,6 +962,18 @@ These are deliberate test bugs, never part of the design.
      - ``kbank``
      - induction fails
    * - a file's valid bit rises when its load starts
+     - ``kbank``
+     - induction fails
+   * - a quad load ends after its even half, so the file is valid without
+       its odd half
+     - ``kbank``
+     - induction fails
+   * - the odd words of a load are written into the neighbouring file
+       (``file ^ 1``)
+     - ``kbank``
+     - induction fails
+   * - the odd half of a file is never written, while a quad load still
+       reads its 20 words
      - ``kbank``
      - induction fails
    * - a request is accepted in the cycle of a start command
@@ -995,6 +1035,15 @@ These are deliberate test bugs, never part of the design.
    * - a load may take a file whose count is not zero
      - ``tag.sby`` task ``bank``
      - induction fails, the bank rule on counted files
+   * - a quad load ends after its even half
+     - ``tag.sby`` task ``bank``
+     - induction fails
+   * - the odd words of a load are written into the neighbouring file
+     - ``tag.sby`` task ``bank``
+     - induction fails
+   * - the odd half of a file is never written
+     - ``tag.sby`` task ``bank``
+     - induction fails
    * - the plan reads its own block's record from the other strip's buffer
        (``!i_plan_strip[0]`` in ``ngb_gabor_records``)
      - ``tag.sby`` task ``lookup``
@@ -1018,7 +1067,15 @@ pool bugs need a load of 11 cycles, also deeper than the base case. A bounded
 run of 30 steps, made by hand on each copy and not repeated by the script,
 gave a trace for each: the count bug at step 15 and the valid-bit bug at
 step 5. The
-Gabor order bugs give traces that fail at steps 17 and 22. Each of them was
+six odd-half bugs need a quad load of 20 words, so they too make the
+induction fail. Bounded runs of each copy, made by hand to depths of 18 to 30
+steps and not repeated by the script, gave a trace for each. The early end of
+a quad load lets an odd word arrive after the load ended (step 14 in both
+proofs), the odd words of a plain load go into the active file (step 14 in
+both), and an odd half that is never written breaks the helper that ties a
+running load to the halves it began (step 16 in both). No trace reaches the
+read of a file with a stale odd half itself, which comes about 10 steps
+later. The Gabor order bugs give traces that fail at steps 17 and 22. Each of them was
 also built once by hand into the Verilator run of ``ngb_formal_gabor``, and
 both runs stopped in the first job at an assertion of the filter itself.
 ``formal/run_sva.sh`` does not repeat that. The step-hold bug needs a blend
@@ -1073,7 +1130,11 @@ Limits
   the ``kbank`` proof. Counts up to the limit of 7 are checked by
   ``make unit-kbank``, and ``kbank_tag`` proves its properties for any number
   of claims up to that limit.
-- The kernel-bank proof assumes that the mode bit changes only together with
+- The kernel-bank proofs track, for each half of a file, the tag of the load
+  that last wrote a word of it, not each word. A load that writes only some
+  words of a half is not caught by them. ``make unit-kbank`` checks every
+  coefficient of both halves.
+- The kernel-bank proof assumes that the mode bits change only together with
   a start or an abort. A job that ends with a configuration error changes it
   without either, while the bank is idle.
 - The sequencer proofs check the handshake at the sequencer's ports, after
