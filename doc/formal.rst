@@ -60,12 +60,11 @@ Results
 -------
 
 Measured by ``formal/run_formal.sh``, the script behind ``make formal``, on the
-shared build machine. Times vary with the load of the machine. The ``kbank``
-and ``kbank_tag`` rows come from ``FORMAL_JOBS=2 FORMAL_TIMEOUT=900
-formal/run_formal.sh kbank kbank_tag``, run beside other jobs with a load
-average near 22 after the odd halves of the coefficient files were added, and
-the ``kbank_tag_cover`` row from ``formal/run_formal.sh kbank_tag_cover`` after
-the same change. The blend and Gabor rows come
+shared build machine. Times vary with the load of the machine. The ``kbank``,
+``kbank_tag`` and ``kbank_tag_cover`` rows come from ``FORMAL_JOBS=1
+FORMAL_TIMEOUT=900 formal/run_formal.sh kbank kbank_tag kbank_tag_cover``,
+run beside other jobs with a load average near 18 after the odd halves of the
+coefficient files were added. The blend and Gabor rows come
 from ``FORMAL_JOBS=1 formal/run_formal.sh blend_weight blend_cover gabor_order
 gabor_order_pdr gabor_cover gabor_blend gabor_blend_cover``, run on its own
 beside other jobs with a load average near 9, which took 135 s in all. The
@@ -137,7 +136,7 @@ near 9, took 10 s and 136 s.
        the even half and, in a quad job, in the odd half
      - smtbmc bitwuzla
      - 4
-     - 138 s
+     - 46 s
      - PASS
    * - ``ctl_mem``
      - ``ngb_ctl``
@@ -229,7 +228,7 @@ near 9, took 10 s and 136 s.
        too in a quad job
      - smtbmc bitwuzla
      - 4
-     - 24 s
+     - 7 s
      - PASS
    * - ``kbank_tag_cover``
      - ``ngb_kbank``
@@ -237,7 +236,7 @@ near 9, took 10 s and 136 s.
        bounded cover, not a proof)
      - smtbmc bitwuzla
      - cover depth 16
-     - 32 s
+     - 16 s
      - PASS
    * - ``gabor_tag``
      - ``ngb_gabor``
