@@ -291,13 +291,47 @@ the adder tree. A foreground bit travels with every output, each tree stage's
 gate opens only for the bit entering it, and background outputs take the fill
 value through a bypass of the same latency.
 
+Quad mode. With ``MODE.QUAD`` set, a foreground column step holds the window
+for four cycles and runs the tree four times, even row ``r``, even row ``r +
+1``, odd row ``r`` and odd row ``r + 1``. An odd pass pre-subtracts each
+symmetric pair instead of adding it, because the odd kernel is
+point-antisymmetric, and its centre term is zero. The issue point names the
+half of the coefficient file with ``o_read_odd`` in the same cycle as
+``o_read_file``, one cycle before the multipliers read it, so the bank's
+registered select gives the odd half on exactly the odd passes. The bank
+presents odd coefficient ``i`` at the window position of pair ``i`` with the
+transform, the mirror sign and the bin sign applied, and the tree ignores its
+coefficient 112. In plain mode the bank reads the half of the active file. A
+background, lead-in or lead-out step keeps its two cycles, so a strip takes 28
+plus the sum of ``P(c)`` over its columns, with ``P = 4`` for a foreground
+column and 2 for a background one. ``o_advance`` still marks the first pass of
+a block's first step. The last-of-strip flag of a pass marks the strip's last
+even pass and, in quad mode, also its last odd pass, so each lane can close
+its strip.
+
+A flag travels with every pass and sends the tree output to the even or the
+odd byte lane. An odd pass gives an odd byte, which ``odd_byte`` in
+``ngb_gabor_pkg`` rounds and saturates to a signed byte beside
+``output_byte``. A background pass of a quad job gives a fill byte to the even
+lane and a zero byte to the odd lane in the same cycle, so both bypasses have
+the full tree latency. In a foreground step the even bytes leave two cycles
+ahead of the odd bytes. Each lane therefore carries at most one byte per cycle
+in row order, and the odd lane trails the even lane by at most two bytes. In
+blend mode both lanes come from the weight stage.
+
+Each lane has its own credit counter with the rules of the even one. With
+QUAD set a column issues only when both counters hold 2 bytes, and with QUAD
+clear the odd counter stays at 512 and is not checked.
+
 Row select copies. The flag that picks window rows 0 to 14 or 1 to 15 would
 reach every pre-add mux of the tree from one flop. The issue point keeps
 ``SECOND_COPIES`` copies of it instead (``ngb_gabor_pkg``, 38), each its own
 flop, and each copy drives the muxes of ``SECOND_GROUP_TERMS`` tree terms (3).
 Every copy is marked ``keep``, so synthesis does not merge the identical flops
-back into one. Assertions in ``ngb_gabor_issue`` and ``ngb_gabor_tree`` check
-that the copies always agree.
+back into one. The add or subtract select of the odd passes has the same
+fan-out, so each copy is a pair of flops, one for each select, with the same
+``keep`` attribute. Assertions in ``ngb_gabor_issue`` and ``ngb_gabor_tree``
+check that the copies of each select always agree.
 
 Reduced tree. ``ngb_gabor_tree`` takes the parameter ``PAIRS``, 112 by default,
 and ``ngb_gabor`` passes its own ``TREE_PAIRS`` down. A value from 1 to 111
@@ -385,7 +419,8 @@ Budgets
      - about 500
    * - pass 3
      - about 19 cycles per normalized tile of block row 0, then 2W + 28 per
-       strip, or 28 + sum of 2K(c) per strip in blend mode
+       strip, or 28 + sum of 2K(c) per strip in blend mode. In quad mode a
+       foreground column takes 4 cycles in plain mode and 4K(c) in blend mode
    * - drain
      - map writes and the last responses, about 500
 
