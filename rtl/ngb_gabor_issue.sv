@@ -367,7 +367,8 @@ module ngb_gabor_issue
     end
   end
 
-  // Describe this cycle for the pipeline
+  // Describe this cycle for the pipeline. The last strip flag marks the last
+  // even pass of the strip and, in quad mode, also its last odd pass.
   always_comb begin
     event_now = '0;
     slot_now = '0;
@@ -380,14 +381,15 @@ module ngb_gabor_issue
       event_now.advance      = need_kernel;
       slot_now.valid         = column_step && needed;
     end else if (holding) begin
-      event_now.valid        = 1'b1;
-      event_now.second       = pass_r[0];
-      event_now.odd          = info_r.quad && pass_r[1];
+      event_now.valid = 1'b1;
+      event_now.second = pass_r[0];
+      event_now.odd = info_r.quad && pass_r[1];
       event_now.output_valid = info_r.output_valid;
-      event_now.foreground   = info_r.foreground;
-      event_now.strip_last   = info_r.strip_last && final_pass;
-      slot_now.valid         = info_r.take_column && (pass_r == PASS_WIDTH'(1));
-      slot_now.half          = 1'b1;
+      event_now.foreground = info_r.foreground;
+      event_now.strip_last   = info_r.strip_last &&
+          (final_pass || (info_r.quad && (pass_r == final_pass_r - PASS_WIDTH'(2))));
+      slot_now.valid = info_r.take_column && (pass_r == PASS_WIDTH'(1));
+      slot_now.half = 1'b1;
     end
   end
 

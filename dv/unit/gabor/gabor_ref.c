@@ -17,7 +17,9 @@ static int ref_height;
 static uint8_t ref_frame[REF_MAX_WIDTH * REF_MAX_HEIGHT];
 static int8_t ref_normalized[REF_MAX_WIDTH * REF_MAX_HEIGHT];
 static uint8_t ref_image[REF_MAX_WIDTH * REF_MAX_HEIGHT];
+static int8_t ref_odd_image[REF_MAX_WIDTH * REF_MAX_HEIGHT];
 static uint32_t ref_records[REF_MAX_BLOCKS];
+static uint32_t ref_odd_kernels[REF_KERNEL_WORDS][REF_LANES];
 
 /* Floor shift of a signed value */
 static int64_t shift_floor(int64_t value, int amount) {
@@ -62,10 +64,62 @@ static void kernel_select(int k, int f, int *q, int *t) {
   *q = 8 * o + f;
 }
 
+/* Odd kernel words, word 0 being kernel SRAM word 400 */
+void ref_set_odd_kernel_lane(int word, int lane, int value) {
+  ref_odd_kernels[word][lane] = (uint32_t)value;
+}
+
+/* Odd canonical coefficient i of kernel q, 10 bits two's complement */
+static int odd_canonical(int q, int i) {
+  int word = 10 * q + i / 12;
+  int bit = 10 * (i % 12);
+  int field = 0;
+  int k;
+  for (k = 0; k < 10; k++) {
+    int b = bit + k;
+    field |= (int)((ref_odd_kernels[word][b / 32] >> (b % 32)) & 1u) << k;
+  }
+  return field >= 512 ? field - 1024 : field;
+}
+
+/* Odd kernel coefficient at offset (dr, dc) under transform t, with the bin sign */
+static int odd_tap(int q, int t, int dr, int dc) {
+  int sr;
+  int sc;
+  int s;
+  int value;
+  switch (t & 7) {
+    case 0: sr = dr; sc = dc; break;
+    case 1: sr = dc; sc = dr; break;
+    case 2: sr = dc; sc = -dr; break;
+    case 3: sr = -dr; sc = dc; break;
+    case 4: sr = -dr; sc = -dc; break;
+    case 5: sr = -dc; sc = -dr; break;
+    case 6: sr = -dc; sc = dr; break;
+    default: sr = dr; sc = -dc; break;
+  }
+  s = REF_TAPS * (sr + REF_RADIUS) + (sc + REF_RADIUS);
+  if (s == REF_LAST) {
+    value = 0;
+  } else if (s > REF_LAST) {
+    value = -odd_canonical(q, 2 * REF_LAST - s);
+  } else {
+    value = odd_canonical(q, s);
+  }
+  /* Transforms 1 and 2 serve bins 5 to 12, whose sign is -1 */
+  return (t == 1 || t == 2) ? -value : value;
+}
+
+/* Coefficient i of the odd half of the file for kernel q and transform t */
+int ref_odd_coefficient(int q, int t, int i) {
+  return odd_tap(q, t, i / REF_TAPS - REF_RADIUS, i % REF_TAPS - REF_RADIUS);
+}
+
 static int ref_taps[40][8][REF_TAPS * REF_TAPS];
+static int ref_odd_taps[40][8][REF_TAPS * REF_TAPS];
 
 /* Correlate the normalized frame around (y, x) with one kernel */
-static int64_t correlate(int y, int x, int q, int t) {
+static int64_t correlate_taps(int y, int x, const int *taps) {
   int64_t acc = 0;
   int dr;
   int dc;
@@ -73,15 +127,21 @@ static int64_t correlate(int y, int x, int q, int t) {
     int row = (int)clamp64(y + dr, 0, ref_height - 1);
     for (dc = -REF_RADIUS; dc <= REF_RADIUS; dc++) {
       int col = (int)clamp64(x + dc, 0, ref_width - 1);
-      acc += (int64_t)ref_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] *
+      acc += (int64_t)taps[(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] *
              ref_normalized[row * ref_width + col];
     }
   }
   return acc;
 }
 
-/* Kernel of a block, or of the own block when outside the frame or background */
-static void block_kernel(int by, int bx, uint32_t own, int *q, int *t) {
+static int64_t correlate(int y, int x, int q, int t) { return correlate_taps(y, x, ref_taps[q][t]); }
+
+static int64_t correlate_odd(int y, int x, int q, int t) {
+  return correlate_taps(y, x, ref_odd_taps[q][t]);
+}
+
+/* Kernel and bin of a block, or of the own block when outside the frame or background */
+static int block_kernel(int by, int bx, uint32_t own, int *q, int *t) {
   int bw = ref_width / 16;
   int bh = ref_height / 16;
   uint32_t record = own;
@@ -92,10 +152,21 @@ static void block_kernel(int by, int bx, uint32_t own, int *q, int *t) {
     }
   }
   kernel_select((int)(record & 15), (int)((record >> 4) & 7), q, t);
+  return (int)(record & 15);
 }
 
-/* Pass 3 in plain mode, or blended over the four blocks around each pixel */
-void ref_run_mode(int output_shift, int output_offset, int fill_value, int blend) {
+/* Round and shift an odd sum, then saturate it to a signed byte */
+static int8_t odd_value(int64_t sum, int shift) {
+  int64_t r = sum;
+  if (shift != 0) {
+    r = shift_floor(sum + ((int64_t)1 << (shift - 1)), shift);
+  }
+  return (int8_t)clamp64(r, -128, 127);
+}
+
+/* Pass 3 in plain mode, or blended over the four blocks around each pixel,
+   with the odd image in quad mode */
+void ref_run_quad(int output_shift, int output_offset, int fill_value, int blend, int odd_shift) {
   int bw = ref_width / 16;
   int y;
   int x;
@@ -109,6 +180,7 @@ void ref_run_mode(int output_shift, int output_offset, int fill_value, int blend
       for (dr = -REF_RADIUS; dr <= REF_RADIUS; dr++) {
         for (dc = -REF_RADIUS; dc <= REF_RADIUS; dc++) {
           ref_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] = ref_kernel_tap(q, t, dr, dc);
+          ref_odd_taps[q][t][(dr + REF_RADIUS) * REF_TAPS + dc + REF_RADIUS] = odd_tap(q, t, dr, dc);
         }
       }
     }
@@ -130,6 +202,7 @@ void ref_run_mode(int output_shift, int output_offset, int fill_value, int blend
       int64_t r;
       if (((record >> 7) & 1) == 0) {
         ref_image[y * ref_width + x] = (uint8_t)fill_value;
+        ref_odd_image[y * ref_width + x] = 0;
         continue;
       }
       if (!blend) {
@@ -138,6 +211,7 @@ void ref_run_mode(int output_shift, int output_offset, int fill_value, int blend
         if (output_shift != 0) {
           r = shift_floor(r + ((int64_t)1 << (output_shift - 1)), output_shift);
         }
+        ref_odd_image[y * ref_width + x] = odd_value(correlate_odd(y, x, q, t), odd_shift);
       } else {
         int u = y % 16;
         int v = x % 16;
@@ -149,16 +223,27 @@ void ref_run_mode(int output_shift, int output_offset, int fill_value, int blend
         int cols[4] = {bx, nx, bx, nx};
         int64_t weights[4] = {(32 - dy) * (32 - dx), (32 - dy) * dx, dy * (32 - dx), dy * dx};
         int64_t sum = 0;
+        int64_t odd_sum = 0;
+        int own_bin = (int)(record & 15);
         int block;
         for (block = 0; block < 4; block++) {
-          block_kernel(rows[block], cols[block], record, &q, &t);
+          int bin = block_kernel(rows[block], cols[block], record, &q, &t);
+          int distance = bin > own_bin ? bin - own_bin : own_bin - bin;
+          int64_t odd_term = weights[block] * correlate_odd(y, x, q, t);
           sum += weights[block] * correlate(y, x, q, t);
+          /* Normals more than 90 degrees apart add with the opposite sign */
+          odd_sum += distance > 8 ? -odd_term : odd_term;
         }
         r = shift_floor(sum + ((int64_t)1 << (output_shift + 9)), output_shift + 10);
+        ref_odd_image[y * ref_width + x] = odd_value(odd_sum, odd_shift + 10);
       }
       ref_image[y * ref_width + x] = (uint8_t)clamp64(r + output_offset, 0, 255);
     }
   }
+}
+
+void ref_run_mode(int output_shift, int output_offset, int fill_value, int blend) {
+  ref_run_quad(output_shift, output_offset, fill_value, blend, 0);
 }
 
 void ref_run(int output_shift, int output_offset, int fill_value) {
@@ -166,6 +251,8 @@ void ref_run(int output_shift, int output_offset, int fill_value) {
 }
 
 int ref_output(int y, int x) { return ref_image[y * ref_width + x]; }
+
+int ref_odd_output(int y, int x) { return ref_odd_image[y * ref_width + x]; }
 
 int ref_normalized_pixel(int y, int x) { return ref_normalized[y * ref_width + x]; }
 
