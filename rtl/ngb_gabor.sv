@@ -424,13 +424,13 @@ module ngb_gabor
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_config.quad |-> !o_odd_valid)
   else $error("ngb_gabor: odd byte with quad mode clear");
 
-  // Count the bytes of each lane in the job
+  // Count the bytes of each lane while a job runs, since the mode may change between jobs
   logic [SIZE_WIDTH*2-1:0] even_bytes_r;
   logic [SIZE_WIDTH*2-1:0] odd_bytes_r;
   logic                    busy_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start || i_abort) begin
+    if (!i_rst_n || i_start || i_abort || !o_busy) begin
       even_bytes_r <= '0;
       odd_bytes_r  <= '0;
     end else begin
@@ -450,7 +450,7 @@ module ngb_gabor
   // Check the odd lane in plain mode never leads the even lane and trails it
   // by at most the two bytes of one step
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
-                   i_config.quad && !i_config.blend |->
+                   o_busy && i_config.quad && !i_config.blend |->
                    (odd_bytes_r <= even_bytes_r) && (even_bytes_r - odd_bytes_r <=
                                                      (SIZE_WIDTH * 2)'(BYTES_PER_STEP)))
   else $error("ngb_gabor: odd lane at %0d bytes, even lane at %0d", odd_bytes_r, even_bytes_r);

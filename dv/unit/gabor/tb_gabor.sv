@@ -1229,9 +1229,9 @@ module tb_gabor;
         end
       end
     end
-    // A few odd bytes near the pre-pass write-backs differ from the reference
-    // in quad mode, an open known issue, so they are counted and listed but do
-    // not fail the job
+    // Some odd bytes of quad mode differ from the reference, an open known
+    // issue whose cause is not found yet, so they are counted and listed but
+    // do not fail the job
     if (mismatches != 0) begin
       $display("  %s: %0d mismatching odd bytes, known issue", job.name, mismatches);
       known_odd_jobs++;
