@@ -324,9 +324,10 @@ of its half block and runs the tree once per kernel and row. Four parts of
        horizontal, vertical and diagonal blocks of a half block
    * - ``ngb_gabor_plan``
      - walks the half blocks in issue order, merges equal kernels into one to
-       four kernels with the blocks that share each, claims one pool file per
-       kernel from ``ngb_kbank`` and queues the plan, at most two half blocks
-       ahead of the issue point
+       four kernels with the blocks that share each, finds the sign of each
+       kernel's odd term, claims one pool file per kernel from ``ngb_kbank``
+       and queues the plan, at most two foreground half blocks ahead of the
+       issue point
    * - ``ngb_gabor_issue``
      - takes a half block's plan at its first column step once every file of
        the plan is loaded, issues ``2K`` passes per step, names the file of
@@ -335,13 +336,24 @@ of its half block and runs the tree once per kernel and row. Four parts of
    * - ``ngb_gabor_blend``
      - computes the merged weight of each pass from ``u``, ``v`` and the
        blocks that share the kernel, multiplies it with the tree's ``acc``,
-       sums the kernels of each row in one of two accumulators, and rounds,
-       offsets and saturates the sum
+       sums the kernels of each row in one of two even accumulators, and in
+       quad mode of two odd ones, and rounds, offsets and saturates the sums
 
 The passes of a step run kernel by kernel, row ``r`` then row ``r + 1``, so the
 two bytes of a step leave the weight stage in consecutive cycles in row order.
+In quad mode a foreground step sends four passes per kernel: even row ``r``,
+even row ``r + 1``, odd row ``r`` and odd row ``r + 1``. An odd pass adds its
+weighted term to the odd accumulator of its row, or subtracts it when the pass
+is negated. The odd bytes leave on their own lane two cycles after the even
+bytes of the step, so each lane carries one byte per cycle at most, in row
+order. A background pass of a quad job gives the fill byte on the even lane
+and a zero on the odd lane in the same cycle. The issue point puts the
+strip-end bit on the even pass of row ``r + 1`` of the last kernel, because
+the strip-end flag goes with the even lane.
+
 A background step and a lead-in step keep their two cycles, and a strip takes
-``28 + sum of 2K(c)`` cycles over its columns plus any wait for a load. Every
+``28 + sum of 2K(c)`` cycles over its columns, with ``4K`` for a foreground
+column in quad mode, plus any wait for a load. Every
 output of a blended job goes through the weight stage, foreground or not, so
 a fill byte has the same latency as a blended byte and never overtakes one.
 The weight stage adds three cycles after the tree's accumulator, the product,
@@ -354,11 +366,34 @@ blocks, so a plan covers eight column steps. A neighbour outside the frame or
 in the background takes the own block's kernel, and a background half block
 has a plan of one pass per row that gives the fill value.
 
+Plan queue. The queue holds the plans of two foreground half blocks. A
+background half block takes no entry. Each entry counts the background half
+blocks in front of it, and a tail counter counts those after the last entry,
+so the issue point is offered a background plan until the count in front of
+the head is used up. The planner's lead is therefore two foreground half
+blocks however many background half blocks lie between them. After a run of
+background half blocks the next foreground half block claims its files, and
+its loads start, as soon as the pool has free files, which shortens some
+blend jobs in either mode without changing a byte. The record buffers keep the
+planner at most one strip ahead of the issue point, so the counts stay below
+two strips of half blocks, and the planner waits rather than let a count
+overflow.
+
+Signs. The planner gives each kernel of a half block the sign of its odd
+term. It finds the orientation bin of a kernel from its tag, ``o``, ``8 - o``,
+``8 + o`` or ``16 - o`` for transforms 0 to 3 with ``o`` the canonical
+orientation, and negates a kernel whose bin differs from the own block's bin
+by more than 8. The tags of a neighbour outside the frame or in the background
+are already the own block's, so such a neighbour never flips the sign and its
+stored bin is never read. The own kernel always comes first with sign +1.
+
 Files. A plan claims each distinct kernel once, and the bank counts the claims
 of each file. Any three consecutive half blocks span at most three block
 columns of two block rows, so they use at most six kernels and the six files
-always hold them. Files can be claimed by up to four half blocks at once (one
-still in the tree, the one issuing and two planned), and then the planner waits
+always hold them. Two planned foreground half blocks with background half
+blocks between them can need more, and then the planner waits for files.
+Files can be claimed by up to four foreground half blocks at once (one still
+in the tree, the one issuing and two planned), and then the planner waits
 until the oldest releases its files, which it does within ten cycles of its
 last issue. The planner also waits while the bank's loader is busy, and the
 issue point waits while a file of the next half block is not loaded.

@@ -74,7 +74,12 @@ average near 5 after the foreground, count and release properties were added
 to ``gabor_tag``, which took 160 s in all. They add that much proof time, most
 of it ``gabor_tag_cover``, and ``make formal`` was not run again after they
 were added. An earlier run of the same two filter tasks, with a load average
-near 9, took 10 s and 136 s.
+near 9, took 10 s and 136 s. The ``blend_weight``, ``blend_cover``,
+``gabor_blend``, ``kbank_tag``, ``kbank_tag_cover`` and ``gabor_tag`` rows were
+measured again with ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 5
+formal/run_formal.sh`` on those names, run beside other jobs with a load
+average near 25, after the odd sums of quad mode and the planner's background
+counts were added. The other rows were not run again then.
 
 .. list-table::
    :header-rows: 1
@@ -158,23 +163,25 @@ near 9, took 10 s and 136 s.
      - PASS
    * - ``blend_weight``
      - ``ngb_gabor_blend``
-     - each output leaves when due, in order, once per row and column step,
-       with the fill byte or the filtered byte of its own row. The weights
-       match the specification's table and add up to 1,024, each row sum
-       starts afresh with a step's first term, and reset or flush clears the
+     - each even and odd output leaves when due, in order, once per row and
+       column step, with the fill byte, the odd zero or the filtered byte of
+       its own row. The weights match the specification's table and add up to
+       1,024, each row sum starts afresh with a step's first term and counts a
+       negated odd term with a minus sign, and reset or flush clears the
        control state
      - smtbmc bitwuzla
      - 3
-     - 8 s
+     - 168 s
      - PASS
    * - ``blend_cover``
      - ``ngb_gabor_blend``
      - a four-kernel output, a fill byte, a fill byte right after four
-       kernels, a strip end and an output after a flush that cut a step (a
-       bounded cover, not a proof)
+       kernels, a strip end, an output after a flush that cut a step, an odd
+       byte of four kernels with a negated one and an odd zero right after
+       four kernels (a bounded cover, not a proof)
      - smtbmc bitwuzla
      - cover depth 30
-     - 6 s
+     - 98 s
      - PASS
    * - ``gabor_order``
      - ``ngb_gabor``
@@ -206,7 +213,7 @@ near 9, took 10 s and 136 s.
        issue point two cycles per kernel of its half block
      - smtbmc yices
      - 4
-     - 2 s
+     - 13 s
      - PASS
    * - ``gabor_blend_cover``
      - ``ngb_gabor``
@@ -223,7 +230,7 @@ near 9, took 10 s and 136 s.
        holds the tag of its last assignment
      - smtbmc bitwuzla
      - 4
-     - 2 s
+     - 9 s
      - PASS
    * - ``kbank_tag_cover``
      - ``ngb_kbank``
@@ -231,7 +238,7 @@ near 9, took 10 s and 136 s.
        bounded cover, not a proof)
      - smtbmc bitwuzla
      - cover depth 16
-     - 7 s
+     - 20 s
      - PASS
    * - ``gabor_tag``
      - ``ngb_gabor``
@@ -243,7 +250,7 @@ near 9, took 10 s and 136 s.
        last pass
      - smtbmc bitwuzla
      - 2
-     - 10 s
+     - 242 s
      - PASS
    * - ``gabor_tag_cover``
      - ``ngb_gabor``
@@ -554,14 +561,17 @@ Blend weight stage
 ------------------
 
 In blend mode each column step runs the tree ``2K`` times, kernel by kernel,
-once for row ``r`` and once for row ``r + 1``. ``ngb_gabor_blend`` weights
-each tree result, sums the ``K`` terms of each row and sends one byte per row,
-or the fill value for a background step. The harness ``ngb_formal_blend``
-proves the stage alone. It plays the issue point in front of the stage and
-keeps a reference pipeline beside it. The reference carries each pass with
-its weight from the specification's table, the product the stage formed for
-it, the row sum and the byte that is due ``TREE_STAGES + 3`` cycles after
-the pass entered.
+once for row ``r`` and once for row ``r + 1``. In quad mode a foreground step
+runs it ``4K`` times, even row ``r``, even row ``r + 1``, odd row ``r`` and odd
+row ``r + 1`` for each kernel. ``ngb_gabor_blend`` weights each tree result,
+sums the ``K`` terms of each row and half, subtracting a negated odd term, and
+sends one even byte per row, or the fill value for a background step, and in
+quad mode one odd byte per row, or 0 for a background step. The harness
+``ngb_formal_blend`` proves the stage alone. It plays the issue point in front
+of the stage and keeps a reference pipeline beside it. The reference carries
+each pass with its weight from the specification's table, the product the
+stage formed for it, the sum of its row and half and the even and odd bytes
+that are due ``TREE_STAGES + 3`` cycles after the pass entered.
 
 .. list-table::
    :header-rows: 1
@@ -600,7 +610,21 @@ the pass entered.
        or the sum stage
    * - reset and flush clear
      - in the cycle after a reset or flush cycle the stage is empty and shows
-       no output and no strip end
+       no output, no odd byte and no strip end
+   * - one odd byte when due
+     - ``o_odd_valid`` is high exactly when the last odd term of a row, or in
+       quad mode a background pass, entered ``TREE_STAGES + 3`` cycles
+       earlier and no reset or flush came since. With QUAD clear it stays low
+   * - odd zero byte
+     - the odd byte of a background output is 0
+   * - odd filtered byte
+     - the odd byte of a foreground output is ``clamp(round(S_o >> (odd
+       shift + 10)), -128, 127)`` of its own odd row sum ``S_o``, in which
+       every negated term counts with a minus sign
+   * - row sum written
+     - the sum that the stage writes for a foreground pass equals the
+       reference sum of its row and half, one cycle before the sum register
+       holds it, so that a bounded search finds a wrong sum a step earlier
 
 The harness drives the stage as the issue point does, or more freely.
 
@@ -612,15 +636,22 @@ The harness drives the stage as the issue point does, or more freely.
    * - column step
      - starts on a free request while no step runs. Its foreground bit, row
        pair, column and strip-end bit are free. A foreground step has a free
-       kernel count from 1 to 4 and gives each of the four blocks to a free
-       kernel below that count, so a kernel may also stand for no block. A
-       background step has one kernel
+       kernel count from 1 to 4, gives each of the four blocks to a free
+       kernel below that count, so a kernel may also stand for no block, and
+       gives each kernel a free sign, the first kernel included. A background
+       step has one kernel
    * - passes of a step
-     - ``2K`` passes, kernel by kernel, row ``r`` before row ``r + 1``, with
-       the pass flags set as the issue point sets them. Free stall cycles
-       without a pass may fall between any two passes, which the issue point
-       never does. Idle cycles carry free pass fields with the valid bit clear
-   * - ``i_acc``, fill value, output shift and offset
+     - ``2K`` passes, kernel by kernel, row ``r`` before row ``r + 1``, and
+       in quad mode ``4K`` passes for a foreground step, the even rows then
+       the odd rows of each kernel, the odd ones negated by the kernel's sign.
+       The pass flags are set as the issue point sets them, and the strip-end
+       bit goes with the even pass of row ``r + 1`` of the last kernel. Free
+       stall cycles without a pass may fall between any two passes, which the
+       issue point never does. Idle cycles carry free pass fields with the
+       valid bit clear
+   * - quad mode bit
+     - free in a reset or flush cycle, held in between
+   * - ``i_acc``, fill value, output and odd shifts and offset
      - free in every cycle
    * - ``i_rst_n``, ``i_flush``
      - any cycle. The run begins in reset. Either one ends the running step
@@ -628,16 +659,19 @@ The harness drives the stage as the issue point does, or more freely.
 The induction closes at depth 3 through helper invariants, which are proved
 with the properties. The stage's pass registers equal the reference pipeline
 stage by stage, the weights in flight equal the table weights and the product
-register equals the reference product. Each row sum equals the harness mirror
-once a first term was summed, and a later term of a row finds its mirror set
-or an earlier term of the row ahead of it. While a step runs, the weights
-that have passed the first weight stage for each row add up to the table
-weight of the blocks whose kernels have been sent for that row.
+register equals the reference product. Odd and negated passes appear only in
+a quad foreground step, and a negated pass is odd. Each of the four sums, two
+rows in two halves, equals the harness mirror once a first term was summed,
+and a later term of a sum finds its mirror set or an earlier term of the sum
+ahead of it. While a step runs, the weights that have passed the first weight
+stage for each sum add up to the table weight of the blocks whose kernels
+have been sent for that sum.
 
 ``blend_cover`` reaches a foreground output of a four-kernel step at step 17,
 a fill byte, a fill byte right after a four-kernel step, a strip end of a
-foreground step, and a foreground output after a flush that cut a step, all
-within 30 steps.
+foreground step, a foreground output after a flush that cut a step, an odd
+byte of a four-kernel step with a negated kernel, and an odd zero byte right
+after a four-kernel step, all within 30 steps.
 
 Two abstractions bound what the proof says.
 
@@ -645,12 +679,17 @@ Two abstractions bound what the proof says.
   proof shows that the multiplier's weight operand is the table weight and
   that the products are summed, rounded and sent as the specification says,
   but not the 37-bit multiplication itself.
-- The reference rounds with its own function, which follows the
-  specification's formula but is written like the stage's own rounding.
+- The reference rounds with its own functions, which follow the
+  specification's formulas but are written like the stage's own rounding.
+- The proof covers the stage. That the planner gives a kernel the sign of
+  the specification's bin rule is checked by the unit test ``gabor_blend``
+  in simulation only.
 
 The task ``bmc`` of ``formal/blend.sby``, a bounded search of 14 steps, serves
 the deliberate test bugs only, so that each bug ends on a trace rather than a
-failed induction.
+failed induction. It leaves out the helper invariants and the two
+filtered-byte properties, because with the odd sums each step of the search
+took minutes with them. The bugs of the table show on the other properties.
 
 Coefficient-file tags
 ---------------------
@@ -789,10 +828,12 @@ The filter half, ``ngb_formal_gabor_tag``, runs the filter in blend mode with
 the frame size free, as ``gabor_blend`` does, and the pool ports bound only by
 the four bank rules. The plan queue stores files but no tags, so the harness
 keeps the tags beside the filter in a copy of the queue built from
-``ngb_fifo`` with the plan's push and the issue point's take, in a register
-for the half block at the issue point, and in a pipeline that carries each
-pass's tag to the file select. The queue copy also holds the strip and the
-half-block index of each planned half block. A second pipeline carries the
+``ngb_fifo`` with the plan's push and pop, in a register for the half block at
+the issue point, and in a pipeline that carries each pass's tag to the file
+select. The queue holds foreground half blocks only, and the planner counts
+the background half blocks in front of each entry and after the last one. The
+queue copy also holds the strip and the half-block index of each planned
+foreground half block. A second pipeline carries the
 files of each half block whose last pass issued to the release port. The
 induction closes at depth 2 through these helper invariants.
 
@@ -806,8 +847,16 @@ induction closes at depth 2 through these helper invariants.
 - The releases in flight are, stage by stage, those of the half blocks whose
   last pass issued.
 - The queued half blocks follow the half block that the issue point takes
-  next, in plan order, and the plan's own position follows the last queued
-  one. The plan is done exactly at the strip past the frame.
+  next, in plan order, each as many half blocks on as the background count
+  in front of it, less those already taken for the head. The plan's own
+  position follows the last queued one by the tail count. The plan is done
+  exactly at the strip past the frame. The head's count is never overdrawn,
+  and nothing is taken of it while the queue is empty.
+- Every half block from the one the issue point takes next up to the plan's
+  position that the queue does not hold lies in a fetched strip and is
+  background in the record buffer, so a background plan offered to the issue
+  point agrees with its records. The plan has looked up only half blocks of
+  fetched strips.
 - The record fetch runs at most one strip ahead of the issue point and only
   inside the frame. A record reaches the record buffer only during a fetch,
   or in the cycle after a start or an abort while no strip is fetched yet.
@@ -834,7 +883,10 @@ The order assertions inside ``ngb_gabor`` are removed in these tasks, because
 depth 2 decides it in seconds.
 
 ``gabor_tag_cover`` reaches a foreground column step with an output at step
-49 and its first pass at the file select at step 57, within 58 steps. That
+49 and its first pass at the file select at step 57, within 58 steps. It
+reads the harness without the helper invariants, which only the proof needs,
+because with the background-count helpers the search ran past the 990 s limit
+at step 56. That
 step belongs to the first half block of strip 0, whose vertical and left
 neighbours lie outside the frame, so it has one kernel. The first step that
 can have two kernels is column 8, whose first pass reaches the select near

@@ -19,7 +19,7 @@ cover: smtbmc bitwuzla
 [script]
 # Read arrays as flops, so that counterexample traces map back to signal names
 ~bmc: read_slang -DFORMAL --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_gabor_blend.sv ngb_formal_reset.sv ngb_formal_blend.sv --top ngb_formal_blend
-bmc: read_slang -DFORMAL -DNGB_FORMAL_NO_HELPERS --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_gabor_blend.sv ngb_formal_reset.sv ngb_formal_blend.sv --top ngb_formal_blend
+bmc: read_slang -DFORMAL -DNGB_FORMAL_NO_HELPERS -DNGB_FORMAL_NO_BYTES --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_gabor_blend.sv ngb_formal_reset.sv ngb_formal_blend.sv --top ngb_formal_blend
 prep -top ngb_formal_blend
 # Turn each clock gate into an enable on the flops behind it, so that one clock remains
 flatten

@@ -423,7 +423,7 @@ module ngb_formal_blend
   end
 
   // Property terms, true when a property fails
-  localparam int PROPERTIES = 14;
+  localparam int PROPERTIES = 15;
   localparam int OUTPUT_DUE = 0;
   localparam int LAST_DUE = 1;
   localparam int FILL_BYTE = 2;
@@ -438,6 +438,7 @@ module ngb_formal_blend
   localparam int ODD_DUE = 11;
   localparam int ODD_ZERO_BYTE = 12;
   localparam int ODD_FILTERED_BYTE = 13;
+  localparam int SUM_WRITTEN = 14;
 
   entry_t                  output_entry;
   entry_t                  multiply_entry;
@@ -487,6 +488,9 @@ module ngb_formal_blend
     failures[ODD_ZERO_BYTE] = odd_output_due && !output_entry.pass.foreground && (odd_pixel != '0);
     failures[ODD_FILTERED_BYTE] = odd_output_due && output_entry.pass.foreground &&
         (odd_pixel != output_entry.odd_pixel);
+    failures[SUM_WRITTEN] = product_entry.pass.valid && product_entry.pass.foreground &&
+        (product_entry.pass.first || shadow_known_r[product_row]) &&
+        ((product_entry.pass.odd ? u_blend.odd_sum : u_blend.sum) != row_sum);
   end
 
   // Helper invariants, one bit each, true when one fails. The stage's
@@ -658,9 +662,16 @@ module ngb_formal_blend
     end
   end
 
-  // Prove the properties
+  // Prove the properties. The bounded task of the deliberate test bugs leaves
+  // out the two filtered-byte properties, whose rounding makes each step long.
   for (genvar term = 0; term < PROPERTIES; term++) begin : g_property
+`ifdef NGB_FORMAL_NO_BYTES
+    if (term != FILTERED_BYTE && term != ODD_FILTERED_BYTE) begin : g_searched
+      assert property (@(posedge i_clk) !i_rst_n || !failures[term]);
+    end
+`else
     assert property (@(posedge i_clk) !i_rst_n || !failures[term]);
+`endif
   end
 
   // Prove the helper invariants, which close the induction. The bounded task
@@ -713,6 +724,7 @@ module ngb_formal_blend
     u_checks.name[ODD_DUE] = "one odd byte when due, nothing lost or doubled";
     u_checks.name[ODD_ZERO_BYTE] = "odd byte 0 for a background output";
     u_checks.name[ODD_FILTERED_BYTE] = "odd byte of a foreground output";
+    u_checks.name[SUM_WRITTEN] = "row sum written with the step's terms";
     u_checks.name[HELPER_CHECK] = "helper invariants";
     u_checks.name[RULE_CHECK] = "input rules of the testbench";
   end
@@ -736,6 +748,7 @@ module ngb_formal_blend
   assign check_triggered[ODD_DUE] = odd_output_due;
   assign check_triggered[ODD_ZERO_BYTE] = odd_output_due && !output_entry.pass.foreground;
   assign check_triggered[ODD_FILTERED_BYTE] = odd_output_due && output_entry.pass.foreground;
+  assign check_triggered[SUM_WRITTEN] = product_entry.pass.valid && product_entry.pass.foreground;
   assign check_triggered[HELPER_CHECK] = step_active_r;
   assign check_triggered[RULE_CHECK] = step_go && i_step_foreground;
 
