@@ -64,8 +64,8 @@ module ngb_formal_blend
   localparam int ROWS = 2;
   localparam int SUMS = 2 * ROWS;
   localparam int SUM_INDEX_WIDTH = $clog2(SUMS);
-  localparam int ODD_MAX = 2 ** (PIXEL_WIDTH - 1) - 1;
-  localparam int ODD_MIN = -(2 ** (PIXEL_WIDTH - 1));
+  localparam int SIGNED_BYTE_MAX = 2 ** (PIXEL_WIDTH - 1) - 1;
+  localparam int SIGNED_BYTE_MIN = -(2 ** (PIXEL_WIDTH - 1));
 
   // Pass in the reference pipeline
   typedef struct packed {
@@ -137,10 +137,10 @@ module ngb_formal_blend
     half   = $signed(ROUND_WIDTH'(1) << (amount - 6'd1));
     value  = $signed({{(ROUND_WIDTH - BLEND_SUM_WIDTH) {sum[BLEND_SUM_WIDTH-1]}}, sum});
     value  = (value + half) >>> amount;
-    if (value < $signed(ROUND_WIDTH'(ODD_MIN))) begin
-      result = PIXEL_WIDTH'(ODD_MIN);
-    end else if (value > $signed(ROUND_WIDTH'(ODD_MAX))) begin
-      result = PIXEL_WIDTH'(ODD_MAX);
+    if (value < $signed(ROUND_WIDTH'(SIGNED_BYTE_MIN))) begin
+      result = PIXEL_WIDTH'(SIGNED_BYTE_MIN);
+    end else if (value > $signed(ROUND_WIDTH'(SIGNED_BYTE_MAX))) begin
+      result = PIXEL_WIDTH'(SIGNED_BYTE_MAX);
     end else begin
       result = PIXEL_WIDTH'(value);
     end
