@@ -79,7 +79,10 @@ near 9, took 10 s and 136 s. The ``blend_weight``, ``blend_cover``,
 measured again with ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 5
 formal/run_formal.sh`` on those names, run beside other jobs with a load
 average near 25, after the odd sums of quad mode and the planner's background
-counts were added. The other rows were not run again then.
+counts were added. ``blend_weight`` and ``gabor_tag_cover`` come from a later
+run of the same command on those two names, with a load average near 20,
+after the written-row-sum property was added and the cover task left out the
+helpers. The other rows were not run again then.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +174,7 @@ counts were added. The other rows were not run again then.
        control state
      - smtbmc bitwuzla
      - 3
-     - 168 s
+     - 107 s
      - PASS
    * - ``blend_cover``
      - ``ngb_gabor_blend``
@@ -258,7 +261,7 @@ counts were added. The other rows were not run again then.
        file select (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 58
-     - 141 s
+     - 1,010 s
      - PASS
 
 Write master
@@ -884,9 +887,10 @@ depth 2 decides it in seconds.
 
 ``gabor_tag_cover`` reaches a foreground column step with an output at step
 49 and its first pass at the file select at step 57, within 58 steps. It
-reads the harness without the helper invariants, which only the proof needs,
-because with the background-count helpers the search ran past the 990 s limit
-at step 56. That
+reads the harness without the helper invariants, which only the proof needs.
+With them, a run beside other jobs with a load average near 25 was still at
+step 56 when the 990 s limit ran out. Without them, a run with a load average
+near 20 ended in 1,010 s, so the task is at the limit of ``.ci/run``. That
 step belongs to the first half block of strip 0, whose vertical and left
 neighbours lie outside the frame, so it has one kernel. The first step that
 can have two kernels is column 8, whose first pass reaches the select near
@@ -1026,7 +1030,17 @@ These are deliberate test bugs, never part of the design.
      - counterexample at step 10, a property fails
    * - the horizontal block's weight uses ``32 - dx`` in place of ``dx``
      - ``blend.sby`` task ``bmc``
-     - counterexample at step 3, the weight helper fails
+     - counterexample at step 3, the table-weight property fails
+   * - an odd term is added even when its pass is negated
+     - ``blend.sby`` task ``bmc``
+     - counterexample at step 10, the row-sum properties fail
+   * - an odd row sum keeps the previous step's total at a first term
+     - ``blend.sby`` task ``bmc``
+     - counterexample at step 10, the row-sum properties fail
+   * - an odd byte leaves after every odd term, not only after a row's last
+     - ``blend.sby`` task ``bmc``
+     - no result, the search was still at step 10 when the 900 s limit ran
+       out, so this bug is not caught
    * - a tree pass selects the file after its own (``+ 1`` on the file
        select in ``ngb_gabor_issue``)
      - ``tag.sby`` task ``bmc``
