@@ -945,11 +945,12 @@ invariants, and that every job ends within 100,000 cycles.
        Q-channel requests
      - 8
    * - ``blend``
-     - 40 runs of random foreground steps of one to four kernels and
-       background steps, with random stalls, tree results of 6 to 26 bits,
-       fill values, output shifts and offsets, each run ended by a flush or,
-       every fifth run, a reset, mostly in mid-step
-     - 13
+     - 40 runs of random foreground steps of one to four kernels with random
+       signs and background steps, with random stalls, tree results of 6 to
+       26 bits, fill values, output and odd shifts, offsets and quad mode
+       bits, each run ended by a flush or, every fifth run, a reset, mostly in
+       mid-step
+     - 17
    * - ``gabor``
      - 16 jobs of 64 x 64 in plain mode with an all-foreground,
        all-background or mixed block map, random grants, a kernel bank that
