@@ -425,13 +425,14 @@ byte into each of the four queues, so a queue fills a 16-beat burst in 512
 cycles while the four queues' bursts need 64 cycles of the data channel. A
 256-byte queue holds a second burst while the first waits, so with the write
 channel always ready a queue never runs out of room and the strips never wait
-for credit. A queue of one burst would stall the strips while the bursts of
-the other three queues hold the data channel.
+for credit. The quad-mode budget cases of the write master's unit test (``make
+unit-wdma``) count no credit stall. A queue of one burst would stall the strips
+while the bursts of the other three queues hold the data channel.
 
-Credits. Each image has its own pair counter. A beat of row ``2s`` that leaves
-while a beat of row ``2s + 1`` is ahead, or the reverse, adds 2 pulses to the
-image's pending count, and one pulse leaves per cycle. Busy stays high until
-both pending counts are 0 and every response is in.
+Credits. Each image keeps the balance of beats sent from its two rows. A beat
+that leaves while the other row has sent more beats completes a pair and adds
+2 pulses to the image's pending count, and one pulse leaves per cycle. Busy
+stays high until both pending counts are 0 and every response is in.
 
 Area. The odd queues add 4,096 flops with their write enables and a 32-to-1
 read mux of 64 bits per queue. With the area of ``sg13g2_dfrbpq_1``

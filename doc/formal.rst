@@ -74,7 +74,14 @@ average near 5 after the foreground, count and release properties were added
 to ``gabor_tag``, which took 160 s in all. They add that much proof time, most
 of it ``gabor_tag_cover``, and ``make formal`` was not run again after they
 were added. An earlier run of the same two filter tasks, with a load average
-near 9, took 10 s and 136 s.
+near 9, took 10 s and 136 s. The write-master rows were measured after the
+odd image was added, beside other jobs with a load average near 20.
+``wdma_address``, ``wdma_write`` and ``wdma_data_map`` come from
+``FORMAL_TIMEOUT=990 formal/run_formal.sh`` with their names, the first two
+side by side. An earlier run of those two under a heavier load took 404 s and
+410 s, past the default limit of 330 s. The four image data tasks ran two at
+a time as ``sby -f wdma.sby TASK`` under the same 990 s limit, and
+``run_formal.sh`` does not list ``data_quad_even`` and ``data_quad_odd``.
 
 .. list-table::
    :header-rows: 1
@@ -88,41 +95,57 @@ near 9, took 10 s and 136 s.
      - Result
    * - ``wdma_address``
      - ``ngb_wdma``
-     - every address burst stays inside the image or the map, and no beat is
-       covered by two bursts
+     - every address burst stays inside one of the two images or the map, and
+       no beat is covered by two bursts
      - smtbmc bitwuzla
      - 3
-     - 20 s
+     - 90 s
      - PASS
    * - ``wdma_write``
      - ``ngb_wdma``
-     - the chosen byte is written at most once, never outside the image and
+     - the chosen byte is written at most once, never outside the images and
        the map, and always by the end of a job without error or abort
      - smtbmc bitwuzla
      - 3
-     - 18 s
+     - 90 s
      - PASS
    * - ``wdma_data_even``
      - ``ngb_wdma``
-     - a chosen byte of an even image row is written with the byte the filter
-       gave for it, and the filter's credits never exceed the buffer
+     - a chosen byte of an even row of the enhanced image is written with the
+       byte the filter gave for it, and the even lane's credits never exceed
+       the buffer
      - smtbmc bitwuzla
      - 2
-     - 120 s
+     - 375 s
      - PASS
    * - ``wdma_data_odd``
      - ``ngb_wdma``
-     - the same for a chosen byte of an odd image row
+     - the same for a chosen byte of an odd row of the enhanced image
      - smtbmc bitwuzla
      - 2
-     - 92 s
+     - 214 s
+     - PASS
+   * - ``data_quad_even`` task
+     - ``ngb_wdma``
+     - a chosen byte of an even row of the odd image is written with the byte
+       of the odd lane, and the odd lane's credits never exceed the buffer
+     - smtbmc bitwuzla
+     - 2
+     - 208 s
+     - PASS
+   * - ``data_quad_odd`` task
+     - ``ngb_wdma``
+     - the same for a chosen byte of an odd row of the odd image
+     - smtbmc bitwuzla
+     - 2
+     - 159 s
      - PASS
    * - ``wdma_data_map``
      - ``ngb_wdma``
      - a chosen map byte is written with the byte of its block-map record
      - smtbmc bitwuzla
      - 2
-     - 27 s
+     - 207 s
      - PASS
    * - ``kbank``
      - ``ngb_kbank``
@@ -259,14 +282,16 @@ Write master
 
 The harness ``ngb_formal_wdma`` fixes the frame at 64 x 64 pixels, the smallest
 size the specification allows, so the map has 16 records in 8 full beats. The
-image base, the map base and the chosen byte address are free constants. The
-chosen byte may lie in the image, in the map or anywhere else in the 4 GB
-space.
+image base, the odd image base, the map base, the chosen byte address and
+``MODE.QUAD`` are free constants. The chosen byte may lie in the enhanced
+image, in the odd image, in the map or anywhere else in the 4 GB space. With
+QUAD clear the odd image is not part of the job, so a byte there counts as
+outside.
 
 The harness follows the chosen byte through a job. It finds the burst whose
 address covers the chosen beat, counts bursts and beats on the data channel to
-find the data beat that carries it, and captures the byte that the filter or
-the block map delivered for that address.
+find the data beat that carries it, and captures the byte that the filter lane
+of its image or the block map delivered for that address.
 
 .. list-table::
    :header-rows: 1
@@ -277,12 +302,12 @@ the block map delivered for that address.
      - no address burst covers the chosen beat while an earlier one of the same
        job already did
    * - inside
-     - every address burst lies in one image row or in the map
+     - every address burst lies in one row of an image or in the map
    * - written once
      - the chosen byte is written at most once per job
    * - written inside
-     - a write to the chosen byte happens only when it lies in the image or the
-       map
+     - a write to the chosen byte happens only when it lies in an image of the
+       job or in the map
    * - right data
      - the chosen byte is written with the captured byte
    * - written by the end
@@ -291,7 +316,7 @@ the block map delivered for that address.
    * - data after address
      - no data beat runs ahead of the address of its burst
    * - credits
-     - the filter's credit count never exceeds the 512-byte buffer
+     - the credit count of each filter lane never exceeds its 512-byte buffer
 
 The harness drives the write master as its neighbours do.
 
@@ -308,8 +333,10 @@ The harness drives the write master as its neighbours do.
    * - ``i_abort``
      - any cycle except a start cycle
    * - ``i_pixel_valid``, ``i_pixel``
-     - bytes in the order of the unit contracts, while the filter holds at least
+     - bytes in the order of the unit contracts, while the lane holds at least
        2 credits at a column start, none after an abort; data is free
+   * - ``i_odd_valid``, ``i_odd_pixel``
+     - the same rule with the odd lane's own credits, and only in quad mode
    * - block map
      - grant free; the read data comes one cycle after a grant and is free, but
        the chosen record returns the same value on every read
@@ -317,15 +344,21 @@ The harness drives the write master as its neighbours do.
      - ``i_awready``, ``i_wready``, ``i_bresp`` and ``i_bid`` free; a response
        only for a burst whose address and last beat are through
    * - bases
-     - 8-byte aligned, image and map share no 8-byte beat, neither wraps past
-       the top of the address space
+     - 8-byte aligned, no two of the images (the odd image only in quad mode)
+       and the map share an 8-byte beat, none wraps past the top of the
+       address space
 
 The induction closes through helper invariants in the harness. They relate the
-harness counters to the planner, the two burst queues, the row buffers, the
-credit counter and the map buffer inside the write master, and they are proved
-together with the properties. The data proof is split in three tasks, by
-whether the chosen byte lies in an even image row, an odd image row or the
-map, so that each run stays well inside its time limit.
+harness counters to the planners, the two burst FIFOs, the four row queues,
+the credit counters of both images and the map buffer inside the write master,
+and they are proved together with the properties. One of them states that
+every burst waiting for the data channel names a row queue of the job or the
+map, so that with QUAD clear no state reaches the odd queues. The data proof
+is split in five tasks, by whether the chosen byte lies in an even or an odd
+row of the enhanced image, an even or an odd row of the odd image or the map,
+so that each run stays inside its time limit. An image task proves the queue
+and credit helpers of its own image only. A single task for both images per
+row ran past 990 s without a verdict.
 
 Kernel bank
 -----------
@@ -876,9 +909,10 @@ invariants, and that every job ends within 100,000 cycles.
      - Stimulus
      - Checks
    * - ``wdma``
-     - 24 jobs of 64 x 64 with random bases, a chosen byte in the image, the
-       map or just outside, random back-pressure, some aborts and write errors
-     - 26
+     - 32 jobs of 64 x 64, every other one in quad mode with both lanes, with
+       random bases, a chosen byte in either image, the map or just outside,
+       random back-pressure, some aborts and write errors
+     - 28
    * - ``kbank``
      - 12 jobs, alternately plain with kernel requests and advances and blend
        with tag assignments, reads and releases over four slots, four of them
@@ -950,6 +984,16 @@ These are deliberate test bugs, never part of the design.
      - induction fails
    * - the data channel ends each burst one beat early
      - ``wdma_write``
+     - induction fails
+   * - the odd image is planned from ``IMAGE_BASE`` instead of ``ODD_BASE``
+     - ``wdma_address``
+     - induction fails
+   * - the data channel sends the second-row odd queue for the first-row one
+     - ``wdma.sby`` task ``data_quad_even``
+     - induction fails on the right-data property
+   * - the odd image returns credits for a second-row beat without a first-row
+       beat ahead
+     - ``wdma.sby`` task ``data_quad_odd``
      - induction fails
    * - a strip starts while the block row of its last row is still being
        normalized (``>`` becomes ``>=`` in ``ngb_gabor``)

@@ -456,6 +456,7 @@ module ngb_formal_wdma
   logic missing_at_end;
   logic data_before_address;
   logic credit_overflow;
+  logic [1:0] lane_credit_overflow;
 
   assign covered_twice = aw_new && aw_covers_chosen && covered_r;
   assign written_twice = chosen_write && written_r;
@@ -465,8 +466,9 @@ module ngb_formal_wdma
   assign missing_at_end = job_end && !aborted_r && !failed_r && (chosen_in_image || chosen_in_map) &&
       !written_r;
   assign data_before_address = w_transfer && (w_bursts_r == aw_presented_r) && !aw_new;
-  assign credit_overflow = credit_r[0] > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES) ||
-      credit_r[1] > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
+  assign lane_credit_overflow[0] = credit_r[0] > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
+  assign lane_credit_overflow[1] = credit_r[1] > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
+  assign credit_overflow = lane_credit_overflow != '0;
 
   // Environment rules, one expression each
   logic start_legal;
@@ -777,11 +779,14 @@ module ngb_formal_wdma
     chosen_position = 32'(beat_position(chosen_image_offset));
   end
 
-  // Queues: pointers, counts and planned beats agree with the bytes taken and beats sent
+  // Queues: pointers, counts and planned beats of each image agree with the bytes taken
+  // and beats sent
+  logic [1:0] image_buffer_consistent;
+  logic [1:0] image_credit_consistent;
+
   always_comb begin
-    buffer_consistent = 1'b1;
     for (int image = 0; image < 2; image++) begin
-      buffer_consistent &=
+      image_buffer_consistent[image] =
           (u_wdma.stopping_r ? (taken_bytes[image] <= 32'(pixel_count_r[image])) :
                                (taken_bytes[image] == 32'(pixel_count_r[image]))) &&
           (32'(u_wdma.input_col_r[image]) < FRAME_WIDTH) &&
@@ -791,29 +796,33 @@ module ngb_formal_wdma
           (pixel_address_r[image] == ((image == 0) ? image_base : odd_base) +
            address_t'((32'(pixel_count_r[image]) / (2 * FRAME_WIDTH)) * 2 * FRAME_WIDTH) +
            address_t'(32'(pixel_odd_r[image]) * FRAME_WIDTH) + address_t'(pixel_col_r[image]));
+      for (int queue = 2 * image; queue < 2 * image + 2; queue++) begin
+        image_buffer_consistent[image] &=
+            (32'(u_wdma.stored_words_r[queue]) <= completed_words[queue]) &&
+            ((queue_bytes[queue] + BEAT_BYTES - 1) / BEAT_BYTES <= sent_beats[queue] + 32) &&
+            (32'(u_wdma.write_pointer_r[queue]) == completed_words[queue] % 32) &&
+            (32'(u_wdma.read_pointer_r[queue]) == sent_beats[queue] % 32) &&
+            (32'(u_wdma.ready_words_r[queue]) + 32'(plan_position[queue]) ==
+             completed_words[queue]) &&
+            (sent_beats[queue] + queued_beats[queue] == 32'(plan_position[queue]));
+      end
+      image_buffer_consistent[image] = !u_wdma.busy_r || image_buffer_consistent[image];
     end
-    for (int queue = 0; queue < 4; queue++) begin
-      buffer_consistent &=
-          (32'(u_wdma.stored_words_r[queue]) <= completed_words[queue]) &&
-          ((queue_bytes[queue] + BEAT_BYTES - 1) / BEAT_BYTES <= sent_beats[queue] + 32) &&
-          (32'(u_wdma.write_pointer_r[queue]) == completed_words[queue] % 32) &&
-          (32'(u_wdma.read_pointer_r[queue]) == sent_beats[queue] % 32) &&
-          (32'(u_wdma.ready_words_r[queue]) + 32'(plan_position[queue]) ==
-           completed_words[queue]) &&
-          (sent_beats[queue] + queued_beats[queue] == 32'(plan_position[queue]));
-    end
-    buffer_consistent = !u_wdma.busy_r || buffer_consistent;
   end
 
   // Credits held by each lane, owed by the write master and freed by sent beat pairs
-  assign credit_consistent = !u_wdma.busy_r ?
-      (u_wdma.credit_pending_r == '0 && u_wdma.odd_credit_pending_r == '0 && !credit_overflow) : (
+  assign image_credit_consistent[0] = !u_wdma.busy_r ?
+      (u_wdma.credit_pending_r == '0 && !lane_credit_overflow[0]) : (
       (32'(credit_r[0]) + 2 * filter_columns[0] + 8 * 32'(u_wdma.credit_pending_r) ==
        IMAGE_BUFFER_BYTES + 16 * fewer_sent[0]) &&
-      (32'(u_wdma.beat_balance_r) == sent_beats[0] - sent_beats[1]) &&
+      (32'(u_wdma.beat_balance_r) == sent_beats[0] - sent_beats[1]));
+  assign image_credit_consistent[1] = !u_wdma.busy_r ?
+      (u_wdma.odd_credit_pending_r == '0 && !lane_credit_overflow[1]) : (
       (32'(credit_r[1]) + 2 * filter_columns[1] + 8 * 32'(u_wdma.odd_credit_pending_r) ==
        IMAGE_BUFFER_BYTES + 16 * fewer_sent[1]) &&
       (32'(u_wdma.odd_beat_balance_r) == sent_beats[2] - sent_beats[3]));
+  assign buffer_consistent = image_buffer_consistent == 2'b11;
+  assign credit_consistent = image_credit_consistent == 2'b11;
 
   // The chosen byte waits in its buffer slot from the cycle it is taken until it is sent
   logic chosen_capture_consistent;
@@ -822,7 +831,7 @@ module ngb_formal_wdma
 
   assign chosen_capture_consistent =
       (expected_valid_r == (chosen_index < 32'(pixel_count_r[chosen_image]))) &&
-      (32'(pixel_count_r[0]) <= IMAGE_BYTES) && (32'(pixel_count_r[1]) <= IMAGE_BYTES);
+      (32'(pixel_count_r[chosen_image]) <= IMAGE_BYTES);
   assign chosen_target_consistent = !target_valid_r ||
       (chosen_position == sent_beats[chosen_queue] + beats_before_target + 32'(target_beat_r) -
        ((target_distance == '0) ? 32'(w_beat_r) : 0));
@@ -899,8 +908,15 @@ module ngb_formal_wdma
 `endif
 
 `ifdef NGB_FORMAL_DATA_IMAGE
-  // Split the data proof, this task follows a chosen byte of the image only
+  // Split the data proof, this task follows a chosen byte of one image only
   assume property (@(posedge i_clk) chosen_in_image);
+`ifdef NGB_FORMAL_ODD_IMAGE
+  localparam int FOLLOWED_IMAGE = 1;
+  assume property (@(posedge i_clk) chosen_in_odd);
+`else
+  localparam int FOLLOWED_IMAGE = 0;
+  assume property (@(posedge i_clk) chosen_in_even);
+`endif
 `endif
 `ifdef NGB_FORMAL_EVEN_ROW
   // Split the image data proof by the row of the chosen byte, to keep each run short
@@ -917,9 +933,10 @@ module ngb_formal_wdma
 `ifdef NGB_FORMAL_DATA_IMAGE
   // Prove a chosen image byte carries the right data and credits stay within the buffer
   assert property (@(posedge i_clk) !i_rst_n || !written_wrong);
-  assert property (@(posedge i_clk) !i_rst_n || !credit_overflow);
-  assert property (@(posedge i_clk) !i_rst_n || buffer_consistent);
-  assert property (@(posedge i_clk) !i_rst_n || credit_consistent);
+  // Check the lane and queues of the followed image only, the other task proves the other
+  assert property (@(posedge i_clk) !i_rst_n || !lane_credit_overflow[FOLLOWED_IMAGE]);
+  assert property (@(posedge i_clk) !i_rst_n || image_buffer_consistent[FOLLOWED_IMAGE]);
+  assert property (@(posedge i_clk) !i_rst_n || image_credit_consistent[FOLLOWED_IMAGE]);
   assert property (@(posedge i_clk) !i_rst_n || chosen_data_consistent);
 `endif
 

@@ -3,6 +3,8 @@ address
 write
 data_even
 data_odd
+data_quad_even
+data_quad_odd
 data_map
 
 [options]
@@ -11,6 +13,8 @@ address: depth 3
 write: depth 3
 data_even: depth 2
 data_odd: depth 2
+data_quad_even: depth 2
+data_quad_odd: depth 2
 data_map: depth 2
 
 [engines]
@@ -18,12 +22,16 @@ address: smtbmc bitwuzla
 write: smtbmc bitwuzla
 data_even: smtbmc bitwuzla
 data_odd: smtbmc bitwuzla
+data_quad_even: smtbmc bitwuzla
+data_quad_odd: smtbmc bitwuzla
 data_map: smtbmc bitwuzla
 
 [script]
 data_map: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_MAP ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 data_even: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_EVEN_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 data_odd: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_ODD_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+data_quad_even: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_ODD_IMAGE -DNGB_FORMAL_EVEN_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+data_quad_odd: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_ODD_IMAGE -DNGB_FORMAL_ODD_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 address: read_slang -DFORMAL ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 write: read_slang -DFORMAL -DNGB_FORMAL_WRITE ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 prep -top ngb_formal_wdma
