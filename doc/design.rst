@@ -435,13 +435,28 @@ that leaves while the other row has sent more beats completes a pair and adds
 stays high until both pending counts are 0 and every response is in.
 
 Area. The odd queues add 4,096 flops with their write enables and a 32-to-1
-read mux of 64 bits per queue. With the area of ``sg13g2_dfrbpq_1``
-(49.0 µm²) and ``sg13g2_mux2_1`` (18.1 µm²) from the typical Liberty file,
-that is about 0.20 mm² of flops and about 0.15 mm² of enable and read muxes,
-an estimate that has not been synthesized. One ``RM_IHPSG13_1P_64x64`` macro
-(784.5 µm by 64.4 µm, 0.05 mm²) would hold both odd queues, at the cost of a
-read-ahead register for the data channel and a write port shared with the
-reads.
+read mux of 64 bits per queue. ``make synth-ngb_wdma`` gives the figures below,
+the first row from the write master before the odd queues were added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write master
+     - Cells / flops
+     - Design area
+     - Worst setup slack, slow corner, 64 MHz
+   * - enhanced image and map
+     - 21,427 / 5,108
+     - 0.450 mm²
+     - +6.220 ns
+   * - with the odd image
+     - 49,921 / 9,367
+     - 0.907 mm²
+     - +5.990 ns
+
+One ``RM_IHPSG13_1P_64x64`` macro (784.5 µm by 64.4 µm, 0.05 mm²) would hold
+both odd queues, at the cost of a read-ahead register for the data channel and
+a write port shared with the reads.
 
 Budgets
 -------
