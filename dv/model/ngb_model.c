@@ -666,9 +666,18 @@ int ngb_odd_sign(int orientation_bin) {
 
 void ngb_odd_canonical_coefficients(const uint8_t *odd_kernel_bytes, int q,
                                     int16_t coefficients[NGB_COEFFICIENTS]) {
+  int s;
+
   /* Take the centre as 0, whatever coefficient 112 holds */
   ngb_canonical_coefficients(odd_kernel_bytes, q, coefficients);
   coefficients[NGB_COEFFICIENTS - 1] = 0;
+
+  /* Read -512 as -511, so that every odd coefficient can be negated in 10 bits */
+  for (s = 0; s < NGB_COEFFICIENTS - 1; s++) {
+    if (coefficients[s] < -NGB_ODD_COEFFICIENT_MAX) {
+      coefficients[s] = -NGB_ODD_COEFFICIENT_MAX;
+    }
+  }
 }
 
 void ngb_odd_transformed_kernel(const uint8_t *odd_kernel_bytes, int q, int t,

@@ -21,6 +21,8 @@ extern "C" {
 #define NGB_KERNEL_WORDS 10
 #define NGB_KERNEL_BYTES (NGB_KERNEL_COUNT * NGB_KERNEL_WORDS * 16)
 #define NGB_COEFFICIENTS 113
+/* Largest odd coefficient magnitude, -512 is read as -511 */
+#define NGB_ODD_COEFFICIENT_MAX 511
 #define NGB_KERNEL_RADIUS 7
 #define NGB_KERNEL_TAPS 15
 #define NGB_KERNEL_WINDOW (NGB_KERNEL_TAPS * NGB_KERNEL_TAPS)

@@ -15,6 +15,7 @@ MAX_BLOCKS = 400
 KERNEL_BYTES = 6400
 COEFFICIENTS = 113
 ODD_COEFFICIENTS = 112
+ODD_COEFFICIENT_MAX = 511
 KERNEL_WINDOW = 225
 SIGNATURE_LENGTH = 32
 FREQUENCY_FAILED = -1
@@ -452,7 +453,8 @@ def py_odd_sign(orientation):
 def py_odd_block_kernel(odd_kernel_bytes, orientation, frequency):
     """Return the odd kernel of a block as a 15 x 15 list, indexed [dr + 7][dc + 7]."""
     o, t = py_bin_kernel(orientation)
-    coefficients = py_coefficients(odd_kernel_bytes, 8 * o + (int(frequency) & 7))
+    coefficients = [max(value, -ODD_COEFFICIENT_MAX)
+                    for value in py_coefficients(odd_kernel_bytes, 8 * o + (int(frequency) & 7))]
     offsets = {0: lambda dr, dc: (dr, dc), 1: lambda dr, dc: (dc, dr),
                2: lambda dr, dc: (dc, -dr), 3: lambda dr, dc: (-dr, dc)}
     sign = py_odd_sign(orientation)

@@ -1049,6 +1049,11 @@ static void test_quad_kernels(void) {
   CHECK_EQUAL("stored coefficient 112 is not zero", ((17 * 11 + 112 * 7) % 1023) - 511 != 0, 1);
   CHECK_EQUAL("odd coefficient 112 reads as 0", canonical[112], 0);
   CHECK_EQUAL("odd coefficient 111 unpacks", canonical[111], ((17 * 11 + 111 * 7) % 1023) - 511);
+  pack_coefficient(bytes, 17, 5, -512);
+  pack_coefficient(bytes, 17, 6, 511);
+  ngb_odd_canonical_coefficients(bytes, 17, canonical);
+  CHECK_EQUAL("odd coefficient -512 reads as -511", canonical[5], -511);
+  CHECK_EQUAL("odd coefficient 511 reads as 511", canonical[6], 511);
   for (t = 0; t < 4; t++) {
     ngb_odd_transformed_kernel(bytes, 17, t, window[t]);
   }
