@@ -1232,6 +1232,10 @@ the tables above and ``C(s)`` from the odd canonical kernel:
    * - 113 to 224
      - minus odd coefficient number ``224 - s``
 
+An odd coefficient stored as -512 is read as -511, so that every odd
+coefficient keeps its magnitude when the table above or the bin sign below
+negates it.
+
 The bin sign ``sigma(k)`` makes the odd kernel of every bin take the ridge
 normal of the bin's own direction, so that its sign runs continuously over
 bins 0 to 15. Transforms 1 and 2 turn the canonical normal into the opposite
