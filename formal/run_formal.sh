@@ -14,6 +14,8 @@ proofs=(
   "wdma_write wdma.sby write"
   "wdma_data_even wdma.sby data_even"
   "wdma_data_odd wdma.sby data_odd"
+  "wdma_data_quad_even wdma.sby data_quad_even"
+  "wdma_data_quad_odd wdma.sby data_quad_odd"
   "wdma_data_map wdma.sby data_map"
   "kbank kbank.sby prove"
   "ctl_mem ctl.sby mem"
