@@ -69,7 +69,9 @@ void ref_set_odd_kernel_lane(int word, int lane, int value) {
   ref_odd_kernels[word][lane] = (uint32_t)value;
 }
 
-/* Odd canonical coefficient i of kernel q, 10 bits two's complement */
+/* Odd canonical coefficient i of kernel q, 10 bits two's complement. A stored
+   -512 reads as -511, so that the mirror and the bin sign can negate every odd
+   coefficient within the 10 bits of a coefficient file. */
 static int odd_canonical(int q, int i) {
   int word = 10 * q + i / 12;
   int bit = 10 * (i % 12);
@@ -79,7 +81,10 @@ static int odd_canonical(int q, int i) {
     int b = bit + k;
     field |= (int)((ref_odd_kernels[word][b / 32] >> (b % 32)) & 1u) << k;
   }
-  return field >= 512 ? field - 1024 : field;
+  if (field == 512) {
+    return -511;
+  }
+  return field > 512 ? field - 1024 : field;
 }
 
 /* Odd kernel coefficient at offset (dr, dc) under transform t, with the bin sign */

@@ -79,6 +79,7 @@ module tb_gabor;
   localparam int PASS3_TARGET_CYCLES = 108_000;
   localparam int PASS3_TOLERANCE_PERCENT = 2;
   localparam string KERNEL_FILE = "dv/tests/cases/kernels.hex";
+  localparam logic [COEF_WIDTH-1:0] COEF_MOST_NEGATIVE = {1'b1, {(COEF_WIDTH - 1) {1'b0}}};
 
   typedef enum int {
     MASK_ALL,
@@ -286,10 +287,22 @@ module tb_gabor;
   // presents them. Coefficient 112 and the cycles that name no odd half are
   // scrambled, so that the tree must zero the centre and select the half.
   kernel_tag_t                                     odd_requested             [$];
+  int                                              odd_range_errors;
   kernel_tag_t                                     odd_active;
   logic                                            odd_selected_r;
   logic signed    [COEF_COUNT-1:0][COEF_WIDTH-1:0] odd_coefficients;
   ngb_unit_random                                  odd_random = new(SEED, 5);
+
+  // Take an odd coefficient of the reference, which must fit the 10 bits of a
+  // file, or a wrapped value would hide a reference that the bank cannot hold
+  function automatic logic [COEF_WIDTH-1:0] odd_file_coefficient(kernel_tag_t tag, int index);
+    int value;
+    value = ref_odd_coefficient(int'(tag.kernel), int'(tag.transform), index);
+    if (value < -(2 ** (COEF_WIDTH - 1)) || value >= 2 ** (COEF_WIDTH - 1)) begin
+      odd_range_errors++;
+    end
+    return COEF_WIDTH'(value);
+  endfunction
 
   always @(posedge clk) begin
     kernel_tag_t active_next;
@@ -309,8 +322,7 @@ module tb_gabor;
     odd_selected_r <= read_odd;
     for (int index = 0; index < COEF_COUNT; index++) begin
       if (read_odd && index < COEF_COUNT - 1) begin
-        odd_coefficients[index] <= COEF_WIDTH
-            '(ref_odd_coefficient(int'(active_next.kernel), int'(active_next.transform), index));
+        odd_coefficients[index] <= odd_file_coefficient(active_next, index);
       end else begin
         odd_coefficients[index] <= COEF_WIDTH'(scramble ^ (32'(index) * 32'h85EB_CA6B));
       end
@@ -463,9 +475,7 @@ module tb_gabor;
     for (int index = 0; index < COEF_COUNT; index++) begin
       if (u_gabor.blend_pass.valid && u_gabor.blend_pass.foreground && pool_valid[read_file] &&
           read_odd && index < COEF_COUNT - 1) begin
-        pool_coefficients[index] <=
-            COEF_WIDTH'(ref_odd_coefficient(int'(pool_tag[read_file].kernel),
-                                            int'(pool_tag[read_file].transform), index));
+        pool_coefficients[index] <= odd_file_coefficient(pool_tag[read_file], index);
       end else if (u_gabor.blend_pass.valid && u_gabor.blend_pass.foreground &&
                    pool_valid[read_file] && !read_odd) begin
         pool_coefficients[index] <=
@@ -830,8 +840,6 @@ module tb_gabor;
   end
 
   ngb_unit_tally tally = new("gabor");
-  int known_odd_jobs;
-  int known_odd_mismatches;
   int tile_errors;
 
   // Write all kernel words through the load port
@@ -858,6 +866,13 @@ module tb_gabor;
       for (int lane = 0; lane < KERNEL_LANES; lane++) begin
         kernels[word][32*lane+:32] = $urandom;
       end
+    end
+    // Store -512, which the bank reads as -511, in one coefficient of each odd kernel
+    for (int kernel = 0; kernel < KERNEL_COUNT; kernel++) begin
+      int coefficient;
+      coefficient = (7 * kernel + 3) % ODD_COEF_COUNT;
+      kernels[KERNEL_SET_WORDS+KERNEL_WORDS*kernel+coefficient/COEFS_PER_WORD]
+          [COEF_WIDTH*(coefficient%COEFS_PER_WORD)+:COEF_WIDTH] = COEF_MOST_NEGATIVE;
     end
   endtask
 
@@ -1229,13 +1244,14 @@ module tb_gabor;
         end
       end
     end
-    // Some odd bytes of quad mode differ from the reference, an open known
-    // issue whose cause is not found yet, so they are counted and listed but
-    // do not fail the job
     if (mismatches != 0) begin
-      $display("  %s: %0d mismatching odd bytes, known issue", job.name, mismatches);
-      known_odd_jobs++;
-      known_odd_mismatches += mismatches;
+      $display("  %s: %0d mismatching odd bytes", job.name, mismatches);
+      ok = 1'b0;
+    end
+    if (odd_range_errors != 0) begin
+      $display("  %s: %0d odd coefficients outside 10 bits", job.name, odd_range_errors);
+      ok = 1'b0;
+      odd_range_errors = 0;
     end
     if (job.quad) begin
       $display("  %s: %0d odd bytes compared", job.name, odd_bytes_received);
@@ -1503,24 +1519,23 @@ module tb_gabor;
   initial begin
     job_t job;
     void'($urandom(SEED));
-    cycle                = 0;
-    start                = 1'b0;
-    abort                = 1'b0;
-    load_valid           = 1'b0;
-    tile_errors          = 0;
-    known_odd_jobs       = 0;
-    known_odd_mismatches = 0;
-    odd_follow_errors    = 0;
-    fbuf_write_valid     = 1'b0;
-    fbuf_write_row       = '0;
-    fbuf_write_col_word  = '0;
-    fbuf_write_data      = '0;
-    load_address         = '0;
-    load_data            = '0;
-    credit_mode          = CREDITS_FAST;
-    grant_percent        = 100;
-    counting             = 1'b0;
-    job_config           = '0;
+    cycle               = 0;
+    start               = 1'b0;
+    abort               = 1'b0;
+    load_valid          = 1'b0;
+    tile_errors         = 0;
+    odd_follow_errors   = 0;
+    odd_range_errors    = 0;
+    fbuf_write_valid    = 1'b0;
+    fbuf_write_row      = '0;
+    fbuf_write_col_word = '0;
+    fbuf_write_data     = '0;
+    load_address        = '0;
+    load_data           = '0;
+    credit_mode         = CREDITS_FAST;
+    grant_percent       = 100;
+    counting            = 1'b0;
+    job_config          = '0;
 
     u_clock.reset(4);
     @(posedge clk);
@@ -1783,8 +1798,6 @@ module tb_gabor;
     job.quad = 1'b1;
     run_job(job);
 
-    $display("known issue: %0d odd bytes differ from the reference in %0d quad jobs",
-             known_odd_mismatches, known_odd_jobs);
     tally.finish();
   end
 
