@@ -207,7 +207,8 @@ the 10 even words, with the cycles given above. In a quad job it reads the 10
 odd words of the same kernel (words ``400 + 10q`` to ``400 + 10q + 9``) right
 after the even ones, so a load takes 21 cycles, and the file is loaded only
 when both halves are written. Each odd coefficient comes from the lane of the
-even coefficient at the same index. The loader negates it when the transform
+even coefficient at the same index. The loader reads a stored -512 as -511,
+so that the negations below cannot wrap, then negates it when the transform
 reaches it through its mirror (``s > 112``) and, for transforms 1 and 2, once
 more for the bin sign. Transforms 4 to 7, which the bin table never uses, take
 the sign of transforms 0 to 3. Gabor names the half with ``i_read_odd`` one

@@ -55,6 +55,9 @@ module ngb_kbank
   localparam int LAST_COEF = COEF_COUNT - 1;
   localparam int MIRROR_SUM = 2 * LAST_COEF;
   localparam int TRANSFORM_SIGN_PERIOD = 4;
+  // An odd coefficient stored as -512 reads as -511, so that its negation fits
+  localparam logic [COEF_WIDTH-1:0] COEF_LOWEST = {1'b1, {(COEF_WIDTH - 1) {1'b0}}};
+  localparam logic [COEF_WIDTH-1:0] ODD_LOWEST = COEF_LOWEST + 1'b1;
 
   typedef enum logic [1:0] {
     LOADER_IDLE,
@@ -515,6 +518,7 @@ module ngb_kbank
   for (genvar index = 0; index < ODD_COEF_COUNT; index++) begin : g_odd_coefficient
     logic [TRANSFORM_COUNT-1:0] transform_match;
     logic [TRANSFORM_COUNT-1:0] transform_negate;
+    logic [     COEF_WIDTH-1:0] odd_stored;
 
     for (genvar transform = 0; transform < TRANSFORM_COUNT; transform++) begin : g_transform
       localparam int RASTER = source_index(transform, index);
@@ -527,9 +531,11 @@ module ngb_kbank
       assign transform_negate[transform] = MIRRORED ^ FLIPPED;
     end
 
+    // Read -512 as -511 before the negation
+    assign odd_stored = (coefficient_value[index] == COEF_LOWEST) ?
+        ODD_LOWEST : coefficient_value[index];
     assign odd_match[index] = transform_match[load_transform_r];
-    assign odd_value[index] = transform_negate[load_transform_r] ?
-        -coefficient_value[index] : coefficient_value[index];
+    assign odd_value[index] = transform_negate[load_transform_r] ? -odd_stored : odd_stored;
   end
 
   // Write the file of the running load only

@@ -41,6 +41,8 @@ module tb_kbank;
   localparam int BLEND_LOAD_CYCLES = 11;
   localparam int BLEND_QUAD_LOAD_CYCLES = BLEND_LOAD_CYCLES + KERNEL_WORDS;
   localparam int ODD_MAX = 2 ** (COEF_WIDTH - 1) - 1;
+  localparam int COEF_LOWEST = -(2 ** (COEF_WIDTH - 1));
+  localparam int EXTREME_KERNELS[3] = '{5, 26, 39};
 
   logic clk;
   logic rst_n;
@@ -131,7 +133,6 @@ module tb_kbank;
 
   // Odd kernel words, words 400 to 799 of the kernel SRAM
   logic [APB_DATA_WIDTH-1:0] odd_lanes[KERNEL_SET_WORDS][KERNEL_LANES];
-  int odd_wrapped;
 
   function automatic void set_lane(input int word, input int lane, input logic [31:0] value);
     if (word < ODD_FIRST_WORD) begin
@@ -148,8 +149,8 @@ module tb_kbank;
     return odd_lanes[word-ODD_FIRST_WORD][lane];
   endfunction
 
-  // Odd canonical coefficient s of kernel q
-  function automatic int odd_canonical(input int q, input int s);
+  // Odd coefficient s of kernel q as stored
+  function automatic int odd_stored(input int q, input int s);
     logic [KSRAM_DATA_WIDTH-1:0] word;
     logic signed [COEF_WIDTH-1:0] field;
     for (int lane = 0; lane < KERNEL_LANES; lane++) begin
@@ -159,16 +160,19 @@ module tb_kbank;
     return int'(field);
   endfunction
 
-  // Odd coefficient i of the file for kernel q under transform t, by the rule of the
-  // specification: sigma(t) C(s) with C negated through the mirror and 0 at the centre
-  function automatic int odd_reference(input int q, input int t, input int i);
+  // Odd canonical coefficient s of kernel q, a stored -512 read as -511
+  function automatic int odd_canonical(input int q, input int s);
+    int stored;
+    stored = odd_stored(q, s);
+    return (stored == COEF_LOWEST) ? -ODD_MAX : stored;
+  endfunction
+
+  // Canonical index s of file coefficient i under transform t
+  function automatic int odd_source(input int t, input int i);
     int dr;
     int dc;
     int sr;
     int sc;
-    int s;
-    int c;
-    int sigma;
     dr = i / KERNEL_TAPS - KERNEL_TAPS / 2;
     dc = i % KERNEL_TAPS - KERNEL_TAPS / 2;
     case (t)
@@ -189,15 +193,35 @@ module tb_kbank;
         sc = dc;
       end
     endcase
-    s = KERNEL_TAPS * (sr + KERNEL_TAPS / 2) + (sc + KERNEL_TAPS / 2);
+    return KERNEL_TAPS * (sr + KERNEL_TAPS / 2) + (sc + KERNEL_TAPS / 2);
+  endfunction
+
+  // Whether the specification negates file coefficient i under transform t, through the
+  // mirror or the bin sign
+  function automatic bit odd_negated(input int t, input int i);
+    return (odd_source(t, i) > COEF_COUNT - 1) ^ (t == 1 || t == 2);
+  endfunction
+
+  // Stored odd coefficient that file coefficient i reads under transform t
+  function automatic int odd_stored_source(input int q, input int t, input int i);
+    int s;
+    s = odd_source(t, i);
+    return odd_stored(q, (s > COEF_COUNT - 1) ? 2 * (COEF_COUNT - 1) - s : s);
+  endfunction
+
+  // Odd coefficient i of the file for kernel q under transform t, by the rule of the
+  // specification: sigma(t) C(s) with C negated through the mirror and 0 at the centre
+  function automatic int odd_reference(input int q, input int t, input int i);
+    int s;
+    int c;
+    s = odd_source(t, i);
     if (s < COEF_COUNT - 1) c = odd_canonical(q, s);
     else if (s == COEF_COUNT - 1) c = 0;
     else c = -odd_canonical(q, 2 * (COEF_COUNT - 1) - s);
-    sigma = (t == 1 || t == 2) ? -1 : 1;
-    return sigma * c;
+    return (t == 1 || t == 2) ? -c : c;
   endfunction
 
-  // Compare the shown odd half with the reference, a value of 512 shows modulo 2^10
+  // Compare the shown odd half with the reference, exactly
   function automatic int odd_errors(input int q, input int t, input bit verbose = 1'b1);
     int                                      errors;
     int                                      expected;
@@ -208,10 +232,6 @@ module tb_kbank;
     for (int index = 0; index < COEF_COUNT; index++) begin
       value = flat[COEF_WIDTH*index+:COEF_WIDTH];
       expected = (index < ODD_COEF_COUNT) ? odd_reference(q, t, index) : 0;
-      if (expected > ODD_MAX) begin
-        if (verbose) odd_wrapped++;
-        expected -= 2 ** COEF_WIDTH;
-      end
       if (int'(value) != expected) begin
         errors++;
         if (verbose && errors <= 3) begin
@@ -433,7 +453,6 @@ module tb_kbank;
     blend               = 1'b0;
     quad                = 1'b0;
     read_odd            = 1'b0;
-    odd_wrapped         = 0;
     assign_valid        = 1'b0;
     assign_tag          = '0;
     release_files       = '0;
@@ -874,7 +893,6 @@ module tb_kbank;
             QUAD_LOAD_CYCLES,
             word_count_errors
             ));
-      $display("  odd coefficients of value 512 shown as -512: %0d", odd_wrapped);
 
       // Skip an unchanged kernel in a quad job
       select_kernel(22, 3, cycles, reads);
@@ -902,6 +920,86 @@ module tb_kbank;
       odd_check(0, 9, 1, errors, early);
       check(reads == QUAD_LOAD_WORDS && errors == 0 && file_errors(9, 1) == 0, $sformatf(
             "quad plain load after an abort read %0d words", reads));
+    end
+
+    // Odd -512 and 511 in both halves of three kernels, shown negated and not under transforms
+    // 0 to 3. Transform 0 negates no odd coefficient of the file.
+    begin
+      int extreme_errors;
+      int seen;
+      int lowest_negated[SIGN_TRANSFORMS];
+      int lowest_kept[SIGN_TRANSFORMS];
+      int highest_negated[SIGN_TRANSFORMS];
+      int highest_kept[SIGN_TRANSFORMS];
+      bit early;
+      bit covered;
+      $display("odd -512 and 511");
+      extreme_errors = 0;
+      for (int t = 0; t < SIGN_TRANSFORMS; t++) begin
+        lowest_negated[t]  = 0;
+        lowest_kept[t]     = 0;
+        highest_negated[t] = 0;
+        highest_kept[t]    = 0;
+      end
+      foreach (EXTREME_KERNELS[kernel_index]) begin
+        int q;
+        q = EXTREME_KERNELS[kernel_index];
+        // Write -512, 511 and a random value in turn, the odd centre as -512
+        for (int set = 0; set < KERNEL_SETS; set++) begin
+          for (int word = 0; word < KERNEL_WORDS; word++) begin
+            logic [KSRAM_DATA_WIDTH-1:0] data;
+            for (int lane = 0; lane < KERNEL_LANES; lane++) begin
+              data[32*lane+:32] = $urandom;
+            end
+            for (int slot = 0; slot < COEFS_PER_WORD; slot++) begin
+              int s;
+              s = COEFS_PER_WORD * word + slot;
+              if (s < COEF_COUNT) begin
+                case ((s + kernel_index) % 3)
+                  0: data[COEF_WIDTH*slot+:COEF_WIDTH] = COEF_WIDTH'(COEF_LOWEST);
+                  1: data[COEF_WIDTH*slot+:COEF_WIDTH] = COEF_WIDTH'(ODD_MAX);
+                  default: ;
+                endcase
+                if (set == 1 && s == COEF_COUNT - 1) begin
+                  data[COEF_WIDTH*slot+:COEF_WIDTH] = COEF_WIDTH'(COEF_LOWEST);
+                end
+              end
+            end
+            load_word(set * ODD_FIRST_WORD + KERNEL_WORDS * q + word, data);
+          end
+        end
+        for (int t = 0; t < SIGN_TRANSFORMS; t++) begin
+          select_kernel(q, t, cycles, reads);
+          odd_check(0, q, t, seen, early);
+          extreme_errors += seen;
+          if (reads != QUAD_LOAD_WORDS || early) extreme_errors++;
+          for (int index = 0; index < ODD_COEF_COUNT; index++) begin
+            case (odd_stored_source(
+                q, t, index
+            ))
+              COEF_LOWEST: begin
+                if (odd_negated(t, index)) lowest_negated[t]++;
+                else lowest_kept[t]++;
+              end
+              ODD_MAX: begin
+                if (odd_negated(t, index)) highest_negated[t]++;
+                else highest_kept[t]++;
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
+      covered = 1'b1;
+      for (int t = 0; t < SIGN_TRANSFORMS; t++) begin
+        if (lowest_kept[t] == 0 || highest_kept[t] == 0) covered = 1'b0;
+        if (t > 0 && (lowest_negated[t] == 0 || highest_negated[t] == 0)) covered = 1'b0;
+        $display("  transform %0d: -512 shown negated %0d, kept %0d; 511 negated %0d, kept %0d", t,
+                 lowest_negated[t], lowest_kept[t], highest_negated[t], highest_kept[t]);
+      end
+      check(extreme_errors == 0, $sformatf(
+            "odd -512 read as -511 and 511 exact in both halves, %0d errors", extreme_errors));
+      check(covered, "odd -512 and 511 shown negated and not under every transform");
     end
 
     // Quad mode in blend jobs: a file is valid once both halves are loaded
@@ -971,7 +1069,6 @@ module tb_kbank;
       // An even write clears the valid bits of a quad job too
       load_word(KERNEL_WORDS * tags[2][0], {4{$urandom}});
       check(file_valid == '0, "quad blend: load-port write of an even word clears every valid bit");
-      $display("  odd coefficients of value 512 shown as -512: %0d", odd_wrapped);
     end
 
     // QUAD clear after quad jobs keeps the even timing
