@@ -216,6 +216,22 @@ cycle ahead, as it names the file, and the odd half shows coefficient 112 as
 0. A plain-mode quad block takes 64 cycles and a blend-mode quad strip leaves
 about 54 of 64 cycles for two loads, so the longer load fits both modes.
 
+Transform select copies. The transform of a load picks the lane of every
+coefficient index and the sign of every odd one. From one flop it would drive
+671 loads, and before placement the flow does not buffer a flop's output, so
+that net alone took 13.9 ns. The loader keeps ``TRANSFORM_COPIES`` copies of
+the transform instead (29), each its own flop marked ``keep`` so that
+synthesis does not merge them, and each copy drives the lane muxes and signs
+of ``TRANSFORM_GROUP_COEFS`` coefficient indices (4). ``load_transform_r``
+still holds the transform for the tag of plain mode. The copies and
+``load_transform_r`` are reset, and an assertion checks that every copy
+equals it. The copies change no cycle of a load. ``make synth-ngb_kbank``
+gives -4.540 ns of setup slack at the slow corner with the single flop and
++1.560 ns with the copies, whose worst path runs from a kernel SRAM macro
+through the window read mux to ``o_window_read_data``. The unit's cells went
+from 120,944 to 122,601 and its flops from 14,806 to 14,931, so the copies
+fix the timing but not the size.
+
 Coefficient-file pool. In blend mode the kernel bank keeps its six coefficient
 files as a pool. Each file has a tag (kernel and transform), a valid bit and a
 count of the column-step groups that name it. Gabor assigns each distinct tag

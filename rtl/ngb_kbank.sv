@@ -55,6 +55,10 @@ module ngb_kbank
   localparam int LAST_COEF = COEF_COUNT - 1;
   localparam int MIRROR_SUM = 2 * LAST_COEF;
   localparam int TRANSFORM_SIGN_PERIOD = 4;
+  // One transform select copy drives the lane muxes of this many coefficient indices
+  localparam int TRANSFORM_GROUP_COEFS = 4;
+  localparam int TRANSFORM_COPIES = (COEF_COUNT + TRANSFORM_GROUP_COEFS - 1) /
+      TRANSFORM_GROUP_COEFS;
   // An odd coefficient stored as -512 reads as -511, so that its negation fits
   localparam logic [COEF_WIDTH-1:0] COEF_LOWEST = {1'b1, {(COEF_WIDTH - 1) {1'b0}}};
   localparam logic [COEF_WIDTH-1:0] ODD_LOWEST = COEF_LOWEST + 1'b1;
@@ -142,6 +146,9 @@ module ngb_kbank
   loader_state_e loader_state_r;
   logic [KERNEL_INDEX_WIDTH-1:0] load_kernel_r;
   logic [TRANSFORM_WIDTH-1:0] load_transform_r;
+  logic load_capture;
+  logic [TRANSFORM_WIDTH-1:0] load_transform_nxt;
+  logic [TRANSFORM_COPIES-1:0][TRANSFORM_WIDTH-1:0] transform_copies;
   logic load_skip_r;
   logic load_blend_r;
   logic load_quad_r;
@@ -384,14 +391,42 @@ module ngb_kbank
     end
   end
 
+  // Take kernel and transform of the request that starts a load
+  assign load_capture = accept || take_load;
+  assign load_transform_nxt = accept ? i_next_transform : i_assign_tag.transform;
+
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      load_kernel_r    <= i_next_kernel;
-      load_transform_r <= i_next_transform;
+      load_kernel_r <= i_next_kernel;
     end else if (take_load) begin
-      load_kernel_r    <= i_assign_tag.kernel;
-      load_transform_r <= i_assign_tag.transform;
+      load_kernel_r <= i_assign_tag.kernel;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_transform_r <= '0;
+    end else if (load_capture) begin
+      load_transform_r <= load_transform_nxt;
+    end
+  end
+
+  // Copy the transform select, one flop per group of coefficient indices
+  // A single flop would drive the lane muxes of every coefficient. The keep attribute stops
+  // synthesis from merging the identical copies back.
+  for (genvar copy = 0; copy < TRANSFORM_COPIES; copy++) begin : g_transform_copy
+    logic [TRANSFORM_WIDTH-1:0] transform_copy_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        transform_copy_r <= '0;
+      end else if (load_capture) begin
+        transform_copy_r <= load_transform_nxt;
+      end
+    end
+
+    assign transform_copies[copy] = transform_copy_r;
   end
 
   // Swap files at the block edge
@@ -508,8 +543,10 @@ module ngb_kbank
       assign transform_value[transform] = ram_read_data[SOURCE_LANE*COEF_WIDTH+:COEF_WIDTH];
     end
 
-    assign coefficient_match[index] = transform_match[load_transform_r];
-    assign coefficient_value[index] = transform_value[load_transform_r];
+    assign coefficient_match[index] =
+        transform_match[transform_copies[index/TRANSFORM_GROUP_COEFS]];
+    assign coefficient_value[index] =
+        transform_value[transform_copies[index/TRANSFORM_GROUP_COEFS]];
   end
 
   // Take each odd coefficient from the lane of its even one
@@ -534,8 +571,9 @@ module ngb_kbank
     // Read -512 as -511 before the negation
     assign odd_stored = (coefficient_value[index] == COEF_LOWEST) ?
         ODD_LOWEST : coefficient_value[index];
-    assign odd_match[index] = transform_match[load_transform_r];
-    assign odd_value[index] = transform_negate[load_transform_r] ? -odd_stored : odd_stored;
+    assign odd_match[index] = transform_match[transform_copies[index/TRANSFORM_GROUP_COEFS]];
+    assign odd_value[index] = transform_negate[transform_copies[index/TRANSFORM_GROUP_COEFS]] ?
+        -odd_stored : odd_stored;
   end
 
   // Write the file of the running load only
@@ -603,6 +641,11 @@ module ngb_kbank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(file_write_odd[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r))
   else $error("ngb_kbank: loader wrote the odd half of the active coefficient file");
+
+  // Check every transform select copy equals the transform
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   transform_copies == {TRANSFORM_COPIES{load_transform_r}})
+  else $error("ngb_kbank: transform select copies disagree");
 
   // Check swap only when loaded
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_next_loaded)
