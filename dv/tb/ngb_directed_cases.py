@@ -209,6 +209,106 @@ def transform_neighbours(width, height, seed):
     return block_stripes(transform_spec(width, height, seed)[0], seed)
 
 
+# Orientation bins of the groups of four block columns in each half of the pairs frame. The
+# smoothing gives the edge blocks of two groups one bin each, so the bin pairs 4/5, 8/9, 12/13 and
+# 15/0 meet at block edges.
+PAIR_GROUPS = ((4, 5, 8, 9), (12, 13, 15, 0))
+
+
+def pairs_spec(width, height, seed):
+    """Groups of four block columns whose bins meet as 4/5, 8/9, 12/13 and 15/0."""
+    block_rows, block_cols = height // BLOCK, width // BLOCK
+    spec = []
+    for row in range(block_rows):
+        groups = PAIR_GROUPS[0] if row < block_rows // 2 else PAIR_GROUPS[1]
+        spec.append([(11.25 * groups[(col // 4) % 4], period_of_bin(3), 90.0)
+                     for col in range(block_cols)])
+    return spec, None
+
+
+def bin_pairs(width, height, seed):
+    """Neighbouring blocks on either side of each sign change of the odd kernel."""
+    return block_stripes(pairs_spec(width, height, seed)[0], seed)
+
+
+# Bins of the groups of the sign frame. Bins 0 and 8, and 4 and 12, are exactly 8 apart, so their
+# doubled-angle vectors are opposite and the smoothing keeps both. Bins 2 and 14, and 1 and 11,
+# are more than 8 apart.
+SIGN_GROUPS = ((0, 8, 4, 12), (2, 14, 1, 11))
+
+
+def sign_spec(width, height, seed):
+    """Groups of four block columns whose bins differ by exactly 8 or by more."""
+    block_rows, block_cols = height // BLOCK, width // BLOCK
+    spec = []
+    for row in range(block_rows):
+        groups = SIGN_GROUPS[0] if row < block_rows // 2 else SIGN_GROUPS[1]
+        spec.append([(11.25 * groups[(col // 4) % 4], period_of_bin(2 + (col // 4) % 3), 90.0)
+                     for col in range(block_cols)])
+    return spec, None
+
+
+def sign_neighbours(width, height, seed):
+    """Blend neighbours whose bins are 8 apart or further."""
+    return block_stripes(sign_spec(width, height, seed)[0], seed)
+
+
+def background_bins_spec(width, height, seed):
+    """Foreground at bin 1 with 2 x 2 block tabs of strong stripes at bin 14 on its right and
+    lower edges."""
+    block_rows, block_cols = height // BLOCK, width // BLOCK
+    spec = [[None] * block_cols for _ in range(block_rows)]
+    for row in range(1, block_rows - 3):
+        for col in range(1, block_cols - 4):
+            spec[row][col] = (11.25, period_of_bin(3), 45.0)
+    tabs = [(2, block_cols - 4), (5, block_cols - 4), (block_rows - 3, 3), (block_rows - 3, 8)]
+    for top, left in tabs:
+        for row in range(top, top + 2):
+            for col in range(left, left + 2):
+                spec[row][col] = (157.5, period_of_bin(5), 120.0)
+    return spec, None
+
+
+def background_bins(width, height, seed):
+    """Background blocks that take bins 14 and 15 from the smoothed tabs, next to foreground
+    blocks of bins 0 and 1."""
+    return block_stripes(background_bins_spec(width, height, seed)[0], seed)
+
+
+# Frequency bins of the lead frame: block rows 0 to 2 in full, then the foreground part of the
+# rows below. Block columns 0 to 7 have vertical ridges and columns 8 to 15 horizontal ones, so the
+# kernels of columns 5 and 6, which meet the gap, differ from the kernels that end each strip.
+LEAD_TOP_BINS = (2, 0, 2, 7, 7, 3, 0, 6, 0, 1, 2, 3, 4, 5, 6, 7)
+LEAD_ROW_BINS = (5, 6, 7, 0, 1, 2, 3, 4, 5, 6)
+LEAD_GAP_COLUMNS = 6
+LEAD_TOP_ROWS = 3
+LEAD_TURN_COLUMN = 8
+
+
+def lead_spec(width, height, seed):
+    """Six background blocks at the start of every block row below three foreground rows."""
+    block_rows, block_cols = height // BLOCK, width // BLOCK
+    spec = [[None] * block_cols for _ in range(block_rows)]
+    intended = [[None] * block_cols for _ in range(block_rows)]
+    for row in range(block_rows):
+        for col in range(block_cols):
+            if row < LEAD_TOP_ROWS:
+                frequency = LEAD_TOP_BINS[col]
+            elif col >= LEAD_GAP_COLUMNS:
+                frequency = LEAD_ROW_BINS[col - LEAD_GAP_COLUMNS]
+            else:
+                continue
+            angle = 90.0 if col < LEAD_TURN_COLUMN else 0.0
+            spec[row][col] = (angle, period_of_bin(frequency), 90.0)
+            intended[row][col] = frequency
+    return spec, intended
+
+
+def lead_gap(width, height, seed):
+    """Block rows that start with six background blocks under a foreground row."""
+    return block_stripes(lead_spec(width, height, seed)[0], seed)
+
+
 def mixed_rows(top):
     """Rows of the largest mixed frame from row top on."""
     def frame(width, height, seed):
@@ -242,6 +342,14 @@ CASES = {
     "blend_aba_256x64": (alternating, 256, 64, 8, "frequency bins A, B, A along every block row"),
     "blend_transform_256x64": (transform_neighbours, 256, 64, 9,
                                "neighbouring blocks whose kernels differ only in transform"),
+    "quad_pairs_256x128": (bin_pairs, 256, 128, 12,
+                           "bin pairs 4/5, 8/9, 12/13 and 15/0 across block edges"),
+    "quad_sign_256x128": (sign_neighbours, 256, 128, 13,
+                          "neighbours whose bins are exactly 8 apart or more than 8 apart"),
+    "quad_bgbins_256x128": (background_bins, 256, 128, 14,
+                            "background tabs whose stored bins are far from their neighbours"),
+    "quad_lead_256x128": (lead_gap, 256, 128, 15,
+                         "block rows starting with six background blocks under a foreground row"),
 }
 
 # Block specifications of the blend cases, for the report
@@ -411,6 +519,94 @@ def report(case_dir, names):
     return failed
 
 
+# Frames of the quad tests that the quad report looks at
+QUAD_REPORT_CASES = ("quad_pairs_256x128", "quad_sign_256x128", "quad_bgbins_256x128",
+                     "quad_lead_256x128", "corners_64x64", "corners_128x112")
+# Bin pairs on either side of a sign change of the odd kernel, and across the 0/180 seam
+SIGN_PAIRS = ((4, 5), (8, 9), (12, 13), (15, 0))
+
+
+def quad_hits(records):
+    """Count what a block map gives quad mode to do."""
+    orientation = (records & 15).astype(int)
+    foreground = ((records >> 7) & 1).astype(bool)
+    block_rows, block_cols = records.shape
+    hits = {"pairs": set(), "apart 8": 0, "apart more": 0, "background far": 0, "lead": 0}
+    for row in range(block_rows):
+        for col in range(block_cols):
+            if not foreground[row, col]:
+                continue
+            own = orientation[row, col]
+            for other_row in (row - 1, row, row + 1):
+                for other_col in (col - 1, col, col + 1):
+                    if (other_row, other_col) == (row, col) or \
+                            not (0 <= other_row < block_rows and 0 <= other_col < block_cols):
+                        continue
+                    other = orientation[other_row, other_col]
+                    if not foreground[other_row, other_col]:
+                        hits["background far"] += abs(int(other) - int(own)) > 8
+                        continue
+                    hits["apart 8"] += abs(int(other) - int(own)) == 8
+                    hits["apart more"] += abs(int(other) - int(own)) > 8
+                    if other_row == row or other_col == col:
+                        for pair in SIGN_PAIRS:
+                            if (own, other) in (pair, pair[::-1]):
+                                hits["pairs"].add(pair)
+    # A block row that starts with six background blocks under a foreground row, whose first
+    # foreground half block has three kernels that the last eight columns of the strip lack
+    for row in range(1, block_rows):
+        if foreground[row, :6].any() or not foreground[row - 1, :7].all():
+            continue
+        first = int(np.argmax(foreground[row]))
+        if not foreground[row, first]:
+            continue
+        kernels = {kernel_of_bins(int(r & 15), int((r >> 4) & 7))
+                   for r in (records[row, first], records[row - 1, first],
+                             records[row - 1, first - 1])}
+        late = {kernel_of_bins(int(r & 15), int((r >> 4) & 7))
+                for r in list(records[row, -8:]) + list(records[row - 1, -8:])}
+        hits["lead"] += len(kernels) == 3 and not kernels & late
+    return hits
+
+
+def quad_report(case_dir, names):
+    """Run the C model on each quad case and check what quad mode needs of the frames."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+    import ngb_model  # pylint: disable=import-outside-toplevel
+
+    with open(os.path.join(case_dir, "kernels.hex")) as handle:
+        kernel_bytes = np.array([int(w, 16) for w in handle.read().split()],
+                                dtype="<u8").view(np.uint8)
+    totals = {"pairs": set(), "apart 8": 0, "apart more": 0, "background far": 0, "lead": 0}
+    for name in names:
+        with open(os.path.join(case_dir, name + ".json")) as handle:
+            meta = json.load(handle)
+        with open(os.path.join(case_dir, name + ".frame.hex")) as handle:
+            words = np.array([int(w, 16) for w in handle.read().split()], dtype="<u8")
+        frame = words.view(np.uint8).reshape(meta["height"], meta["width"])
+        records, _, _ = ngb_model.run_job(frame, kernel_bytes, blend=1, **TESTBENCH_JOB)
+        hits = quad_hits(records)
+        totals["pairs"] |= hits["pairs"]
+        for key in ("apart 8", "apart more", "background far", "lead"):
+            totals[key] += hits[key]
+        print("quad report %s: bin pairs %s, neighbours 8 apart %d, more than 8 apart %d, "
+              "background neighbours more than 8 apart %d, lead rows %d" % (
+                  name, sorted(hits["pairs"]), hits["apart 8"], hits["apart more"],
+                  hits["background far"], hits["lead"]), flush=True)
+    failed = 0
+    for what, met in (("bin pairs 4/5, 8/9, 12/13 and 15/0 across block edges",
+                       totals["pairs"] == set(SIGN_PAIRS)),
+                      ("foreground neighbours exactly 8 bins apart", totals["apart 8"] > 0),
+                      ("foreground neighbours more than 8 bins apart", totals["apart more"] > 0),
+                      ("background neighbours whose stored bins are more than 8 away",
+                       totals["background far"] > 0),
+                      ("a row of six background blocks with three new kernels after it",
+                       totals["lead"] > 0)):
+        print("quad report: %s: %s" % (what, "PASS" if met else "FAIL"))
+        failed += not met
+    return failed
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the directed top-level test frames.")
     parser.add_argument("--out", default="dv/tests/cases", help="case folder")
@@ -418,7 +614,13 @@ def main(argv=None):
                         help="run the C model in blend mode on the blend frames and print "
                              "what they hit")
     parser.add_argument("names", nargs="*", help="cases to write, all when empty")
+    parser.add_argument("--quad-report", action="store_true",
+                        help="run the C model on the quad frames and check what they hit")
     args = parser.parse_args(argv)
+    if args.quad_report:
+        failed = quad_report(args.out, args.names or list(QUAD_REPORT_CASES))
+        print("%d passed, %d failed" % (5 - failed, failed))
+        return 1 if failed else 0
     if args.report:
         failed = report(args.out, args.names or sorted(BLEND_SPECS) + list(BLEND_REPORT_CASES))
         print("%d passed, %d failed" % (5 - failed, failed))

@@ -33,11 +33,17 @@ package ngb_tb_pkg;
   localparam bit [13:0] REG_NORM_ENABLES = 14'h0EC;
   localparam bit [13:0] WINDOW_BASE = 14'h2000;
   localparam bit [13:0] WINDOW_LAST = 14'h38FC;
+  localparam bit [14:0] REG_ODD_BASE = 15'h058;
+  localparam bit [14:0] REG_ODD_SHIFT = 15'h05C;
+  localparam bit [14:0] REG_ODD_KERNEL_BASE = 15'h060;
+  localparam bit [14:0] ODD_WINDOW_BASE = 15'h4000;
+  localparam bit [14:0] ODD_WINDOW_LAST = 15'h58FC;
 
   // Command and status bits
   localparam bit [31:0] CMD_START = 32'h1;
   localparam bit [31:0] CMD_ABORT = 32'h2;
   localparam bit [31:0] CMD_KLOAD = 32'h4;
+  localparam bit [31:0] CMD_KLOAD_ODD = 32'h8;
   localparam bit [31:0] IRQ_DONE = 32'h1;
   localparam bit [31:0] IRQ_ERROR = 32'h2;
   localparam bit [31:0] IRQ_ABORTED = 32'h4;
@@ -46,6 +52,11 @@ package ngb_tb_pkg;
   localparam bit [31:0] STATUS_KLOAD_BUSY = 32'h2;
   localparam bit [31:0] STATUS_KVALID = 32'h4;
   localparam bit [31:0] STATUS_STOPPED = 32'h8;
+  localparam bit [31:0] STATUS_KVALID_ODD = 32'h100;
+  localparam bit [31:0] KVALID_EVEN = 32'h1;
+  localparam bit [31:0] KVALID_ODD = 32'h2;
+  localparam bit [31:0] MODE_BLEND = 32'h1;
+  localparam bit [31:0] MODE_QUAD = 32'h2;
   localparam int ID_VALUE = 32'h4E47_4231;
 
   // Error cause of a read burst protocol error, named here because the design package may lack it
@@ -81,6 +92,10 @@ package ngb_tb_pkg;
     bit [31:0]   map_base;
     bit [31:0]   kernel_base;
     bit          blend;
+    bit          quad;
+    bit [31:0]   odd_base;
+    int unsigned odd_shift;
+    bit [31:0]   odd_kernel_base;
   } ngb_job_t;
 
   // Read burst protocol faults of the read slave
@@ -272,8 +287,9 @@ package ngb_tb_pkg;
     endfunction
 
     // Run one access, setup phase in the next cycle
-    task automatic access (input bit write, input bit [13:0] address, input bit [31:0] wdata,
-                           input bit [3:0] strobe, output bit [31:0] rdata, output bit error);
+    task automatic access (input bit write, input bit [APB_ADDR_WIDTH-1:0] address,
+                           input bit [31:0] wdata, input bit [3:0] strobe, output bit [31:0] rdata,
+                           output bit error);
       int unsigned transfer_edge;
       access_at(write, address, wdata, strobe, 0, 1'b0, rdata, error, transfer_edge);
     endtask
@@ -281,10 +297,10 @@ package ngb_tb_pkg;
     // Run one access whose transfer is at rising edge target, or with its setup phase in the
     // next cycle when target is 0. A placed access must take no wait state. With chain set the
     // bus is not idled after the transfer, so the next access may set up at once.
-    task automatic access_at(input bit write, input bit [13:0] address, input bit [31:0] wdata,
-                             input bit [3:0] strobe, input int unsigned target, input bit chain,
-                             output bit [31:0] rdata, output bit error,
-                             output int unsigned transfer_edge);
+    task automatic access_at(input bit write, input bit [APB_ADDR_WIDTH-1:0] address,
+                             input bit [31:0] wdata, input bit [3:0] strobe,
+                             input int unsigned target, input bit chain, output bit [31:0] rdata,
+                             output bit error, output int unsigned transfer_edge);
       int unsigned waits;
       @(negedge vif.clk);
       // Wait for the cycle before the transfer, once the clock loop has counted its edge
@@ -309,10 +325,10 @@ package ngb_tb_pkg;
     // Run one access with its setup phase in the current cycle. Call it after a falling edge and
     // before the rising edge that follows. The transfer edge is the rising edge that takes
     // PREADY high.
-    task automatic access_now(input bit write, input bit [13:0] address, input bit [31:0] wdata,
-                              input bit [3:0] strobe, input bit chain, output bit [31:0] rdata,
-                              output bit error, output int unsigned transfer_edge,
-                              output int unsigned waits);
+    task automatic access_now(input bit write, input bit [APB_ADDR_WIDTH-1:0] address,
+                              input bit [31:0] wdata, input bit [3:0] strobe, input bit chain,
+                              output bit [31:0] rdata, output bit error,
+                              output int unsigned transfer_edge, output int unsigned waits);
       // Set up
       vif.psel = 1'b1;
       vif.penable = 1'b0;
@@ -347,13 +363,14 @@ package ngb_tb_pkg;
       end
     endtask
 
-    task automatic write(input bit [13:0] address, input bit [31:0] data, output bit error,
-                         input bit [3:0] strobe = 4'hF);
+    task automatic write(input bit [APB_ADDR_WIDTH-1:0] address, input bit [31:0] data,
+                         output bit error, input bit [3:0] strobe = 4'hF);
       bit [31:0] unused;
       access (1'b1, address, data, strobe, unused, error);
     endtask
 
-    task automatic read(input bit [13:0] address, output bit [31:0] data, output bit error);
+    task automatic read(input bit [APB_ADDR_WIDTH-1:0] address, output bit [31:0] data,
+                        output bit error);
       access (1'b0, address, 32'h0, 4'h0, data, error);
     endtask
   endclass
@@ -412,10 +429,14 @@ package ngb_tb_pkg;
     int unsigned frame_bytes;
     bit [31:0] kernel_base;
     bit kernel_enable;
+    bit [31:0] odd_kernel_base;
+    bit odd_kernel_enable;
     bit [31:0] frame_next;
     bit [31:0] kernel_next;
+    bit [31:0] odd_kernel_next;
     bit frame_read[];
     bit kernel_read[KERNEL_BYTES];
+    bit odd_kernel_read[KERNEL_BYTES];
 
     // State
     burst_t bursts[$];
@@ -449,6 +470,7 @@ package ngb_tb_pkg;
       r_sure_edge = 0;
       frame_bytes = 0;
       kernel_enable = 1'b0;
+      odd_kernel_enable = 1'b0;
       ar_count = 0;
       beat_count = 0;
       error_beats = 0;
@@ -528,6 +550,22 @@ package ngb_tb_pkg;
       error_cycle = -1;
       stop_cycle = -1;
       late_addresses = 0;
+    endfunction
+
+    function void set_odd_kernels(bit [31:0] base);
+      odd_kernel_base   = base;
+      odd_kernel_enable = 1'b1;
+      odd_kernel_next   = base;
+      foreach (odd_kernel_read[i]) odd_kernel_read[i] = 1'b0;
+      error_cycle = -1;
+      stop_cycle = -1;
+      late_addresses = 0;
+    endfunction
+
+    function int unsigned unread_odd_kernel_bytes();
+      int unsigned count = 0;
+      foreach (odd_kernel_read[i]) if (!odd_kernel_read[i]) count++;
+      return count;
     endfunction
 
     function int unsigned unread_frame_bytes();
@@ -622,6 +660,16 @@ package ngb_tb_pkg;
         kernel_next = last + 1;
         for (bit [31:0] a = address; a <= last && a < kernel_base + KERNEL_BYTES; a++)
         kernel_read[a-kernel_base] = 1'b1;
+      end else if (odd_kernel_enable && address >= odd_kernel_base &&
+                   address < odd_kernel_base + KERNEL_BYTES) begin
+        if (last >= odd_kernel_base + KERNEL_BYTES)
+          log.fail($sformatf("AR 0x%08h len %0d runs past the odd kernels", address, length));
+        if (address < odd_kernel_next)
+          log.fail($sformatf(
+                   "AR 0x%08h is not in ascending order (next 0x%08h)", address, odd_kernel_next));
+        odd_kernel_next = last + 1;
+        for (bit [31:0] a = address; a <= last && a < odd_kernel_base + KERNEL_BYTES; a++)
+        odd_kernel_read[a-odd_kernel_base] = 1'b1;
       end else begin
         log.fail($sformatf("AR 0x%08h len %0d outside the frame and kernels", address, length));
       end
@@ -759,6 +807,9 @@ package ngb_tb_pkg;
     int unsigned map_records;
     byte unsigned image_count[];
     byte unsigned map_count[];
+    bit [31:0] odd_base;
+    int unsigned odd_bytes;
+    byte unsigned odd_count[];
     int unsigned outside_bytes;
     int unsigned double_bytes;
 
@@ -911,6 +962,8 @@ package ngb_tb_pkg;
       map_records = records;
       image_count = new[image_bytes];
       map_count = new[4 * records];
+      odd_bytes = 0;
+      odd_count = new[0];
       outside_bytes = 0;
       double_bytes = 0;
       error_cycle = -1;
@@ -920,12 +973,23 @@ package ngb_tb_pkg;
       first_error_address = 0;
     endfunction
 
+    // Add the odd image of a quad job, the layout of the image from its own base
+    function void set_odd_region(bit [31:0] base);
+      odd_base  = base;
+      odd_bytes = image_bytes;
+      odd_count = new[odd_bytes];
+    endfunction
+
     function int unsigned map_span();
       return 8 * ((map_records + 1) / 2);
     endfunction
 
     function bit in_image(bit [31:0] address);
       return image_bytes > 0 && address >= image_base && address < image_base + image_bytes;
+    endfunction
+
+    function bit in_odd(bit [31:0] address);
+      return odd_bytes > 0 && address >= odd_base && address < odd_base + odd_bytes;
     endfunction
 
     function bit in_map(bit [31:0] address);
@@ -946,6 +1010,7 @@ package ngb_tb_pkg;
     function int unsigned unwritten_bytes();
       int unsigned count = 0;
       foreach (image_count[i]) if (image_count[i] == 0) count++;
+      foreach (odd_count[i]) if (odd_count[i] == 0) count++;
       foreach (map_count[i]) if (map_count[i] == 0) count++;
       return count;
     endfunction
@@ -953,6 +1018,7 @@ package ngb_tb_pkg;
     function int unsigned written_bytes();
       int unsigned count = 0;
       foreach (image_count[i]) if (image_count[i] != 0) count++;
+      foreach (odd_count[i]) if (odd_count[i] != 0) count++;
       foreach (map_count[i]) if (map_count[i] != 0) count++;
       return count;
     endfunction
@@ -996,11 +1062,16 @@ package ngb_tb_pkg;
           log.fail($sformatf("AW 0x%08h len %0d runs past the image", address, length));
         else if ((address - image_base) / image_width != (last - image_base) / image_width)
           log.fail($sformatf("AW 0x%08h len %0d crosses an image row end", address, length));
+      end else if (in_odd(address)) begin
+        if (last >= odd_base + odd_bytes)
+          log.fail($sformatf("AW 0x%08h len %0d runs past the odd image", address, length));
+        else if ((address - odd_base) / image_width != (last - odd_base) / image_width)
+          log.fail($sformatf("AW 0x%08h len %0d crosses an odd image row end", address, length));
       end else if (in_map(address)) begin
         if (last >= map_base + map_span())
           log.fail($sformatf("AW 0x%08h len %0d runs past the map", address, length));
       end else begin
-        log.fail($sformatf("AW 0x%08h len %0d outside the image and map", address, length));
+        log.fail($sformatf("AW 0x%08h len %0d outside the images and map", address, length));
       end
     endfunction
 
@@ -1039,6 +1110,19 @@ package ngb_tb_pkg;
                        ));
           end
           image_count[offset]++;
+        end else if (in_odd(byte_address)) begin
+          int unsigned offset = byte_address - odd_base;
+          if (odd_count[offset] != 0) begin
+            double_bytes++;
+            if (double_bytes <= 5)
+              log.fail($sformatf(
+                       "odd image byte 0x%08h (row %0d, col %0d) written twice",
+                       byte_address,
+                       offset / image_width,
+                       offset % image_width
+                       ));
+          end
+          odd_count[offset]++;
         end else if (map_records > 0 && byte_address >= map_base &&
                      byte_address < map_base + 4 * map_records) begin
           int unsigned offset = byte_address - map_base;
@@ -1052,7 +1136,7 @@ package ngb_tb_pkg;
         end else begin
           outside_bytes++;
           if (outside_bytes <= 5)
-            log.fail($sformatf("byte 0x%08h written outside the image and map", byte_address));
+            log.fail($sformatf("byte 0x%08h written outside the images and map", byte_address));
         end
         // Store error bursts too, so their data is checked like any other
         memory.write_byte(byte_address, beat.data[8*i+:8]);
@@ -1325,17 +1409,23 @@ package ngb_tb_pkg;
     ngb_log log;
     ngb_memory memory;
     byte unsigned kernels[KERNEL_BYTES];
+    byte unsigned odd_kernels[KERNEL_BYTES];
     int unsigned records[MAX_BLOCKS];
     byte unsigned image[MAX_PIXELS];
+    byte unsigned odd_image[MAX_PIXELS];
+    // Image and map of the same job with QUAD clear
+    int unsigned plain_records[MAX_BLOCKS];
+    byte unsigned plain_image[MAX_PIXELS];
     int unsigned width;
     int unsigned height;
+    bit quad;
 
     function new(ngb_log log, ngb_memory memory);
       this.log = log;
       this.memory = memory;
     endfunction
 
-    function bit load_kernels(string path);
+    function bit read_kernel_file(string path, output byte unsigned bytes[KERNEL_BYTES]);
       bit [63:0] words[$];
       if (!read_hex_words(log, path, words)) return 0;
       if (words.size() != KERNEL_BYTES / 8) begin
@@ -1343,15 +1433,25 @@ package ngb_tb_pkg;
                  ));
         return 0;
       end
-      foreach (words[w]) for (int i = 0; i < 8; i++) kernels[8*w+i] = words[w][8*i+:8];
+      foreach (words[w]) for (int i = 0; i < 8; i++) bytes[8*w+i] = words[w][8*i+:8];
       return 1;
+    endfunction
+
+    function bit load_kernels(string path);
+      return read_kernel_file(path, kernels);
+    endfunction
+
+    function bit load_odd_kernels(string path);
+      return read_kernel_file(path, odd_kernels);
     endfunction
 
     // Run the model on a frame with the job registers
     function bit predict(ngb_case frame_case, ngb_job_t job);
       int status;
-      width = job.width;
+      width  = job.width;
       height = job.height;
+      quad   = job.quad;
+      if (job.quad) return predict_quad(frame_case, job);
       status = ngb_dpi_run_job(
           job.width,
           job.height,
@@ -1373,6 +1473,66 @@ package ngb_tb_pkg;
         return 0;
       end
       return 1;
+    endfunction
+
+    // Run the job with QUAD clear, then with QUAD set, so the model's last job is the quad one
+    function bit predict_quad(ngb_case frame_case, ngb_job_t job);
+      int status;
+      status = ngb_dpi_run_job(
+          job.width,
+          job.height,
+          job.variance_threshold,
+          job.coherence_threshold,
+          job.target_deviation,
+          job.default_frequency,
+          job.output_shift,
+          job.output_offset,
+          job.fill_value,
+          frame_case.frame,
+          kernels,
+          plain_records,
+          plain_image,
+          job.blend
+      );
+      if (status != 0) begin
+        log.fail($sformatf("model returned %0d for %s with QUAD clear", status, frame_case.name));
+        return 0;
+      end
+      status = ngb_dpi_run_quad_job(
+          job.width,
+          job.height,
+          job.variance_threshold,
+          job.coherence_threshold,
+          job.target_deviation,
+          job.default_frequency,
+          job.output_shift,
+          job.output_offset,
+          job.fill_value,
+          frame_case.frame,
+          kernels,
+          odd_kernels,
+          records,
+          image,
+          odd_image,
+          job.blend,
+          job.odd_shift
+      );
+      if (status != 0) begin
+        log.fail($sformatf("model returned %0d for %s with QUAD set", status, frame_case.name));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    // Odd bytes of the last prediction at -128 and 127 in foreground blocks
+    function void odd_extremes(output int unsigned low, output int unsigned high);
+      low  = 0;
+      high = 0;
+      for (int unsigned i = 0; i < width * height; i++) begin
+        if (!records[(i/width/16)*(width/16)+(i%width)/16][7]) continue;
+        if (odd_image[i] == 8'h80) low++;
+        if (odd_image[i] == 8'h7F) high++;
+      end
     endfunction
 
     function int unsigned foreground_blocks();
@@ -1434,9 +1594,79 @@ package ngb_tb_pkg;
                      ));
         end
       end
+      if (quad) mismatches += compare_quad(job, partial, writes, what);
       if (mismatches > 0)
         log.fail($sformatf("%s: %0d mismatches in image and map", what, mismatches));
       return mismatches;
+    endfunction
+
+    // Compare the odd image with the prediction, and the image and map with the QUAD-clear job
+    function int unsigned compare_quad(ngb_job_t job, bit partial, ngb_axi_write_slave writes,
+                                       string what);
+      int unsigned odd_mismatches = 0;
+      int unsigned plain_mismatches = 0;
+      int unsigned blocks = (width / 16) * (height / 16);
+      for (int unsigned i = 0; i < width * height; i++) begin
+        byte unsigned seen;
+        if (partial && writes.odd_count.size() == width * height && writes.odd_count[i] == 0)
+          continue;
+        seen = memory.read_byte(job.odd_base + i);
+        if (seen != odd_image[i]) begin
+          odd_mismatches++;
+          if (odd_mismatches <= 8)
+            log.fail($sformatf(
+                     "%s: odd pixel (row %0d, col %0d) at 0x%08h is %0d, expected %0d (block %0d)",
+                     what,
+                     i / width,
+                     i % width,
+                     job.odd_base + i,
+                     byte'(seen),
+                     byte'(odd_image[i]),
+                     (i / width / 16) * (width / 16) + (i % width) / 16
+                     ));
+        end
+      end
+      for (int unsigned i = 0; i < width * height; i++) begin
+        byte unsigned seen;
+        if (partial && writes.image_count[i] == 0) continue;
+        seen = memory.read_byte(job.image_base + i);
+        if (seen != plain_image[i]) begin
+          plain_mismatches++;
+          if (plain_mismatches <= 4)
+            log.fail($sformatf(
+                     "%s: pixel (row %0d, col %0d) is %0d, the same job with QUAD clear gives %0d",
+                     what,
+                     i / width,
+                     i % width,
+                     seen,
+                     plain_image[i]
+                     ));
+        end
+      end
+      for (int unsigned b = 0; b < blocks; b++) begin
+        bit [31:0] seen;
+        if (partial && writes.map_count[4*b] == 0) continue;
+        for (int i = 0; i < 4; i++) seen[8*i+:8] = memory.read_byte(job.map_base + 4 * b + i);
+        if (seen != plain_records[b]) begin
+          plain_mismatches++;
+          if (plain_mismatches <= 8)
+            log.fail($sformatf(
+                     "%s: record %0d is %08h, the same job with QUAD clear gives %08h",
+                     what,
+                     b,
+                     seen,
+                     plain_records[b]
+                     ));
+        end
+      end
+      if (odd_mismatches > 0)
+        log.fail($sformatf("%s: %0d mismatches in the odd image", what, odd_mismatches));
+      if (plain_mismatches > 0)
+        log.fail(
+            $sformatf(
+            "%s: %0d bytes and records differ from the job with QUAD clear", what, plain_mismatches
+            ));
+      return odd_mismatches + plain_mismatches;
     endfunction
 
     // Write the map and image in memory for the Python checks
@@ -1461,6 +1691,16 @@ package ngb_tb_pkg;
       end
       for (int unsigned w = 0; w < width * height / 8; w++) begin
         $fdisplay(file, "%016h", memory.read_word(job.image_base + 8 * w));
+      end
+      $fclose(file);
+      if (!quad) return;
+      file = $fopen({directory, "/odd.hex"}, "w");
+      if (file == 0) begin
+        log.fail($sformatf("cannot write %s/odd.hex", directory));
+        return;
+      end
+      for (int unsigned w = 0; w < width * height / 8; w++) begin
+        $fdisplay(file, "%016h", memory.read_word(job.odd_base + 8 * w));
       end
       $fclose(file);
     endfunction
@@ -1490,6 +1730,8 @@ package ngb_tb_pkg;
     bit hold_pins;
     // MODE holds a value other than its reset value
     bit mode_written;
+    // KVALID.ODD was set since the last reset
+    bit odd_valid;
 
     function new(virtual ngb_tb_if vif, int unsigned seed, string case_directory);
       this.vif = vif;
@@ -1508,6 +1750,7 @@ package ngb_tb_pkg;
       stopped = 1'b0;
       hold_pins = 1'b0;
       mode_written = 1'b0;
+      odd_valid = 1'b0;
       apb.idle();
       vif.rst_n = 1'b0;
       vif.qreqn = 1'b1;
@@ -1621,29 +1864,31 @@ package ngb_tb_pkg;
       vif.rst_n = 1'b1;
       stopped = 1'b0;
       mode_written = 1'b0;
+      odd_valid = 1'b0;
     endtask
 
     // Register access helpers
-    task automatic write(bit [13:0] address, bit [31:0] data, bit [3:0] strobe = 4'hF);
+    task automatic write(bit [APB_ADDR_WIDTH-1:0] address, bit [31:0] data,
+                         bit [3:0] strobe = 4'hF);
       bit error;
       apb.write(address, data, error, strobe);
       if (error) log.fail($sformatf("APB write 0x%08h to 0x%04h got PSLVERR", data, address));
     endtask
 
-    task automatic write_refused(bit [13:0] address, bit [31:0] data, string what);
+    task automatic write_refused(bit [APB_ADDR_WIDTH-1:0] address, bit [31:0] data, string what);
       bit error;
       apb.write(address, data, error);
       if (!error)
         log.fail($sformatf("%s: write 0x%08h to 0x%04h was not refused", what, data, address));
     endtask
 
-    task automatic read(bit [13:0] address, output bit [31:0] data);
+    task automatic read(bit [APB_ADDR_WIDTH-1:0] address, output bit [31:0] data);
       bit error;
       apb.read(address, data, error);
       if (error) log.fail($sformatf("APB read of 0x%04h got PSLVERR", address));
     endtask
 
-    task automatic expect_read(bit [13:0] address, bit [31:0] expected, string what,
+    task automatic expect_read(bit [APB_ADDR_WIDTH-1:0] address, bit [31:0] expected, string what,
                                bit [31:0] mask = 32'hFFFF_FFFF);
       bit [31:0] data;
       read(address, data);
@@ -1723,6 +1968,10 @@ package ngb_tb_pkg;
       job.map_base = 32'h0008_0FE8;
       job.kernel_base = 32'h0002_0F10;
       job.blend = 1'b0;
+      job.quad = 1'b0;
+      job.odd_base = 32'h000C_0F58;
+      job.odd_shift = 13;
+      job.odd_kernel_base = 32'h0003_1F08;
       return job;
     endfunction
 
@@ -1740,10 +1989,14 @@ package ngb_tb_pkg;
       write(REG_IMAGE_BASE, job.image_base);
       write(REG_MAP_BASE, job.map_base);
       write(REG_KERNEL_BASE, job.kernel_base);
-      // Write MODE only once a blend job used it, so plain tests keep their cycle timing
-      if (job.blend || mode_written) begin
-        write(REG_MODE, 32'(job.blend));
-        mode_written = job.blend;
+      // Write MODE only once a blend or quad job used it, so plain tests keep their cycle timing
+      if (job.blend || job.quad || mode_written) begin
+        write(REG_MODE, (job.quad ? MODE_QUAD : 0) | (job.blend ? MODE_BLEND : 0));
+        mode_written = job.blend || job.quad;
+      end
+      if (job.quad) begin
+        write(REG_ODD_BASE, job.odd_base);
+        write(REG_ODD_SHIFT, job.odd_shift);
       end
     endtask
 
@@ -1762,7 +2015,7 @@ package ngb_tb_pkg;
     task automatic load_kernels(ngb_job_t job, const ref byte unsigned kernels[KERNEL_BYTES]);
 `ifdef NGB_STREAM
       write_window(kernels);
-      write(REG_KVALID, 1);
+      write(REG_KVALID, odd_valid ? KVALID_EVEN | KVALID_ODD : KVALID_EVEN);
 `else
       place_kernels(kernels, job.kernel_base);
       reader.set_kernels(job.kernel_base);
@@ -1786,10 +2039,49 @@ package ngb_tb_pkg;
       end
     endtask
 
+    // Load the odd kernels: KLOAD_ODD in the memory build, the odd window in the stream build
+    task automatic load_odd_kernels(ngb_job_t job, const ref byte unsigned kernels[KERNEL_BYTES]);
+      bit [31:0] valid;
+      bit [31:0] even;
+      read(REG_KVALID, even);
+`ifdef NGB_STREAM
+      write_odd_window(kernels);
+      write(REG_KVALID, even | KVALID_ODD);
+`else
+      place_kernels(kernels, job.odd_kernel_base);
+      reader.set_odd_kernels(job.odd_kernel_base);
+      write(REG_ODD_KERNEL_BASE, job.odd_kernel_base);
+      write(REG_IRQ_ENABLE, 32'hF);
+      write(REG_CTRL, CMD_KLOAD_ODD);
+      wait_irq(20000, "odd kernel load");
+      expect_irq_status(IRQ_KLOAD_DONE, "odd kernel load");
+      if (reader.unread_odd_kernel_bytes() != 0)
+        log.fail($sformatf(
+                 "odd kernel load left %0d kernel bytes unread", reader.unread_odd_kernel_bytes()));
+`endif
+      read(REG_KVALID, valid);
+      if (valid != (even | KVALID_ODD))
+        log.fail($sformatf(
+                 "KVALID 0x%0h after the odd kernel load, expected 0x%0h", valid, even | KVALID_ODD
+                 ));
+      expect_read(REG_STATUS, STATUS_KVALID_ODD, "STATUS.KVALID_ODD after the odd kernel load",
+                  STATUS_KVALID_ODD);
+      odd_valid = 1'b1;
+    endtask
+
+    task automatic write_odd_window(const ref byte unsigned kernels[KERNEL_BYTES]);
+      for (int i = 0; i < KERNEL_BYTES / 4; i++) begin
+        bit [31:0] data;
+        for (int b = 0; b < 4; b++) data[8*b+:8] = kernels[4*i+b];
+        write(ODD_WINDOW_BASE + 4 * i, data);
+      end
+    endtask
+
     // Arm the bus models for a job on a frame
     function void arm_job(ngb_case frame_case, ngb_job_t job);
       writer.set_regions(job.image_base, job.width, job.height, job.map_base,
                          (job.width / 16) * (job.height / 16));
+      if (job.quad) writer.set_odd_region(job.odd_base);
 `ifdef NGB_STREAM
       stream.clear();
       stream.push_frame(frame_case.frame, frame_case.width, frame_case.height);
@@ -1801,7 +2093,7 @@ package ngb_tb_pkg;
 
     // Cycle bound of one job with backpressure
     function int unsigned job_bound(ngb_job_t job);
-      return 40_000 + 12 * job.width * job.height;
+      return 40_000 + (job.quad ? 24 : 12) * job.width * job.height;
     endfunction
 
     // Start a job and wait for its end
@@ -1817,7 +2109,7 @@ package ngb_tb_pkg;
       int unsigned unwritten = writer.unwritten_bytes();
       void'(board.compare(job, 1'b0, writer, what));
       if (unwritten != 0)
-        log.fail($sformatf("%s: %0d bytes of image and map unwritten", what, unwritten));
+        log.fail($sformatf("%s: %0d bytes of the images and map unwritten", what, unwritten));
 `ifndef NGB_STREAM
       if (reader.unread_frame_bytes() != 0)
         log.fail($sformatf("%s: %0d frame bytes never read", what, reader.unread_frame_bytes()));
@@ -1849,6 +2141,12 @@ package ngb_tb_pkg;
     task automatic bring_up(ngb_job_t job);
       reset(8);
       load_kernels(job, board.kernels);
+    endtask
+
+    // Reset and load both kernel sets
+    task automatic bring_up_quad(ngb_job_t job);
+      bring_up(job);
+      load_odd_kernels(job, board.odd_kernels);
     endtask
 
     // Predict a job on a case, arm the bus models and write the job registers

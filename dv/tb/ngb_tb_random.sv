@@ -455,6 +455,7 @@ package ngb_tb_random_pkg;
       void'(env.board.predict(frame_case, job));
       env.writer.set_regions(job.image_base, job.width, job.height, job.map_base,
                              (job.width / 16) * (job.height / 16));
+      if (job.quad) env.writer.set_odd_region(job.odd_base);
 `ifdef NGB_STREAM
       junk_left   = env.stream.beats.size();
       junk_before = log.chance(70) ? log.between(1, 40) : 0;
