@@ -261,6 +261,30 @@ Features, tests and cover points
    * - Blend-mode pass 3 cycles and counters (Counters, Blend mode)
      - ``blend_budget_256x400``, ``blend_budget_whorl``
      - none, the tests compare the counters with the formula
+   * - Odd image in plain and blend mode, odd kernel of a block and its bin
+       sign (Odd kernel of a block, Pass 3, Blend mode)
+     - ``quad_job_*``, ``stream_quad_job_*``, ``quad_corners``,
+       ``stream_quad_corners``, ``quad_edges``, ``quad_signs``,
+       ``stream_quad_signs``, ``stream_quad_gaps``, ``quad_saturation``,
+       ``quad_print_*``, ``quad_blend_print_*``, ``random_quad``,
+       ``random_quad_stream``
+     - ``cover_quad.cp_mode``, ``cover_quad_sign.cp_transform``,
+       ``cover_quad_sigma.cp_minus_terms`` 1 to 3,
+       ``cover_quad_sigma.cp_background_far``,
+       ``cover_odd_byte.cp_extreme``
+   * - ``MODE.QUAD`` between jobs, the image and map of a quad job against
+       the same job with QUAD clear (Registers, Pass 3)
+     - ``quad_modes``, ``random_quad``, ``random_quad_stream``, and every
+       quad test above
+     - ``cover_quad.cp_mode``
+   * - ABORT, SLVERR, DECERR and reset in a quad pass 3 (Commands, Job
+       sequence, Write master)
+     - ``quad_abort``, ``quad_reset``, ``quad_slverr``, ``quad_decerr``
+     - ``cover_lanes.cp_stall``
+   * - Quad-mode pass 3 cycles, ``LOAD_WAITS`` after a background run
+       (Counters)
+     - ``quad_budget_256x400``, ``quad_budget_whorl``, ``quad_lead``
+     - none, the tests compare the counters with the formula
 
 Cover points
 ------------
@@ -357,6 +381,27 @@ Cover points
    * - ``cover_pool_state.cp_abort_loading``
      - an ABORT command is accepted while a file that was given a tag has
        not yet raised its valid bit
+   * - ``cover_quad.cp_mode``
+     - a START is accepted with ``MODE.QUAD`` set and ``MODE.BLEND`` clear
+       (plain_quad) or set (blend_quad)
+   * - ``cover_quad_sign.cp_transform``
+     - a complete map of a quad job has a foreground block under that
+       transform, whose odd kernel has the sign in the bin's name
+   * - ``cover_quad_sigma.cp_minus_terms``
+     - a complete map of a blend quad job, equal to the model's map, has a
+       foreground half-block column step with that many foreground
+       neighbours more than 8 bins from the own bin (terms with sigma -1)
+   * - ``cover_quad_sigma.cp_background_far``
+     - such a step has a background neighbour whose stored bin is more than
+       8 from the own bin, which takes sigma +1
+   * - ``cover_odd_byte.cp_extreme``
+     - a byte of -128 or 127 is written to the odd image. The port monitor
+       cannot tell a saturated byte from an exact one, so ``quad_saturation``
+       also checks that the model's odd image has both values at a small
+       ``ODD_SHIFT``
+   * - ``cover_lanes.cp_stall``
+     - WVALID waits for WREADY while bursts of the image and of the odd
+       image both have their address accepted and not all their data
 
 The engine monitor also prints a line ``cover monitor: ...`` when a request
 is accepted with activity in its decision cycle, when one is denied with none,
@@ -999,6 +1044,109 @@ twins of ``whorl_256x400``, ``loop_256x400``, ``delta_256x400`` and
 ``split_256x400`` have a largest error of 1 LSB and a mean of 0.051 LSB over
 369,664 foreground pixels, against limits of 4 LSB and 0.5 LSB, and every
 background byte is ``FILL_VALUE``.
+
+Quad-mode tests
+---------------
+
+Every quad test compares each odd byte with the C model, and each output
+byte and block record both with the model's quad job and with the model's
+job with QUAD clear, under the write model that flags a byte written twice
+or outside the two images and the map. It reads ``MODE`` back after each job.
+The odd kernels come from ``dv/tests/cases/kernels_odd.hex``. A quad job
+loads them with KLOAD_ODD in the memory build and through the odd kernel
+window at 0x4000 in the stream build, and checks ``KVALID.ODD`` and
+``STATUS.KVALID_ODD``. ``ODD_SHIFT`` is 13 unless a test says otherwise. The
+frames ``quad_*`` come from ``dv/tb/ngb_directed_cases.py``, and its
+``--quad-report`` option runs the C model on them and fails unless they give
+bin pairs 4/5, 8/9, 12/13 and 15/0 across block edges, foreground neighbours
+exactly 8 and more than 8 bins apart, background neighbours whose stored bins
+are more than 8 from the own bin, and a block row of six background blocks
+after which three new kernels are needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quad test
+     - What it checks
+   * - ``quad_job_64x64``, ``quad_job_80x80``, ``quad_job_256x400`` and
+       their ``stream_`` twins
+     - a plain quad job and a blend quad job on ``mixed_*`` with
+       backpressure level 1
+   * - ``quad_corners``, ``stream_quad_corners``
+     - both quad modes on ``corners_64x64`` and ``corners_128x112``,
+       foreground up to all four frame corners
+   * - ``quad_edges``
+     - blend quad jobs on ``blend_kedges_256x128`` with the write channel
+       always ready and at backpressure level 2 (every foreground-to-background
+       column edge with K from 1 to 3, and K 4 one half block earlier), a
+       plain quad job on it, and a blend quad job on ``edges_checker_64x64``
+   * - ``quad_signs``, ``stream_quad_signs``
+     - both quad modes on ``quad_pairs_256x128`` (bin pairs across each sign
+       change and the 0/180 seam), ``quad_sign_256x128`` (neighbours 8 and
+       more than 8 bins apart) and ``quad_bgbins_256x128`` (background
+       neighbours with far stored bins)
+   * - ``stream_quad_gaps``
+     - both quad modes on ``partial_256x400``, a print with background gaps
+   * - ``quad_saturation``
+     - both quad modes on ``mixed_64x64`` at ``ODD_SHIFT`` 9 (the model must
+       give odd bytes of -128 and 127), 0 and 31
+   * - ``quad_abort``, ``quad_reset``
+     - in each quad mode on ``bandsfb_256x128``, ABORT at 0, 17, 300 and
+       2,500 cycles into pass 3, or a reset with random inputs at 0 and 700,
+       then a stop once bursts of both images are in flight, early and at
+       half of pass 3. The written bytes must match the model and be written
+       once, an ABORT must end with ABORTED and an empty log, and a reset
+       must clear ``MODE`` and ``KVALID``. Each stop is followed by a clean
+       quad job
+   * - ``quad_slverr``, ``quad_decerr``
+     - the error on one beat of the odd image, then of the image, in each
+       quad mode on ``mixed_256x400``. A burst of the other image must be in
+       flight when the failing response is taken. The job must end with
+       ERROR, cause WRITE at the burst address, every written byte correct
+       and written once, then a clean quad job
+   * - ``quad_modes``
+     - ``MODE`` reads 3 after a write of all ones. QUAD, plain, QUAD, then
+       QUAD, blend, blend QUAD, back to back on ``blend_aba_256x64``, with
+       the odd image moved between quad jobs
+   * - ``quad_budget_256x400``, ``quad_budget_whorl``
+     - a plain job with QUAD clear, then a plain quad job on
+       ``allfg_256x400`` or a blend quad job on ``whorl_256x400``, write
+       channel always ready. Pass 3 must be within 2% of the sum over the
+       strips of 28 plus P(c) for every column (2 for a background column,
+       4K for a foreground one, K from the map the job wrote), plus the
+       plain job's pass-3 count minus 2W + 28 per strip. The log line
+       ``quad budget NAME: ...`` gives pass 3, the formula with and without
+       that overhead, the job time, ``LOAD_WAITS`` and the tree and
+       normalization enables
+   * - ``quad_lead``
+     - blend jobs on ``quad_lead_256x128`` with QUAD clear and set, write
+       channel always ready. Block rows 3 to 7 start with six background
+       blocks under a foreground row, and the first foreground half block
+       needs three kernels that the end of the strip did not use.
+       ``LOAD_WAITS`` must be 0 in both jobs
+   * - ``random_quad@1``, ``random_quad@2``, ``random_quad_stream@1``,
+       ``random_quad_stream@2``
+     - 10 jobs in the memory build and 6 in the stream build, every mode
+       combination at least twice (the stream build once at least), on the
+       frames of ``random_blend`` with random ``ODD_SHIFT`` (0, 1 to 8, 9 to
+       16 or 31) and odd image placement. About 40% of the jobs have their
+       write channels stalled again and again in pass 3, the others run
+       under random backpressure with the long stalls, register rewrites,
+       polling and Q-channel requests of ``random_jobs``. The even and odd
+       kernel banks are mixed from the test sets, the odd bank with junk in
+       coefficient 112 and in the unused bits, and reloaded now and then.
+       The run fails without a job in each mode, a stalled quad job, or a
+       cycle in which bursts of both images wait on W
+   * - ``quad_print_NAME``, ``quad_blend_print_NAME``
+     - a plain quad twin of every print test and a blend quad twin of the
+       four blend prints, at backpressure level 2. Each dumps ``odd.hex``
+       beside ``image.hex`` and ``map.hex``, in the format of ``image.hex``
+       (each odd byte as its unsigned 8-bit pattern), for the odd accuracy
+       target
+
+No quad test has run against RTL with quad mode yet, so this section gives no
+results.
 
 Unreachable points
 ------------------

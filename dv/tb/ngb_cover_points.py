@@ -22,7 +22,8 @@ GROUPS = (
     "cover_record", "cover_angle", "cover_frequency", "cover_map", "cover_frame",
     "cover_error_log", "cover_write_error", "cover_read_error", "cover_axi", "cover_stream",
     "cover_kernel", "cover_gather", "cover_abort", "cover_qchannel", "cover_blend",
-    "cover_blend_edge", "cover_blend_jobs", "cover_pool", "cover_pool_state",
+    "cover_blend_edge", "cover_blend_jobs", "cover_pool", "cover_pool_state", "cover_quad",
+    "cover_quad_sign", "cover_quad_sigma", "cover_odd_byte", "cover_lanes",
 )
 
 # Points that no legal run reaches, with the reason the test plan gives

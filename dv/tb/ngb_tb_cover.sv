@@ -63,6 +63,13 @@ module ngb_tb_cover
   localparam int SEQUENCE_ABORT_WRITING = 3;
   localparam int SEQUENCE_TRANSFORM_ONLY = 4;
 
+  // Quad jobs, extreme odd bytes and write bursts of both images held by the W channel
+  localparam int QUAD_PLAIN = 0;
+  localparam int QUAD_BLEND = 1;
+  localparam int ODD_LOWEST = 8'h80;
+  localparam int ODD_HIGHEST = 8'h7F;
+  localparam int LANES_BOTH_WAITING = 0;
+
   // Operations that own the read master
   localparam int MODE_IDLE = 0;
   localparam int MODE_JOB = 1;
@@ -229,6 +236,41 @@ module ngb_tb_cover
     }
   endgroup
 
+  // A START with QUAD set, with BLEND clear or set
+  covergroup cover_quad with function sample (int code);
+    cp_mode: coverpoint code {bins plain_quad = {QUAD_PLAIN}; bins blend_quad = {QUAD_BLEND};}
+  endgroup
+
+  // Transform of every foreground block of a complete quad map, which fixes its odd sign
+  covergroup cover_quad_sign with function sample (int transform);
+    cp_transform: coverpoint transform {
+      bins transform_0_plus = {0};
+      bins transform_1_minus = {1};
+      bins transform_2_minus = {2};
+      bins transform_3_plus = {3};
+    }
+  endgroup
+
+  // Terms with sigma -1 in a half-block column step of a blend quad map equal to the model's,
+  // and a background neighbour whose stored bin is more than 8 from the own bin
+  covergroup cover_quad_sigma with function sample (int minus_terms, bit background_far);
+    cp_minus_terms: coverpoint minus_terms {
+      bins minus_1 = {1}; bins minus_2 = {2}; bins minus_3 = {3};
+    }
+    cp_background_far: coverpoint background_far {bins seen = {1};}
+  endgroup
+
+  // Odd bytes at both ends of their range, written over AW and W
+  covergroup cover_odd_byte with function sample (int value);
+    cp_extreme: coverpoint value {bins minus_128 = {ODD_LOWEST}; bins plus_127 = {ODD_HIGHEST};}
+  endgroup
+
+  // WVALID waits for WREADY while write bursts of both images have their address and not all
+  // their data
+  covergroup cover_lanes with function sample (int code);
+    cp_stall: coverpoint code {bins both_waiting = {LANES_BOTH_WAITING};}
+  endgroup
+
   cover_record record_cover = new();
   cover_angle angle_cover = new();
   cover_frequency frequency_cover = new();
@@ -242,6 +284,11 @@ module ngb_tb_cover
   cover_blend blend_cover = new();
   cover_blend_edge blend_edge_cover = new();
   cover_blend_jobs blend_jobs_cover = new();
+  cover_quad quad_cover = new();
+  cover_quad_sign quad_sign_cover = new();
+  cover_quad_sigma quad_sigma_cover = new();
+  cover_odd_byte odd_byte_cover = new();
+  cover_lanes lanes_cover = new();
 
   //---------------------------------------------------------------------------
   // Register state seen on APB
@@ -256,7 +303,14 @@ module ngb_tb_cover
   bit [31:0] register_height;
   bit [31:0] register_map_base;
   bit [31:0] register_mode;
+  bit [31:0] register_image_base;
+  bit [31:0] register_odd_base;
   bit job_blend;
+  bit job_quad;
+  bit [31:0] job_image_base;
+  bit [31:0] job_odd_base;
+  int unsigned job_pixels;
+  int unsigned model_matches;
   int unsigned job_width;
   int unsigned job_height;
   bit [31:0] job_map_base;
@@ -314,8 +368,14 @@ module ngb_tb_cover
     job_height = register_height[8:0];
     job_map_base = register_map_base;
     job_blend = register_mode[0];
+    job_quad = register_mode[1];
+    job_image_base = register_image_base;
+    job_odd_base = register_odd_base;
     job_blocks = (job_width / BLOCK_SIZE) * (job_height / BLOCK_SIZE);
     if (job_blocks > MAX_BLOCKS) job_blocks = 0;
+    job_pixels = job_blocks == 0 ? 0 : job_width * job_height;
+    model_matches = 0;
+    if (job_quad && job_blocks > 0) quad_cover.sample(job_blend ? QUAD_BLEND : QUAD_PLAIN);
     mode = MODE_JOB;
     size_sampled = 1'b0;
     records_seen = 0;
@@ -328,16 +388,19 @@ module ngb_tb_cover
 
   // Look at one APB transfer
   function automatic void apb_transfer();
-    bit [13:0] address = {bus.paddr[13:2], 2'b00};
+    bit [APB_ADDR_WIDTH-1:0] address = {bus.paddr[APB_ADDR_WIDTH-1:2], 2'b00};
     if (bus.pwrite && !bus.pslverr) begin
       case (address)
         REG_WIDTH: register_width = merge(register_width, bus.pwdata, bus.pstrb);
         REG_HEIGHT: register_height = merge(register_height, bus.pwdata, bus.pstrb);
         REG_MAP_BASE: register_map_base = merge(register_map_base, bus.pwdata, bus.pstrb);
         REG_MODE: register_mode = merge(register_mode, bus.pwdata, bus.pstrb);
+        REG_IMAGE_BASE: register_image_base = merge(register_image_base, bus.pwdata, bus.pstrb);
+        REG_ODD_BASE: register_odd_base = merge(register_odd_base, bus.pwdata, bus.pstrb);
         REG_CTRL: begin
           if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_START[2:0]) start_job();
-          if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_KLOAD[2:0]) begin
+          if (bus.pstrb[0] && (bus.pwdata[3:0] == CMD_KLOAD[3:0] ||
+                               bus.pwdata[3:0] == CMD_KLOAD_ODD[3:0])) begin
             mode = MODE_KLOAD;
             kernels_written = 1'b1;
           end
@@ -410,11 +473,15 @@ module ngb_tb_cover
       frame_cover.sample(job_width, job_height);
       size_sampled = 1'b1;
     end
+    expected = ngb_dpi_trace_record(block, block_width, block_height);
+    if (block_width == job_width / BLOCK_SIZE && block_height == job_height / BLOCK_SIZE &&
+        expected == record)
+      model_matches++;
     if (records_seen == job_blocks) begin
       sample_map_shape();
       if (job_blend) sample_blend_steps();
+      if (job_quad) sample_quad_map();
     end
-    expected = ngb_dpi_trace_record(block, block_width, block_height);
     if (block_width != job_width / BLOCK_SIZE || block_height != job_height / BLOCK_SIZE ||
         expected != record)
       return;
@@ -502,6 +569,67 @@ module ngb_tb_cover
     end
   endfunction
 
+  // Odd signs of a complete quad map, and the sigma of each blended term when the map is the
+  // model's
+  function automatic void sample_quad_map();
+    int bw = job_width / BLOCK_SIZE;
+    int bh = job_height / BLOCK_SIZE;
+    for (int b = 0; b < job_blocks; b++)
+    if (records[b][7]) quad_sign_cover.sample(kernel_key(records[b]) % 8);
+    if (!job_blend || model_matches != job_blocks) return;
+    for (int br = 0; br < bh; br++) begin
+      for (int bc = 0; bc < bw; bc++) begin
+        int own = records[br*bw+bc][3:0];
+        if (!records[br*bw+bc][7]) continue;
+        for (int half = 0; half < 2; half++) begin
+          for (int side = 0; side < 2; side++) begin
+            int rows[TERMS];
+            int cols[TERMS];
+            int minus_terms = 0;
+            bit background_far = 1'b0;
+            rows = '{br, br, half == 0 ? br - 1 : br + 1, half == 0 ? br - 1 : br + 1};
+            cols = '{bc, side == 0 ? bc - 1 : bc + 1, bc, side == 0 ? bc - 1 : bc + 1};
+            // A neighbour outside the frame or in the background takes the own bin
+            for (int j = 1; j < TERMS; j++) begin
+              int other;
+              if (rows[j] < 0 || rows[j] >= bh || cols[j] < 0 || cols[j] >= bw) continue;
+              other = records[rows[j]*bw+cols[j]][3:0];
+              if (!records[rows[j]*bw+cols[j]][7]) begin
+                if (other - own > 8 || own - other > 8) background_far = 1'b1;
+              end else if (other - own > 8 || own - other > 8) begin
+                minus_terms++;
+              end
+            end
+            quad_sigma_cover.sample(minus_terms, background_far);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Sample the extreme odd bytes of one beat of the odd image
+  function automatic void take_odd_beat(bit [31:0] address, bit [71:0] beat);
+    for (int i = 0; i < 8; i++) begin
+      if (!beat[64+i] || address + i < job_odd_base || address + i >= job_odd_base + job_pixels)
+        continue;
+      if (beat[8*i+:8] == ODD_LOWEST || beat[8*i+:8] == ODD_HIGHEST)
+        odd_byte_cover.sample(beat[8*i+:8]);
+    end
+  endfunction
+
+  // Whether write bursts of both images have their address and still wait for data
+  function automatic bit both_images_waiting();
+    bit image = 1'b0;
+    bit odd = 1'b0;
+    if (!job_quad || job_pixels == 0) return 1'b0;
+    foreach (write_bursts[i]) begin
+      bit [31:0] address = write_bursts[i].address;
+      if (address >= job_image_base && address < job_image_base + job_pixels) image = 1'b1;
+      if (address >= job_odd_base && address < job_odd_base + job_pixels) odd = 1'b1;
+    end
+    return image && odd;
+  endfunction
+
   // Match write beats to bursts in address order and pick out the map
   function automatic void place_beats();
     while (write_bursts.size() > 0 && early_beats.size() > 0) begin
@@ -513,6 +641,9 @@ module ngb_tb_cover
         if (beat[67:64] != 0) take_record(first, beat[31:0]);
         if (beat[71:68] != 0) take_record(first + 1, beat[63:32]);
       end
+      if (mode == MODE_JOB && job_quad && job_pixels > 0 && address + 7 >= job_odd_base &&
+          address < job_odd_base + job_pixels)
+        take_odd_beat(address, beat);
       if (write_bursts[0].beat == write_bursts[0].length) void'(write_bursts.pop_front());
       else write_bursts[0].beat++;
     end
@@ -532,7 +663,11 @@ module ngb_tb_cover
     register_height = 0;
     register_map_base = 0;
     register_mode = 0;
+    register_image_base = 0;
+    register_odd_base = 0;
     job_blend = 1'b0;
+    job_quad = 1'b0;
+    job_pixels = 0;
     job_blocks = 0;
     job_seen = 1'b0;
     kernels_written = 1'b0;
@@ -583,6 +718,8 @@ module ngb_tb_cover
       // Write address, data and response
       if (bus.awvalid && !bus.awready) axi_cover.sample(AXI_AW_STALL);
       if (bus.wvalid && !bus.wready) axi_cover.sample(AXI_W_STALL);
+      if (bus.wvalid && !bus.wready && both_images_waiting())
+        lanes_cover.sample(LANES_BOTH_WAITING);
       if (writes_outstanding == WRITE_LIMIT && !bus.bvalid) axi_cover.sample(AXI_B_WAIT_FULL);
       // Count the bursts outstanding before this edge
       if (bus.bvalid && bus.bready) begin

@@ -168,7 +168,7 @@ package ngb_tb_tests_pkg;
       } field_t;
       field_t fields[$];
       bit [13:0] unmapped[9] = '{
-          14'h058,
+          14'h064,
           14'h07C,
           14'h0A4,
           14'h0BC,
@@ -205,7 +205,7 @@ package ngb_tb_tests_pkg;
       fields.push_back('{REG_IMAGE_BASE, 32'hFFFF_FFFF, "IMAGE_BASE"});
       fields.push_back('{REG_MAP_BASE, 32'hFFFF_FFFF, "MAP_BASE"});
       fields.push_back('{REG_KERNEL_BASE, 32'hFFFF_FFFF, "KERNEL_BASE"});
-      fields.push_back('{REG_MODE, 32'h0000_0001, "MODE"});
+      fields.push_back('{REG_MODE, 32'h0000_0003, "MODE"});
       foreach (fields[i]) begin
         env.write(fields[i].address, 32'hFFFF_FFFF);
         env.expect_read(fields[i].address, fields[i].mask, {fields[i].name, " all ones"});

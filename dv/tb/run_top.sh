@@ -56,7 +56,8 @@ opt_slow=-O0
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_random_blend.sv dv/tb/ngb_tb_cover_tests.sv
   dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_collide_blend_tests.sv
-  dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
+  dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_random_quad.sv dv/tb/ngb_tb_quad_tests.sv
+  dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
   dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
@@ -110,10 +111,18 @@ mem_tests+=(blend_job_64x64 blend_job_80x80 blend_job_256x400 blend_corners blen
   blend_print_delta_256x400 blend_print_split_256x400)
 stream_tests+=(stream_blend_job_64x64 stream_blend_job_256x400)
 
+# Quad-mode tests
+mem_tests+=(quad_job_64x64 quad_job_80x80 quad_job_256x400 quad_corners quad_edges quad_signs
+  quad_saturation quad_abort quad_reset quad_slverr quad_decerr quad_modes quad_budget_256x400
+  quad_budget_whorl quad_lead quad_blend_print_whorl_256x400 quad_blend_print_loop_256x400
+  quad_blend_print_delta_256x400 quad_blend_print_split_256x400)
+stream_tests+=(stream_quad_job_64x64 stream_quad_job_80x80 stream_quad_job_256x400
+  stream_quad_corners stream_quad_signs stream_quad_gaps)
+
 # Random tests, each with its fixed seeds
-mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend)
+mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)
 stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream stream_pass3_stalls
-  random_blend_stream)
+  random_blend_stream random_quad_stream)
 declare -A seed_table=(
   [random_jobs]="1 2"
   [pass3_stalls]="1 2"
@@ -124,6 +133,8 @@ declare -A seed_table=(
   [random_seeds]="1 2 3"
   [random_blend]="1 2"
   [random_blend_stream]="1 2"
+  [random_quad]="1 2"
+  [random_quad_stream]="1 2"
 )
 # Keep seed 8, whose initial state once left the blend file select outside the pool
 seed_table[blend_job_64x64]="1 8"
@@ -137,10 +148,10 @@ seed_table[collide_log_backpressure]="2"
 seed_table[collide_mode_end_backpressure]="1 2"
 seed_table[collide_load_waits_backpressure]="1 2"
 
-# Add one print test per synthetic print case
+# Add one print test and its quad twin per synthetic print case
 for json in "$case_dir"/*.json; do
   if grep -q '"generator":"dv/py/ngb_prints.py"' "$json"; then
-    mem_tests+=("print_$(basename "$json" .json)")
+    mem_tests+=("print_$(basename "$json" .json)" "quad_print_$(basename "$json" .json)")
   fi
 done
 
