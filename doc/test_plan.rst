@@ -395,10 +395,10 @@ Cover points
      - such a step has a background neighbour whose stored bin is more than
        8 from the own bin, which takes sigma +1
    * - ``cover_odd_byte.cp_extreme``
-     - a byte of -128 or 127 is written to the odd image. The port monitor
-       cannot tell a saturated byte from an exact one, so ``quad_saturation``
-       also checks that the model's odd image has both values at a small
-       ``ODD_SHIFT``
+     - a byte of -128 or 127 is written to the odd image, equal to the
+       model's byte, and the model's odd sum of that pixel
+       (``ngb_dpi_trace_odd_sum``) rounds and shifts past that end, so the
+       byte is saturated
    * - ``cover_lanes.cp_stall``
      - WVALID waits for WREADY while bursts of the image and of the odd
        image both have their address accepted and not all their data
@@ -1089,8 +1089,8 @@ after which three new kernels are needed.
    * - ``stream_quad_gaps``
      - both quad modes on ``partial_256x400``, a print with background gaps
    * - ``quad_saturation``
-     - both quad modes on ``mixed_64x64`` at ``ODD_SHIFT`` 9 (the model must
-       give odd bytes of -128 and 127), 0 and 31
+     - both quad modes on ``mixed_64x64`` at ``ODD_SHIFT`` 9 and 0, where the
+       model's odd sums must saturate at both ends, and at 31
    * - ``quad_abort``, ``quad_reset``
      - in each quad mode on ``bandsfb_256x128``, ABORT at 0, 17, 300 and
        2,500 cycles into pass 3, or a reset with random inputs at 0 and 700,

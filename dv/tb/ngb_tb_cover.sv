@@ -305,10 +305,12 @@ module ngb_tb_cover
   bit [31:0] register_mode;
   bit [31:0] register_image_base;
   bit [31:0] register_odd_base;
+  bit [31:0] register_odd_shift;
   bit job_blend;
   bit job_quad;
   bit [31:0] job_image_base;
   bit [31:0] job_odd_base;
+  int unsigned job_odd_shift;
   int unsigned job_pixels;
   int unsigned model_matches;
   int unsigned job_width;
@@ -371,6 +373,7 @@ module ngb_tb_cover
     job_quad = register_mode[1];
     job_image_base = register_image_base;
     job_odd_base = register_odd_base;
+    job_odd_shift = register_odd_shift[4:0];
     job_blocks = (job_width / BLOCK_SIZE) * (job_height / BLOCK_SIZE);
     if (job_blocks > MAX_BLOCKS) job_blocks = 0;
     job_pixels = job_blocks == 0 ? 0 : job_width * job_height;
@@ -397,6 +400,7 @@ module ngb_tb_cover
         REG_MODE: register_mode = merge(register_mode, bus.pwdata, bus.pstrb);
         REG_IMAGE_BASE: register_image_base = merge(register_image_base, bus.pwdata, bus.pstrb);
         REG_ODD_BASE: register_odd_base = merge(register_odd_base, bus.pwdata, bus.pstrb);
+        REG_ODD_SHIFT: register_odd_shift = merge(register_odd_shift, bus.pwdata, bus.pstrb);
         REG_CTRL: begin
           if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_START[2:0]) start_job();
           if (bus.pstrb[0] && (bus.pwdata[3:0] == CMD_KLOAD[3:0] ||
@@ -607,13 +611,16 @@ module ngb_tb_cover
     end
   endfunction
 
-  // Sample the extreme odd bytes of one beat of the odd image
+  // Sample the odd bytes of one beat that equal the model's and saturate in its sum
   function automatic void take_odd_beat(bit [31:0] address, bit [71:0] beat);
     for (int i = 0; i < 8; i++) begin
-      if (!beat[64+i] || address + i < job_odd_base || address + i >= job_odd_base + job_pixels)
-        continue;
-      if (beat[8*i+:8] == ODD_LOWEST || beat[8*i+:8] == ODD_HIGHEST)
-        odd_byte_cover.sample(beat[8*i+:8]);
+      int unsigned index = address + i - job_odd_base;
+      longint rounded;
+      if (!beat[64+i] || address + i < job_odd_base || index >= job_pixels) continue;
+      if (beat[8*i+:8] != ODD_LOWEST && beat[8*i+:8] != ODD_HIGHEST) continue;
+      if (ngb_dpi_get_odd_byte(index) != beat[8*i+:8]) continue;
+      rounded = odd_rounded(ngb_dpi_trace_odd_sum(index), job_blend, job_odd_shift);
+      if (rounded < -128 || rounded > 127) odd_byte_cover.sample(beat[8*i+:8]);
     end
   endfunction
 
@@ -665,6 +672,7 @@ module ngb_tb_cover
     register_mode = 0;
     register_image_base = 0;
     register_odd_base = 0;
+    register_odd_shift = 0;
     job_blend = 1'b0;
     job_quad = 1'b0;
     job_pixels = 0;

@@ -165,6 +165,13 @@ package ngb_tb_pkg;
     endfunction
   endclass
 
+  // Odd sum of a pixel rounded and shifted as the odd byte, before the clamp
+  function automatic longint odd_rounded(longint sum, bit blend, int unsigned odd_shift);
+    int unsigned shift = blend ? odd_shift + 10 : odd_shift;
+    if (shift == 0) return sum;
+    return (sum + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
   // Check one burst address against the rules both AXI channels share
   function automatic void check_burst_rules(ngb_log log, string channel, bit [31:0] address,
                                             int unsigned length, logic [2:0] size,
@@ -1524,14 +1531,14 @@ package ngb_tb_pkg;
       return 1;
     endfunction
 
-    // Odd bytes of the last prediction at -128 and 127 in foreground blocks
-    function void odd_extremes(output int unsigned low, output int unsigned high);
+    // Odd bytes of the last prediction that saturate at -128 and 127, from the model's sums
+    function void odd_extremes(ngb_job_t job, output int unsigned low, output int unsigned high);
       low  = 0;
       high = 0;
       for (int unsigned i = 0; i < width * height; i++) begin
-        if (!records[(i/width/16)*(width/16)+(i%width)/16][7]) continue;
-        if (odd_image[i] == 8'h80) low++;
-        if (odd_image[i] == 8'h7F) high++;
+        longint rounded = odd_rounded(ngb_dpi_trace_odd_sum(i), job.blend, job.odd_shift);
+        if (rounded < -128) low++;
+        if (rounded > 127) high++;
       end
     endfunction
 
@@ -1596,7 +1603,7 @@ package ngb_tb_pkg;
       end
       if (quad) mismatches += compare_quad(job, partial, writes, what);
       if (mismatches > 0)
-        log.fail($sformatf("%s: %0d mismatches in image and map", what, mismatches));
+        log.fail($sformatf("%s: %0d mismatches in the images and map", what, mismatches));
       return mismatches;
     endfunction
 

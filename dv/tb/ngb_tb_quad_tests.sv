@@ -121,7 +121,8 @@ package ngb_tb_quad_tests_pkg;
     endfunction
 
     function string quad_name(ngb_job_t job);
-      return $sformatf("%s%s", job.blend ? "blend" : "plain", job.quad ? " quad" : "");
+      return $sformatf("%s%s", job.blend ? "blend" : "plain",
+                       job.quad ? string'(" quad") : string'(""));
     endfunction
 
     function bit [31:0] mode_value(ngb_job_t job);
@@ -137,9 +138,9 @@ package ngb_tb_quad_tests_pkg;
       env.expect_read(REG_MODE, mode_value(job), {label, ": MODE after the job"});
       note_blend(label);
       if (!job.quad) return;
-      env.board.odd_extremes(low, high);
+      env.board.odd_extremes(job, low, high);
       log.note($sformatf(
-               "%s: ODD_SHIFT %0d, %0d odd bytes at -128 and %0d at 127 in foreground blocks",
+               "%s: ODD_SHIFT %0d, the model saturates %0d odd bytes at -128 and %0d at 127",
                label,
                job.odd_shift,
                low,
@@ -212,10 +213,10 @@ package ngb_tb_quad_tests_pkg;
           job.blend = blend;
           job.odd_shift = shifts[i];
           quad_mode_job(frame_case, job, $sformatf("ODD_SHIFT %0d", shifts[i]));
-          env.board.odd_extremes(low, high);
+          env.board.odd_extremes(job, low, high);
           if (shifts[i] != 31 && (low == 0 || high == 0))
             log.fail($sformatf(
-                     "ODD_SHIFT %0d, %s mode: the model gives %0d bytes at -128 and %0d at 127, the test needs both",
+                     "ODD_SHIFT %0d, %s mode: the model saturates %0d bytes at -128 and %0d at 127, the test needs both",
                      shifts[i],
                      quad_name(
                          job
@@ -318,7 +319,12 @@ package ngb_tb_quad_tests_pkg;
         bit [31:0] base = odd_beat ? job.odd_base : job.image_base;
         bit [31:0] address = base + job.width * (96 + 40 * i) + 8 * (3 + 7 * i);
         string what = $sformatf(
-            "%s on an %s beat of a %s job", name, odd_beat ? "odd image" : "image", quad_name(job)
+            "%s on a beat of the %s of a %s job",
+            name,
+            odd_beat ? string'("odd image") : string'("image"),
+            quad_name(
+                job
+            )
         );
         int unsigned image;
         int unsigned odd;

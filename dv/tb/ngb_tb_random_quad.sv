@@ -154,7 +154,10 @@ package ngb_tb_random_quad_pkg;
       int unsigned end_cycle;
       int unsigned abort_cycle;
       string label = $sformatf(
-          "%s, %s%s mode", what, job.blend ? "blend" : "plain", job.quad ? " quad" : ""
+          "%s, %s%s mode",
+          what,
+          job.blend ? "blend" : "plain",
+          job.quad ? string'(" quad") : string'("")
       );
       prepare(job, label);
       map_figures(job);
