@@ -218,8 +218,8 @@ package ngb_tb_tests_pkg;
 
       log.note("KVALID is read-write and shows in STATUS");
       env.write(REG_KVALID, 32'hFFFF_FFFF);
-      env.expect_read(REG_KVALID, 1, "KVALID set");
-      env.expect_read(REG_STATUS, STATUS_KVALID, "STATUS.KVALID set");
+      env.expect_read(REG_KVALID, KVALID_EVEN | KVALID_ODD, "KVALID set");
+      env.expect_read(REG_STATUS, STATUS_KVALID | STATUS_KVALID_ODD, "STATUS.KVALID set");
       env.write(REG_KVALID, 0);
       env.expect_read(REG_KVALID, 0, "KVALID cleared");
 
