@@ -1130,10 +1130,11 @@ after which three new kernels are needed.
      - 10 jobs in the memory build and 6 in the stream build, every mode
        combination at least twice (the stream build once at least), on the
        frames of ``random_blend`` with random ``ODD_SHIFT`` (0, 1 to 8, 9 to
-       16 or 31) and odd image placement. About 40% of the jobs have their
-       write channels stalled again and again in pass 3, the others run
-       under random backpressure with the long stalls, register rewrites,
-       polling and Q-channel requests of ``random_jobs``. The even and odd
+       16 or 31) and odd image placement. The first quad job and about 40% of
+       the others have their write channels stalled again and again in pass
+       3. The others run under random backpressure with the long stalls,
+       register rewrites, polling and Q-channel requests of
+       ``random_jobs``. The even and odd
        kernel banks are mixed from the test sets, the odd bank with junk in
        coefficient 112 and in the unused bits, and reloaded now and then.
        The run fails without a job in each mode, a stalled quad job, or a

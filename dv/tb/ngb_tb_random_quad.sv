@@ -220,7 +220,8 @@ package ngb_tb_random_quad_pkg;
         ngb_job_t job = new_quad_job(index, modes[index], what);
         // A new odd bank now and then, before a quad job
         if (index > 0 && job.quad && log.chance(25)) reload_odd_bank(what);
-        quad_round(job, log.chance(40), what);
+        // Stall the first quad job, and about 40% of all jobs
+        quad_round(job, log.chance(40) || (job.quad && stalled_quad == 0), what);
         log.note($sformatf("%s: finished, %0d errors so far", what, log.errors));
       end
 
