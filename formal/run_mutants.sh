@@ -13,6 +13,8 @@ mutants=(
   "kbank_load_active|kbank.sby|prove|ngb_kbank.sv|load_target_r <= POOL_INDEX_WIDTH'(!active_r);|load_target_r <= POOL_INDEX_WIDTH'(active_r);"
   "kbank_take_counted|kbank.sby|prove|ngb_kbank.sv|assign file_free[file] = !file_counted[file] \&\& !file_loading[file];|assign file_free[file] = !file_loading[file];"
   "kbank_valid_early|kbank.sby|prove|ngb_kbank.sv|end else if (load_done \&\& file_loading[file] \&\& !i_abort) begin|end else if (file_loading[file] \&\& !i_abort) begin"
+  "kbank_quad_valid_early|kbank.sby|prove|ngb_kbank.sv|assign load_done = word_valid_r \&\& (word_index_r == load_words - 1'b1);|assign load_done = word_valid_r \&\& (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));"
+  "kbank_odd_other_file|kbank.sby|prove|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = file_write[file^1] \&\& word_odd;"
   "ctl_accept_with_start|ctl.sby|mem|ngb_ctl.sv|state_r == PHASE_IDLE \&\& !i_start \&\&|state_r == PHASE_IDLE \&\&"
   "ctl_deny_released_early|ctl.sby|mem|ngb_ctl.sv|if (i_qreqn_sync) begin|if (i_qreqn_sync \|\| power_r == POWER_DENIED) begin"
   "wdma_no_row_skip|wdma.sby|address|ngb_wdma.sv|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT) + AXI_ADDR_WIDTH'(i_config.width);|(AXI_ADDR_WIDTH'(select_beats) << BEAT_SHIFT);"
@@ -20,8 +22,11 @@ mutants=(
   "wdma_early_last_beat|wdma.sby|write|ngb_wdma.sv|BURST_BEAT_WIDTH'(select_beats - 1'b1)}),|BURST_BEAT_WIDTH'(select_beats - 2'd2)}),"
   "blend_sum_kept|blend.sby|bmc|ngb_gabor_blend.sv|assign sum = product_pass_r.first ? product_r : accumulator_r[product_pass_r.second] + product_r;|assign sum = accumulator_r[product_pass_r.second] + product_r;"
   "blend_fill_early|blend.sby|bmc|ngb_gabor_blend.sv|pixel_r <= sum_pass_r.foreground ? pixel_filtered : i_fill_value;|pixel_r <= product_pass_r.foreground ? pixel_filtered : i_fill_value;"
-  "blend_output_every_term|blend.sby|bmc|ngb_gabor_blend.sv|pixel_valid_r <= sum_pass_r.valid \&\& sum_pass_r.final_term;|pixel_valid_r <= sum_pass_r.valid;"
+  "blend_output_every_term|blend.sby|bmc|ngb_gabor_blend.sv|assign even_due = sum_pass_r.valid \&\& sum_pass_r.final_term \&\& !sum_pass_r.odd;|assign even_due = sum_pass_r.valid \&\& !sum_pass_r.odd;"
   "blend_horizontal_weight|blend.sby|bmc|ngb_gabor_blend.sv|if (i_pass.blocks[BLEND_HORIZONTAL]) own_row_sum += HALF_WIDTH'(column_distance);|if (i_pass.blocks[BLEND_HORIZONTAL]) own_row_sum += column_near;"
+  "blend_odd_sign_ignored|blend.sby|bmc|ngb_gabor_blend.sv|assign odd_sum = product_pass_r.negate ? odd_base - product_r : odd_base + product_r;|assign odd_sum = odd_base + product_r;"
+  "blend_odd_sum_kept|blend.sby|bmc|ngb_gabor_blend.sv|assign odd_base = product_pass_r.first ? '0 : odd_accumulator_r[product_pass_r.second];|assign odd_base = odd_accumulator_r[product_pass_r.second];"
+  "blend_odd_every_term|blend.sby|bmc|ngb_gabor_blend.sv|assign odd_due = sum_pass_r.valid \&\& sum_pass_r.final_term \&\&|assign odd_due = sum_pass_r.valid \&\&"
   "gabor_blend_hold_short|gabor.sby|blend|ngb_gabor_issue.sv|PASS_WIDTH'({step_group.kernels, 1'b0} - 1'b1) : PASS_WIDTH'(1);|PASS_WIDTH'(step_group.kernels) : PASS_WIDTH'(1);"
   "gabor_strip_early|gabor.sby|bare|ngb_gabor.sv|(prenorm_rows_done > strip_block_row);|(prenorm_rows_done >= strip_block_row);"
   "gabor_row_counted_early|gabor.sby|bare|ngb_gabor_prenorm.sv|rows_done_nxt = ROW_COUNT_WIDTH'(product_row_r[ROW_WIDTH-1:BLOCK_SHIFT]);|rows_done_nxt = ROW_COUNT_WIDTH'(product_row_r[ROW_WIDTH-1:BLOCK_SHIFT]) + 1'b1;"
@@ -35,6 +40,8 @@ mutants=(
   "gabor_tag_release_late|tag.sby|filter|ngb_gabor_issue.sv|localparam int ISSUE_TO_RELEASE = ISSUE_TO_TREE + 2;|localparam int ISSUE_TO_RELEASE = ISSUE_TO_TREE + 3;"
   "kbank_tag_hit_full|tag.sby|bank|ngb_kbank.sv|assign file_full[file] = (file_count_r[file] == COUNT_MAX);|assign file_full[file] = 1'b0;"
   "kbank_tag_take_counted|tag.sby|bank|ngb_kbank.sv|assign file_free[file] = !file_counted[file] \&\& !file_loading[file];|assign file_free[file] = !file_loading[file];"
+  "kbank_tag_quad_valid_early|tag.sby|bank|ngb_kbank.sv|assign load_done = word_valid_r \&\& (word_index_r == load_words - 1'b1);|assign load_done = word_valid_r \&\& (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));"
+  "kbank_tag_odd_other_file|tag.sby|bank|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = file_write[file^1] \&\& word_odd;"
 )
 
 # Pick bugs by name when names are given
