@@ -56,7 +56,7 @@ opt_slow=-O0
 tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_random_blend.sv dv/tb/ngb_tb_cover_tests.sv
   dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_collide_blend_tests.sv
-  dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
+  dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
   dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
@@ -109,6 +109,12 @@ mem_tests+=(blend_job_64x64 blend_job_80x80 blend_job_256x400 blend_corners blen
   blend_budget_256x400 blend_budget_whorl blend_print_whorl_256x400 blend_print_loop_256x400
   blend_print_delta_256x400 blend_print_split_256x400)
 stream_tests+=(stream_blend_job_64x64 stream_blend_job_256x400)
+
+# Quad-mode registers, commands, kernel windows, errors and collisions
+mem_tests+=(quad_registers quad_shadow quad_config_errors quad_kload quad_kload_errors
+  quad_kload_commands quad_qchannel_kload quad_qchannel_start)
+stream_tests+=(stream_quad_registers stream_quad_shadow stream_quad_config_errors
+  stream_quad_window stream_quad_window_busy stream_quad_qchannel_start)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend)

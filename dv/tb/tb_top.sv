@@ -4,6 +4,7 @@ module tb_top;
   import ngb_tb_collide_tests_pkg::*;
   import ngb_tb_collide_blend_tests_pkg::*;
   import ngb_tb_blend_tests_pkg::*;
+  import ngb_tb_quad_regs_tests_pkg::*;
 
   // Generate the clock and hold the pins
   ngb_tb_if bus ();
@@ -101,9 +102,13 @@ module tb_top;
     ngb_collide_tests collide_tests;
     ngb_collide_blend_tests collide_blend_tests;
     ngb_blend_tests blend_tests;
+    ngb_quad_regs_tests quad_regs_tests;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "";
-    if (ngb_collide_blend_tests::owns(name)) begin
+    if (ngb_quad_regs_tests::owns(name)) begin
+      quad_regs_tests = new(bus);
+      quad_regs_tests.run();
+    end else if (ngb_collide_blend_tests::owns(name)) begin
       collide_blend_tests = new(bus);
       collide_blend_tests.run();
     end else if (ngb_collide_tests::owns(name)) begin
