@@ -1000,6 +1000,103 @@ twins of ``whorl_256x400``, ``loop_256x400``, ``delta_256x400`` and
 369,664 foreground pixels, against limits of 4 LSB and 0.5 LSB, and every
 background byte is ``FILL_VALUE``.
 
+Quad-mode register tests
+------------------------
+
+These tests check the registers, commands, kernel windows and errors that
+quad mode adds, and the requests that meet them, in
+``dv/tb/ngb_tb_quad_regs_tests.sv``. Their quad jobs run on
+``stripes_030_64x64`` (``noisy_160x240`` in ``stream_quad_window_busy``) with
+the odd image placed right after the enhanced image, so the write model takes
+it as rows ``H`` to ``2H - 1`` of the image and flags an odd byte written
+twice, missing or written anywhere else. The enhanced image and the map are
+compared with the C model in plain or blend mode. The odd bytes are checked
+against two rules of the specification only: a background block gives 0, and
+``ODD_SHIFT`` 26 gives 0 everywhere, because ``acc_o`` stays below 2^25. The
+odd kernels come from ``dv/tests/cases/kernels_odd.hex``. While that file is
+missing, the run log says so and the odd set is a copy of the even set.
+Accesses at 0x4000 and above use a 15-bit APB access of the test class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``quad_registers``, ``stream_quad_registers``
+     - reset values of ``MODE``, ``ODD_BASE``, ``ODD_SHIFT``,
+       ``ODD_KERNEL_BASE`` and both ``KVALID`` bits, read-back of all ones,
+       a pattern and zero, strobes 0101, 1010 and 0000 and address bits 1:0,
+       ``ODD_KERNEL_BASE`` reading 0 in the stream build, ``STATUS.KVALID``
+       and ``STATUS.KVALID_ODD`` for each ``KVALID`` value, the unmapped words
+       0x064 to 0x07C, ``CTRL`` with KLOAD_ODD and a second command bit, and
+       KLOAD_ODD without strobe 0. Accesses to 0x5900, 0x6000, 0x78FC,
+       0x7FFC and every 0x3F4 bytes between must get PSLVERR and leave every
+       register as it was, and 0x3900, 0x3904 and 0x3FFC must read 0 without
+       PSLVERR. In the memory build both windows, their ends and the old
+       14-bit aliases (0x4004, 0x4014, 0x4054 and others) must be refused and
+       start nothing. In the stream build KLOAD_ODD must be refused
+   * - ``quad_shadow``, ``stream_quad_shadow``
+     - ``MODE``, ``ODD_BASE`` and ``ODD_SHIFT`` written on the three edges
+       before START and the three after it with no wait state, and again
+       1,500 cycles later: QUAD set then cleared, ``ODD_BASE`` moved to an
+       address outside the write model's regions, QUAD clear then set, and
+       ``ODD_SHIFT`` 0 raised to 26, which must leave more than half of the
+       foreground odd bytes nonzero. Then a blend job with QUAD set
+   * - ``quad_config_errors``, ``stream_quad_config_errors``
+     - KERNELS with QUAD set and ``KVALID`` 0, 1 or 2, with BLEND clear and
+       set, ALIGN on ``ODD_BASE`` bits 0 to 2, the order SIZE, ALIGN,
+       KERNELS with both odd checks failing, no bus traffic after a failed
+       check, and plain and blend jobs with QUAD clear, ``KVALID.ODD`` clear
+       and ``ODD_BASE`` misaligned, which must end with DONE
+   * - ``quad_kload``
+     - KLOAD_ODD with backpressure level 2 from ``KVALID`` 1, 0 and 3: the
+       status during the load, each of the 6,400 bytes read once in
+       ascending bursts under the read-master rules, ``KVALID.EVEN`` kept and
+       KLOAD_DONE alone. ALIGN on ``ODD_KERNEL_BASE`` bits 0 to 2 only, KLOAD
+       with ``ODD_KERNEL_BASE`` misaligned, ABORT 2, 40 and 300 edges into the
+       load ignored, ``ODD_KERNEL_BASE`` written on the second edge after
+       KLOAD_ODD (its old base is read, the new one would fail) and
+       ``KVALID`` writes refused during the load. Then a quad and a plain job
+   * - ``quad_kload_errors``
+     - KLOAD_ODD with SLVERR, DECERR, an early RLAST and a missing RLAST in
+       a burst between bytes 800 and 5,600, with ``KVALID.EVEN`` set and
+       clear: ERROR and KLOAD_DONE, cause KERNEL_READ or PROTOCOL with the
+       failing burst's address, no burst left outstanding, ``KVALID.ODD``
+       clear and ``KVALID.EVEN`` as it was, then a quad START failing with
+       KERNELS and no read traffic. Then a plain job on the even set alone
+       and a quad job after a clean KLOAD_ODD
+   * - ``quad_kload_commands``
+     - KLOAD, KLOAD_ODD, START and ``KVALID`` writes refused while either
+       load runs. With the read latency fixed, each load is measured and a
+       second command is placed one edge before, on and one edge after its
+       KLOAD_DONE edge: KLOAD_ODD after KLOAD, KLOAD after KLOAD_ODD,
+       KLOAD_ODD after KLOAD_ODD, START of a quad job after KLOAD_ODD and a
+       ``KVALID`` write of 0 after either load, which on the edge must leave
+       only the bit of the load set. Then KLOAD and KLOAD_ODD refused in the
+       fill, pass 1, pass 3 and drain of a quad job, and all three commands
+       and ``KVALID`` writes refused in the stopped state
+   * - ``quad_qchannel_kload``
+     - a request lowered 0 to 8 cycles around a KLOAD_ODD write: decided
+       before the command's edge it must be accepted and the command refused,
+       on or after it denied and the load run. A request in the middle of the
+       load is denied with ``o_qactive`` high, and requests lowered from 8
+       cycles before the measured end of the load to 2 after are denied
+   * - ``quad_qchannel_start``, ``stream_quad_qchannel_start``
+     - the same sweep against the START of a quad job, which must run to DONE
+       whenever the request is decided on or after the START edge
+   * - ``stream_quad_window``
+     - every word of both windows written with its own pattern and read back,
+       strobes at the window ends, 0x3900 to 0x3FFC unmapped, every word
+       from 0x5900 to 0x7FFC refused for read and write, the old 14-bit
+       aliases of ten registers (0x4000 to 0x4060) landing in odd window
+       words and changing no register, and both windows read back again.
+       Then both sets loaded through the windows and a quad job
+   * - ``stream_quad_window_busy``
+     - both windows refused for read and write in every phase of a quad job
+       and in the stopped state, the odd window working in the denied
+       state, and sampled words of both sets unchanged afterwards
+
 Unreachable points
 ------------------
 
