@@ -426,7 +426,7 @@ package ngb_tb_quad_regs_tests_pkg;
       env.expect_read(REG_MODE, MODE_BLEND | MODE_QUAD, "MODE beside the quad registers");
       env.expect_read(REG_ODD_BASE, 32'h2468_ACE0, "ODD_BASE beside the other registers");
       env.expect_read(REG_ODD_SHIFT, 32'h15, "ODD_SHIFT beside the other registers");
-      for (int a = 14'h064; a <= 14'h07C; a += 4) begin
+      for (bit [13:0] a = 14'h064; a <= 14'h07C; a += 4) begin
         env.write(a, 32'hFFFF_FFFF);
         env.expect_read(a, 0, "unmapped word after the quad registers");
       end
@@ -476,7 +476,8 @@ package ngb_tb_quad_regs_tests_pkg;
       refused.push_back(15'h78FC);
       refused.push_back(15'h7FF8);
       refused.push_back(REFUSED_LAST);
-      for (int a = REFUSED_FIRST + 15'h100; a < REFUSED_LAST; a += 15'h3F4) refused.push_back(a);
+      for (int a = int'(REFUSED_FIRST) + 'h100; a < int'(REFUSED_LAST); a += 'h3F4)
+        refused.push_back(15'(a));
       foreach (refused[i]) wide_refused(refused[i], 32'hFFFF_FFFF, "refused range");
       expect_registers(saved, "after accesses to the refused range");
 
@@ -1444,7 +1445,7 @@ package ngb_tb_quad_regs_tests_pkg;
       env.write(REG_IRQ_ENABLE, 32'h5);
       env.write(REG_CTRL, CMD_START);
       env.wait_cycles(10);
-      env.expect_read(REG_ERR_CAUSE, CAUSE_SIZE, "ERR_CAUSE before the aliases");
+      env.expect_read(REG_ERR_CAUSE, 32'(CAUSE_SIZE), "ERR_CAUSE before the aliases");
       read_registers(saved);
 
       log.note("just past the even window: unmapped, reads 0, writes ignored");
@@ -1458,7 +1459,7 @@ package ngb_tb_quad_regs_tests_pkg;
       end
 
       log.note("just past the odd window and the whole refused range: PSLVERR");
-      for (int a = REFUSED_FIRST; a <= REFUSED_LAST; a += 4)
+      for (int a = int'(REFUSED_FIRST); a <= int'(REFUSED_LAST); a += 4)
         wide_refused(15'(a), 32'hFFFF_FFFF, "refused range");
       expect_registers(saved, "after accesses past the windows");
 
@@ -1489,7 +1490,7 @@ package ngb_tb_quad_regs_tests_pkg;
             32'h0000_1000
         };
         foreach (aliases[i]) begin
-          int index = aliases[i] / 4;
+          int index = int'(aliases[i]) / 4;
           wide_write(ODD_WINDOW + 15'(aliases[i]), values[i], $sformatf(
                      "alias 0x%04h", ODD_WINDOW + 15'(aliases[i])));
           odd[index] = values[i];
@@ -1584,7 +1585,7 @@ package ngb_tb_quad_regs_tests_pkg;
       if (!denied) log.fail("request with ERROR pending not denied");
       wide_write(ODD_WINDOW + 15'h100, 32'h0BAD_F00D, "odd window in the denied state");
       wide_expect_read(ODD_WINDOW + 15'h100, 32'h0BAD_F00D, "odd window in the denied state");
-      wide_write(ODD_WINDOW + 15'h100, set_word(odd_kernels, 15'h100 / 4), "odd window restored");
+      wide_write(ODD_WINDOW + 15'h100, set_word(odd_kernels, 'h100 / 4), "odd window restored");
       q_release("denied");
       env.write(REG_IRQ_STATUS, 32'hF);
       env.write(REG_WIDTH, job.width);
