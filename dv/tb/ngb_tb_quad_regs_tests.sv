@@ -1070,8 +1070,9 @@ package ngb_tb_quad_regs_tests_pkg;
                         command_edge);
       if (error) log.fail($sformatf("%s refused when idle", command_name(command)));
       env.wait_irq(40000, command_name(command));
-      length = status_edge() - command_edge;
+      // Read the stamp a cycle later, once the watcher has sampled the edge that saw o_irq rise
       env.expect_irq_status(IRQ_KLOAD_DONE, command_name(command));
+      length = status_edge() - command_edge;
       log.note($sformatf(
                "%s sets KLOAD_DONE %0d edges after its command", command_name(command), length));
     endtask
