@@ -57,7 +57,7 @@ tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_random_blend.sv dv/tb/ngb_tb_cover_tests.sv
   dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_collide_blend_tests.sv
   dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_random_quad.sv dv/tb/ngb_tb_quad_tests.sv
-  dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
+  dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
   dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
@@ -118,6 +118,11 @@ mem_tests+=(quad_job_64x64 quad_job_80x80 quad_job_256x400 quad_corners quad_edg
   quad_blend_print_delta_256x400 quad_blend_print_split_256x400)
 stream_tests+=(stream_quad_job_64x64 stream_quad_job_80x80 stream_quad_job_256x400
   stream_quad_corners stream_quad_signs stream_quad_gaps)
+# Quad-mode registers, commands, kernel windows, errors and collisions
+mem_tests+=(quad_registers quad_shadow quad_config_errors quad_kload quad_kload_errors
+  quad_kload_commands quad_qchannel_kload quad_qchannel_start)
+stream_tests+=(stream_quad_registers stream_quad_shadow stream_quad_config_errors
+  stream_quad_window stream_quad_window_busy stream_quad_qchannel_start)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)
