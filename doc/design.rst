@@ -38,8 +38,9 @@ synchronizer of the Q-channel request, one clock gate per unit and the units.
    * - ``ngb_freq``
      - pass 2 signatures, peak rule and fill-in
    * - ``ngb_kbank``
-     - kernel SRAM, dihedral loader, six coefficient files (active and shadow
-       in plain mode, a pool in blend mode)
+     - kernel SRAM of both kernel sets, dihedral loader, six coefficient
+       files with an even and an odd half (active and shadow in plain mode, a
+       pool in blend mode)
    * - ``ngb_gabor``
      - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes,
        and in blend mode the planner and the weight stage
@@ -200,6 +201,20 @@ the active ones and the active tag is valid. Gabor pulses ``o_advance`` when
 the first output of the block reaches the multipliers, and the files swap. The
 loader never writes the active file.
 
+Odd halves. Each coefficient file holds the 113 even coefficients and the 112
+odd coefficients of its kernel. With ``MODE.QUAD`` clear the loader reads only
+the 10 even words, with the cycles given above. In a quad job it reads the 10
+odd words of the same kernel (words ``400 + 10q`` to ``400 + 10q + 9``) right
+after the even ones, so a load takes 21 cycles, and the file is loaded only
+when both halves are written. Each odd coefficient comes from the lane of the
+even coefficient at the same index. The loader negates it when the transform
+reaches it through its mirror (``s > 112``) and, for transforms 1 and 2, once
+more for the bin sign. Transforms 4 to 7, which the bin table never uses, take
+the sign of transforms 0 to 3. Gabor names the half with ``i_read_odd`` one
+cycle ahead, as it names the file, and the odd half shows coefficient 112 as
+0. A plain-mode quad block takes 64 cycles and a blend-mode quad strip leaves
+about 54 of 64 cycles for two loads, so the longer load fits both modes.
+
 Coefficient-file pool. In blend mode the kernel bank keeps its six coefficient
 files as a pool. Each file has a tag (kernel and transform), a valid bit and a
 count of the column-step groups that name it. Gabor assigns each distinct tag
@@ -207,14 +222,15 @@ of a group once before the group issues and releases it once when the group's
 last tree pass has left the multipliers. A tag that is valid or being loaded
 is taken at once. A new tag is taken when the loader is free and some file has
 a zero count, preferring an invalid file, and its load starts. The loader
-writes only that file, and its valid bit rises when the load completes. Gabor
-reads a file only after its valid bit rose, and names it one cycle ahead
-because the file select is registered in front of the multipliers. Every
-valid bit clears at a start and at every kernel-SRAM write, and the counts
-clear at a start. An abort drops the running load, so its file stays invalid,
-and clears the counts with the flushed filter. In plain mode the same loader
-fills files 0 and 1 as active and shadow, and the registered select keeps the
-cycle timing of the swap.
+writes only that file, and its valid bit rises when the load of both halves in
+a quad job, or of the even half otherwise, completes. Gabor reads a file only
+after its valid bit rose, and names it one cycle ahead because the file select
+is registered in front of the multipliers. Every valid bit clears at a start
+and at every kernel-SRAM write of either set, and the counts clear at a start.
+An abort drops the running load, so its file stays invalid, and clears the
+counts with the flushed filter. In plain mode the same loader fills files 0
+and 1 as active and shadow, and the registered select keeps the cycle timing
+of the swap.
 
 Output bytes. Gabor sends the enhanced image on the even lane and, in quad
 mode, the odd image on the odd lane, each at most one byte per cycle. On each
@@ -295,13 +311,47 @@ the adder tree. A foreground bit travels with every output, each tree stage's
 gate opens only for the bit entering it, and background outputs take the fill
 value through a bypass of the same latency.
 
+Quad mode. With ``MODE.QUAD`` set, a foreground column step holds the window
+for four cycles and runs the tree four times, even row ``r``, even row ``r +
+1``, odd row ``r`` and odd row ``r + 1``. An odd pass pre-subtracts each
+symmetric pair instead of adding it, because the odd kernel is
+point-antisymmetric, and its centre term is zero. The issue point names the
+half of the coefficient file with ``o_read_odd`` in the same cycle as
+``o_read_file``, one cycle before the multipliers read it, so the bank's
+registered select gives the odd half on exactly the odd passes. The bank
+presents odd coefficient ``i`` at the window position of pair ``i`` with the
+transform, the mirror sign and the bin sign applied, and the tree ignores its
+coefficient 112. In plain mode the bank reads the half of the active file. A
+background, lead-in or lead-out step keeps its two cycles, so a strip takes 28
+plus the sum of ``P(c)`` over its columns, with ``P = 4`` for a foreground
+column and 2 for a background one. ``o_advance`` still marks the first pass of
+a block's first step. The last-of-strip flag of a pass marks the strip's last
+even pass and, in quad mode, also its last odd pass, so each lane can close
+its strip.
+
+A flag travels with every pass and sends the tree output to the even or the
+odd byte lane. An odd pass gives an odd byte, which ``odd_byte`` in
+``ngb_gabor_pkg`` rounds and saturates to a signed byte beside
+``output_byte``. A background pass of a quad job gives a fill byte to the even
+lane and a zero byte to the odd lane in the same cycle, so both bypasses have
+the full tree latency. In a foreground step the even bytes leave two cycles
+ahead of the odd bytes. Each lane therefore carries at most one byte per cycle
+in row order, and the odd lane trails the even lane by at most two bytes. In
+blend mode both lanes come from the weight stage.
+
+Each lane has its own credit counter with the rules of the even one. With
+QUAD set a column issues only when both counters hold 2 bytes, and with QUAD
+clear the odd counter stays at 512 and is not checked.
+
 Row select copies. The flag that picks window rows 0 to 14 or 1 to 15 would
 reach every pre-add mux of the tree from one flop. The issue point keeps
 ``SECOND_COPIES`` copies of it instead (``ngb_gabor_pkg``, 38), each its own
 flop, and each copy drives the muxes of ``SECOND_GROUP_TERMS`` tree terms (3).
 Every copy is marked ``keep``, so synthesis does not merge the identical flops
-back into one. Assertions in ``ngb_gabor_issue`` and ``ngb_gabor_tree`` check
-that the copies always agree.
+back into one. The add or subtract select of the odd passes has the same
+fan-out, so each copy is a pair of flops, one for each select, with the same
+``keep`` attribute. Assertions in ``ngb_gabor_issue`` and ``ngb_gabor_tree``
+check that the copies of each select always agree.
 
 Reduced tree. ``ngb_gabor_tree`` takes the parameter ``PAIRS``, 112 by default,
 and ``ngb_gabor`` passes its own ``TREE_PAIRS`` down. A value from 1 to 111
@@ -328,9 +378,10 @@ of its half block and runs the tree once per kernel and row. Four parts of
        horizontal, vertical and diagonal blocks of a half block
    * - ``ngb_gabor_plan``
      - walks the half blocks in issue order, merges equal kernels into one to
-       four kernels with the blocks that share each, claims one pool file per
-       kernel from ``ngb_kbank`` and queues the plan, at most two half blocks
-       ahead of the issue point
+       four kernels with the blocks that share each, finds the sign of each
+       kernel's odd term, claims one pool file per kernel from ``ngb_kbank``
+       and queues the plan, at most two foreground half blocks ahead of the
+       issue point
    * - ``ngb_gabor_issue``
      - takes a half block's plan at its first column step once every file of
        the plan is loaded, issues ``2K`` passes per step, names the file of
@@ -339,13 +390,24 @@ of its half block and runs the tree once per kernel and row. Four parts of
    * - ``ngb_gabor_blend``
      - computes the merged weight of each pass from ``u``, ``v`` and the
        blocks that share the kernel, multiplies it with the tree's ``acc``,
-       sums the kernels of each row in one of two accumulators, and rounds,
-       offsets and saturates the sum
+       sums the kernels of each row in one of two even accumulators, and in
+       quad mode of two odd ones, and rounds, offsets and saturates the sums
 
 The passes of a step run kernel by kernel, row ``r`` then row ``r + 1``, so the
 two bytes of a step leave the weight stage in consecutive cycles in row order.
+In quad mode a foreground step sends four passes per kernel: even row ``r``,
+even row ``r + 1``, odd row ``r`` and odd row ``r + 1``. An odd pass adds its
+weighted term to the odd accumulator of its row, or subtracts it when the pass
+is negated. The odd bytes leave on their own lane two cycles after the even
+bytes of the step, so each lane carries one byte per cycle at most, in row
+order. A background pass of a quad job gives the fill byte on the even lane
+and a zero on the odd lane in the same cycle. The issue point puts the
+strip-end bit on the even pass of row ``r + 1`` of the last kernel, because
+the strip-end flag goes with the even lane.
+
 A background step and a lead-in step keep their two cycles, and a strip takes
-``28 + sum of 2K(c)`` cycles over its columns plus any wait for a load. Every
+``28 + sum of 2K(c)`` cycles over its columns, with ``4K`` for a foreground
+column in quad mode, plus any wait for a load. Every
 output of a blended job goes through the weight stage, foreground or not, so
 a fill byte has the same latency as a blended byte and never overtakes one.
 The weight stage adds three cycles after the tree's accumulator, the product,
@@ -358,11 +420,34 @@ blocks, so a plan covers eight column steps. A neighbour outside the frame or
 in the background takes the own block's kernel, and a background half block
 has a plan of one pass per row that gives the fill value.
 
+Plan queue. The queue holds the plans of two foreground half blocks. A
+background half block takes no entry. Each entry counts the background half
+blocks in front of it, and a tail counter counts those after the last entry,
+so the issue point is offered a background plan until the count in front of
+the head is used up. The planner's lead is therefore two foreground half
+blocks however many background half blocks lie between them. After a run of
+background half blocks the next foreground half block claims its files, and
+its loads start, as soon as the pool has free files, which shortens some
+blend jobs in either mode without changing a byte. The record buffers keep the
+planner at most one strip ahead of the issue point, so the counts stay below
+two strips of half blocks, and the planner waits rather than let a count
+overflow.
+
+Signs. The planner gives each kernel of a half block the sign of its odd
+term. It finds the orientation bin of a kernel from its tag, ``o``, ``8 - o``,
+``8 + o`` or ``16 - o`` for transforms 0 to 3 with ``o`` the canonical
+orientation, and negates a kernel whose bin differs from the own block's bin
+by more than 8. The tags of a neighbour outside the frame or in the background
+are already the own block's, so such a neighbour never flips the sign and its
+stored bin is never read. The own kernel always comes first with sign +1.
+
 Files. A plan claims each distinct kernel once, and the bank counts the claims
 of each file. Any three consecutive half blocks span at most three block
 columns of two block rows, so they use at most six kernels and the six files
-always hold them. Files can be claimed by up to four half blocks at once (one
-still in the tree, the one issuing and two planned), and then the planner waits
+always hold them. Two planned foreground half blocks with background half
+blocks between them can need more, and then the planner waits for files.
+Files can be claimed by up to four foreground half blocks at once (one still
+in the tree, the one issuing and two planned), and then the planner waits
 until the oldest releases its files, which it does within ten cycles of its
 last issue. The planner also waits while the bank's loader is busy, and the
 issue point waits while a file of the next half block is not loaded.
@@ -460,7 +545,8 @@ Budgets
      - about 500
    * - pass 3
      - about 19 cycles per normalized tile of block row 0, then 2W + 28 per
-       strip, or 28 + sum of 2K(c) per strip in blend mode
+       strip, or 28 + sum of 2K(c) per strip in blend mode. In quad mode a
+       foreground column takes 4 cycles in plain mode and 4K(c) in blend mode
    * - drain
      - map writes and the last responses, about 500
 

@@ -60,9 +60,11 @@ Results
 -------
 
 Measured by ``formal/run_formal.sh``, the script behind ``make formal``, on the
-shared build machine. Times vary with the load of the machine. The kernel-bank
-row comes from ``FORMAL_TIMEOUT=900 formal/run_formal.sh kbank``, run on its
-own after the coefficient-file pool was added. The blend and Gabor rows come
+shared build machine. Times vary with the load of the machine. The ``kbank``,
+``kbank_tag`` and ``kbank_tag_cover`` rows come from ``FORMAL_JOBS=1
+FORMAL_TIMEOUT=900 formal/run_formal.sh kbank kbank_tag kbank_tag_cover``,
+run beside other jobs with a load average near 18 after the odd halves of the
+coefficient files were added. The blend and Gabor rows come
 from ``FORMAL_JOBS=1 formal/run_formal.sh blend_weight blend_cover gabor_order
 gabor_order_pdr gabor_cover gabor_blend gabor_blend_cover``, run on its own
 beside other jobs with a load average near 9, which took 135 s in all. The
@@ -74,7 +76,15 @@ average near 5 after the foreground, count and release properties were added
 to ``gabor_tag``, which took 160 s in all. They add that much proof time, most
 of it ``gabor_tag_cover``, and ``make formal`` was not run again after they
 were added. An earlier run of the same two filter tasks, with a load average
-near 9, took 10 s and 136 s.
+near 9, took 10 s and 136 s. The ``blend_weight``, ``blend_cover``,
+``gabor_blend``, ``kbank_tag``, ``kbank_tag_cover`` and ``gabor_tag`` rows were
+measured again with ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 5
+formal/run_formal.sh`` on those names, run beside other jobs with a load
+average near 25, after the odd sums of quad mode and the planner's background
+counts were added. ``blend_weight`` and ``gabor_tag_cover`` come from a later
+run of the same command on those two names, with a load average near 20,
+after the written-row-sum property was added and the cover task left out the
+helpers. The other rows were not run again then.
 
 .. list-table::
    :header-rows: 1
@@ -126,13 +136,15 @@ near 9, took 10 s and 136 s.
      - PASS
    * - ``kbank``
      - ``ngb_kbank``
-     - in plain mode the loader never writes the active coefficient file and
-       the active coefficients change only after an advance. In blend mode no
+     - in plain mode the loader never writes either half of the active
+       coefficient file and the active coefficients change only after an
+       advance or a change of the half select. In blend mode no half of a
        file that a step may read is written, a load takes only a file whose
-       count is zero, and every read finds the tag its step was assigned
+       count is zero, and every read finds the tag its step was assigned in
+       the even half and, in a quad job, in the odd half
      - smtbmc bitwuzla
      - 4
-     - 12 s
+     - 46 s
      - PASS
    * - ``ctl_mem``
      - ``ngb_ctl``
@@ -158,23 +170,25 @@ near 9, took 10 s and 136 s.
      - PASS
    * - ``blend_weight``
      - ``ngb_gabor_blend``
-     - each output leaves when due, in order, once per row and column step,
-       with the fill byte or the filtered byte of its own row. The weights
-       match the specification's table and add up to 1,024, each row sum
-       starts afresh with a step's first term, and reset or flush clears the
+     - each even and odd output leaves when due, in order, once per row and
+       column step, with the fill byte, the odd zero or the filtered byte of
+       its own row. The weights match the specification's table and add up to
+       1,024, each row sum starts afresh with a step's first term and counts a
+       negated odd term with a minus sign, and reset or flush clears the
        control state
      - smtbmc bitwuzla
      - 3
-     - 8 s
+     - 107 s
      - PASS
    * - ``blend_cover``
      - ``ngb_gabor_blend``
      - a four-kernel output, a fill byte, a fill byte right after four
-       kernels, a strip end and an output after a flush that cut a step (a
-       bounded cover, not a proof)
+       kernels, a strip end, an output after a flush that cut a step, an odd
+       byte of four kernels with a negated one and an odd zero right after
+       four kernels (a bounded cover, not a proof)
      - smtbmc bitwuzla
      - cover depth 30
-     - 6 s
+     - 98 s
      - PASS
    * - ``gabor_order``
      - ``ngb_gabor``
@@ -206,7 +220,7 @@ near 9, took 10 s and 136 s.
        issue point two cycles per kernel of its half block
      - smtbmc yices
      - 4
-     - 2 s
+     - 13 s
      - PASS
    * - ``gabor_blend_cover``
      - ``ngb_gabor``
@@ -219,11 +233,12 @@ near 9, took 10 s and 136 s.
    * - ``kbank_tag``
      - ``ngb_kbank``
      - the bank's pool rules for a filter bound only by the filter's rules,
-       and that a counted file whose valid bit was seen is not written and
-       holds the tag of its last assignment
+       and that a counted file whose valid bit was seen is not written in
+       either half and holds the tag of its last assignment, in the odd half
+       too in a quad job
      - smtbmc bitwuzla
      - 4
-     - 2 s
+     - 7 s
      - PASS
    * - ``kbank_tag_cover``
      - ``ngb_kbank``
@@ -231,7 +246,7 @@ near 9, took 10 s and 136 s.
        bounded cover, not a proof)
      - smtbmc bitwuzla
      - cover depth 16
-     - 7 s
+     - 16 s
      - PASS
    * - ``gabor_tag``
      - ``ngb_gabor``
@@ -243,7 +258,7 @@ near 9, took 10 s and 136 s.
        last pass
      - smtbmc bitwuzla
      - 2
-     - 10 s
+     - 242 s
      - PASS
    * - ``gabor_tag_cover``
      - ``ngb_gabor``
@@ -251,7 +266,7 @@ near 9, took 10 s and 136 s.
        file select (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 58
-     - 141 s
+     - 1,010 s
      - PASS
 
 Write master
@@ -331,7 +346,8 @@ Kernel bank
 -----------
 
 The harness ``ngb_formal_kbank`` leaves the plain-mode inputs, the kernel load
-port, the window, ``i_start``, ``i_abort`` and ``i_blend`` free. For the
+port, the window, ``i_start``, ``i_abort``, ``i_blend``, ``i_quad`` and
+``i_read_odd`` free. For the
 coefficient-file pool of blend mode it plays the filter. It offers free tags
 for assignment, keeps the file given to each step in one of two slots, lets a
 step read its file only once the file's valid bit was seen, and releases
@@ -345,11 +361,15 @@ so the one-expression assertions inside it are proved as well.
      - Meaning
    * - coefficients stable (harness)
      - in plain mode ``o_coefficients`` holds its value in every cycle that
-       follows a cycle without ``i_advance``, from the second cycle after
-       reset or a mode change, because the file select is registered
+       follows a cycle without ``i_advance`` in which ``i_read_odd`` kept its
+       value, from the second cycle after reset or a mode change, because the
+       file and half select is registered
    * - active file never written (inside ``ngb_kbank``)
-     - no plain-mode coefficient word is written into the active file, and a
-       plain load never targets it
+     - no plain-mode coefficient word is written into either half of the
+       active file, and a plain load never targets it
+   * - odd words only in quad loads (inside ``ngb_kbank``)
+     - an odd kernel word arrives only in a load that started with
+       ``i_quad`` set, and a load without it reads at most 10 words
    * - word only while loading (inside ``ngb_kbank``)
      - coefficient words arrive only while the loader reads
    * - no load into a counted file (inside ``ngb_kbank``)
@@ -358,11 +378,15 @@ so the one-expression assertions inside it are proved as well.
      - a file whose count is not zero is written only by the load that took
        it, while its valid bit is still clear
    * - no write to a file a step may read (harness)
-     - while a job runs, no coefficient word is written into a file that a
-       step holds after seeing its valid bit
+     - while a job runs, no coefficient word is written into either half of
+       a file that a step holds after seeing its valid bit
    * - read finds the assigned tag (harness)
      - when a step reads its file, the file's tag and the tag of the load
-       that last wrote the file both equal the tag the step was assigned
+       that last wrote the file's even half both equal the tag the step was
+       assigned
+   * - odd half of the assigned tag (harness)
+     - in a quad job, when a step reads its file, the tag of the load that
+       last wrote the file's odd half equals the tag the step was assigned
 
 Because an assignment that starts a load adds one to the count at once, a
 file's count is not zero while it loads. The plan's property "no write to a
@@ -379,8 +403,10 @@ The harness drives the bank as the sequencer does, or more freely.
      - Rule
    * - ``i_start``, ``i_abort``
      - any cycle, never both together
-   * - ``i_blend``
-     - changes only in a cycle with ``i_start`` or ``i_abort``
+   * - ``i_blend``, ``i_quad``
+     - change only in a cycle with ``i_start`` or ``i_abort``
+   * - ``i_read_odd``
+     - free in every cycle
    * - pool ports
      - driven by the harness between a start and an abort of a blend job:
        an assignment only with a slot free, a release only of a held slot,
@@ -394,11 +420,12 @@ with the properties: the word counters stay in step, the loader state is
 legal, no tag is resident in two files, each count equals the slots that hold
 its file, a held file keeps its step's tag, a readable file is not loading and
 was last written under its step's tag, a valid file was last written under its
-own tag, a load keeps the mode it started in, a plain load targets file 0 or
-1, and a plain job leaves the pool empty.
+own tag in each half its job uses, a running pool load has written its tag
+into each half it began, a load keeps the blend and quad modes it started in,
+a plain load targets file 0 or 1, and a plain job leaves the pool empty.
 
 The proof reads ``formal/ngb_formal_sram_sp.sv`` in place of the RAM model. It
-stores nothing and returns a free word on every cycle, because the 400 x 128
+stores nothing and returns a free word on every cycle, because the 800 x 128
 array is too large for the solver. The properties do not depend on the RAM
 content, so they hold for the real RAM as well. ``read_slang`` reads the arrays
 as flops, because the pool compares the count and tag of every file in one
@@ -554,14 +581,17 @@ Blend weight stage
 ------------------
 
 In blend mode each column step runs the tree ``2K`` times, kernel by kernel,
-once for row ``r`` and once for row ``r + 1``. ``ngb_gabor_blend`` weights
-each tree result, sums the ``K`` terms of each row and sends one byte per row,
-or the fill value for a background step. The harness ``ngb_formal_blend``
-proves the stage alone. It plays the issue point in front of the stage and
-keeps a reference pipeline beside it. The reference carries each pass with
-its weight from the specification's table, the product the stage formed for
-it, the row sum and the byte that is due ``TREE_STAGES + 3`` cycles after
-the pass entered.
+once for row ``r`` and once for row ``r + 1``. In quad mode a foreground step
+runs it ``4K`` times, even row ``r``, even row ``r + 1``, odd row ``r`` and odd
+row ``r + 1`` for each kernel. ``ngb_gabor_blend`` weights each tree result,
+sums the ``K`` terms of each row and half, subtracting a negated odd term, and
+sends one even byte per row, or the fill value for a background step, and in
+quad mode one odd byte per row, or 0 for a background step. The harness
+``ngb_formal_blend`` proves the stage alone. It plays the issue point in front
+of the stage and keeps a reference pipeline beside it. The reference carries
+each pass with its weight from the specification's table, the product the
+stage formed for it, the sum of its row and half and the even and odd bytes
+that are due ``TREE_STAGES + 3`` cycles after the pass entered.
 
 .. list-table::
    :header-rows: 1
@@ -600,7 +630,21 @@ the pass entered.
        or the sum stage
    * - reset and flush clear
      - in the cycle after a reset or flush cycle the stage is empty and shows
-       no output and no strip end
+       no output, no odd byte and no strip end
+   * - one odd byte when due
+     - ``o_odd_valid`` is high exactly when the last odd term of a row, or in
+       quad mode a background pass, entered ``TREE_STAGES + 3`` cycles
+       earlier and no reset or flush came since. With QUAD clear it stays low
+   * - odd zero byte
+     - the odd byte of a background output is 0
+   * - odd filtered byte
+     - the odd byte of a foreground output is ``clamp(round(S_o >> (odd
+       shift + 10)), -128, 127)`` of its own odd row sum ``S_o``, in which
+       every negated term counts with a minus sign
+   * - row sum written
+     - the sum that the stage writes for a foreground pass equals the
+       reference sum of its row and half, one cycle before the sum register
+       holds it, so that a bounded search finds a wrong sum a step earlier
 
 The harness drives the stage as the issue point does, or more freely.
 
@@ -612,15 +656,22 @@ The harness drives the stage as the issue point does, or more freely.
    * - column step
      - starts on a free request while no step runs. Its foreground bit, row
        pair, column and strip-end bit are free. A foreground step has a free
-       kernel count from 1 to 4 and gives each of the four blocks to a free
-       kernel below that count, so a kernel may also stand for no block. A
-       background step has one kernel
+       kernel count from 1 to 4, gives each of the four blocks to a free
+       kernel below that count, so a kernel may also stand for no block, and
+       gives each kernel a free sign, the first kernel included. A background
+       step has one kernel
    * - passes of a step
-     - ``2K`` passes, kernel by kernel, row ``r`` before row ``r + 1``, with
-       the pass flags set as the issue point sets them. Free stall cycles
-       without a pass may fall between any two passes, which the issue point
-       never does. Idle cycles carry free pass fields with the valid bit clear
-   * - ``i_acc``, fill value, output shift and offset
+     - ``2K`` passes, kernel by kernel, row ``r`` before row ``r + 1``, and
+       in quad mode ``4K`` passes for a foreground step, the even rows then
+       the odd rows of each kernel, the odd ones negated by the kernel's sign.
+       The pass flags are set as the issue point sets them, and the strip-end
+       bit goes with the even pass of row ``r + 1`` of the last kernel. Free
+       stall cycles without a pass may fall between any two passes, which the
+       issue point never does. Idle cycles carry free pass fields with the
+       valid bit clear
+   * - quad mode bit
+     - free in a reset or flush cycle, held in between
+   * - ``i_acc``, fill value, output and odd shifts and offset
      - free in every cycle
    * - ``i_rst_n``, ``i_flush``
      - any cycle. The run begins in reset. Either one ends the running step
@@ -628,16 +679,19 @@ The harness drives the stage as the issue point does, or more freely.
 The induction closes at depth 3 through helper invariants, which are proved
 with the properties. The stage's pass registers equal the reference pipeline
 stage by stage, the weights in flight equal the table weights and the product
-register equals the reference product. Each row sum equals the harness mirror
-once a first term was summed, and a later term of a row finds its mirror set
-or an earlier term of the row ahead of it. While a step runs, the weights
-that have passed the first weight stage for each row add up to the table
-weight of the blocks whose kernels have been sent for that row.
+register equals the reference product. Odd and negated passes appear only in
+a quad foreground step, and a negated pass is odd. Each of the four sums, two
+rows in two halves, equals the harness mirror once a first term was summed,
+and a later term of a sum finds its mirror set or an earlier term of the sum
+ahead of it. While a step runs, the weights that have passed the first weight
+stage for each sum add up to the table weight of the blocks whose kernels
+have been sent for that sum.
 
 ``blend_cover`` reaches a foreground output of a four-kernel step at step 17,
 a fill byte, a fill byte right after a four-kernel step, a strip end of a
-foreground step, and a foreground output after a flush that cut a step, all
-within 30 steps.
+foreground step, a foreground output after a flush that cut a step, an odd
+byte of a four-kernel step with a negated kernel, and an odd zero byte right
+after a four-kernel step, all within 30 steps.
 
 Two abstractions bound what the proof says.
 
@@ -645,12 +699,17 @@ Two abstractions bound what the proof says.
   proof shows that the multiplier's weight operand is the table weight and
   that the products are summed, rounded and sent as the specification says,
   but not the 37-bit multiplication itself.
-- The reference rounds with its own function, which follows the
-  specification's formula but is written like the stage's own rounding.
+- The reference rounds with its own functions, which follow the
+  specification's formulas but are written like the stage's own rounding.
+- The proof covers the stage. That the planner gives a kernel the sign of
+  the specification's bin rule is checked by the unit test ``gabor_blend``
+  in simulation only.
 
 The task ``bmc`` of ``formal/blend.sby``, a bounded search of 14 steps, serves
 the deliberate test bugs only, so that each bug ends on a trace rather than a
-failed induction.
+failed induction. It leaves out the helper invariants and the two
+filtered-byte properties, because with the odd sums each step of the search
+took minutes with them. The bugs of the table show on the other properties.
 
 Coefficient-file tags
 ---------------------
@@ -750,11 +809,13 @@ part of the result.
        file is released at any other time
    * - held file not written
      - ``kbank_tag``
-     - no coefficient word is written into a counted, loaded file
+     - no coefficient word is written into either half of a counted, loaded
+       file
    * - held file keeps its tag
      - ``kbank_tag``
      - a counted, loaded file's tag register and the tag of the load that last
-       wrote it both equal the tag of its last assignment
+       wrote its even half both equal the tag of its last assignment, and so
+       does the tag of the load that last wrote its odd half in a quad job
 
 Together they give the rule of the blending plan. The file that a used pass
 names is counted and loaded, so it has not been written since its valid bit
@@ -783,16 +844,23 @@ steps may hold files, up to the bank's limit of 7 per file, which lifts the
 two-step limit of the ``kbank`` proof for these properties. The induction
 closes at depth 4 through helper invariants. They state that the contract's
 counts and tags equal the bank's own, that counts are non-zero only in a blend
-job, and that a valid or loaded file was last written by a load of its tag.
+job, that a valid or loaded file was last written by a load of its tag in each
+half the job uses, that a running pool load has written its tag into each half
+it began, and that a pool load keeps the quad mode of its job. The harness
+takes the job's quad mode from ``i_quad`` at the start, because the contract
+does not carry it, and assumes, as for ``i_blend``, that ``i_quad`` changes
+only with a start or an abort.
 
 The filter half, ``ngb_formal_gabor_tag``, runs the filter in blend mode with
 the frame size free, as ``gabor_blend`` does, and the pool ports bound only by
 the four bank rules. The plan queue stores files but no tags, so the harness
 keeps the tags beside the filter in a copy of the queue built from
-``ngb_fifo`` with the plan's push and the issue point's take, in a register
-for the half block at the issue point, and in a pipeline that carries each
-pass's tag to the file select. The queue copy also holds the strip and the
-half-block index of each planned half block. A second pipeline carries the
+``ngb_fifo`` with the plan's push and pop, in a register for the half block at
+the issue point, and in a pipeline that carries each pass's tag to the file
+select. The queue holds foreground half blocks only, and the planner counts
+the background half blocks in front of each entry and after the last one. The
+queue copy also holds the strip and the half-block index of each planned
+foreground half block. A second pipeline carries the
 files of each half block whose last pass issued to the release port. The
 induction closes at depth 2 through these helper invariants.
 
@@ -806,8 +874,16 @@ induction closes at depth 2 through these helper invariants.
 - The releases in flight are, stage by stage, those of the half blocks whose
   last pass issued.
 - The queued half blocks follow the half block that the issue point takes
-  next, in plan order, and the plan's own position follows the last queued
-  one. The plan is done exactly at the strip past the frame.
+  next, in plan order, each as many half blocks on as the background count
+  in front of it, less those already taken for the head. The plan's own
+  position follows the last queued one by the tail count. The plan is done
+  exactly at the strip past the frame. The head's count is never overdrawn,
+  and nothing is taken of it while the queue is empty.
+- Every half block from the one the issue point takes next up to the plan's
+  position that the queue does not hold lies in a fetched strip and is
+  background in the record buffer, so a background plan offered to the issue
+  point agrees with its records. The plan has looked up only half blocks of
+  fetched strips.
 - The record fetch runs at most one strip ahead of the issue point and only
   inside the frame. A record reaches the record buffer only during a fetch,
   or in the cycle after a start or an abort while no strip is fetched yet.
@@ -834,7 +910,11 @@ The order assertions inside ``ngb_gabor`` are removed in these tasks, because
 depth 2 decides it in seconds.
 
 ``gabor_tag_cover`` reaches a foreground column step with an output at step
-49 and its first pass at the file select at step 57, within 58 steps. That
+49 and its first pass at the file select at step 57, within 58 steps. It
+reads the harness without the helper invariants, which only the proof needs.
+With them, a run beside other jobs with a load average near 25 was still at
+step 56 when the 990 s limit ran out. Without them, a run with a load average
+near 20 ended in 1,010 s, so the task is at the limit of ``.ci/run``. That
 step belongs to the first half block of strip 0, whose vertical and left
 neighbours lie outside the frame, so it has one kernel. The first step that
 can have two kernels is column 8, whose first pass reaches the select near
@@ -881,19 +961,22 @@ invariants, and that every job ends within 100,000 cycles.
      - 26
    * - ``kbank``
      - 12 jobs, alternately plain with kernel requests and advances and blend
-       with tag assignments, reads and releases over four slots, four of them
-       aborted, with kernel loads and window accesses between them
-     - 8
+       with tag assignments, reads and releases over four slots, every other
+       pair with ``i_quad`` set and a random half select, four of them
+       aborted, with kernel loads and window accesses of both kernel sets
+       between them
+     - 9
    * - ``ctl``
      - 20,000 cycles of random commands, unit busy times, errors and
        Q-channel requests
      - 8
    * - ``blend``
-     - 40 runs of random foreground steps of one to four kernels and
-       background steps, with random stalls, tree results of 6 to 26 bits,
-       fill values, output shifts and offsets, each run ended by a flush or,
-       every fifth run, a reset, mostly in mid-step
-     - 13
+     - 40 runs of random foreground steps of one to four kernels with random
+       signs and background steps, with random stalls, tree results of 6 to
+       26 bits, fill values, output and odd shifts, offsets and quad mode
+       bits, each run ended by a flush or, every fifth run, a reset, mostly in
+       mid-step
+     - 17
    * - ``gabor``
      - 16 jobs of 64 x 64 in plain mode with an all-foreground,
        all-background or mixed block map, random grants, a kernel bank that
@@ -903,8 +986,9 @@ invariants, and that every job ends within 100,000 cycles.
    * - ``kbank_tag``
      - 12 jobs, alternately plain with kernel requests and advances and blend
        with held assignments of eight kernels in two transforms, releases of
-       counted files and reads of any file, four of them aborted, with kernel
-       loads and window accesses between them
+       counted files and reads of any file, every other pair with ``i_quad``
+       set and a random half select, four of them aborted, with kernel loads
+       and window accesses of both kernel sets between them
      - 6
    * - ``gabor_tag``
      - 8 blend jobs of 64 x 64 on the real kernel bank, its kernel SRAM
@@ -934,6 +1018,18 @@ These are deliberate test bugs, never part of the design.
      - ``kbank``
      - induction fails
    * - a file's valid bit rises when its load starts
+     - ``kbank``
+     - induction fails
+   * - a quad load ends after its even half, so the file is valid without
+       its odd half
+     - ``kbank``
+     - induction fails
+   * - the odd words of a load are written into the neighbouring file
+       (``file ^ 1``)
+     - ``kbank``
+     - induction fails
+   * - the odd half of a file is never written, while a quad load still
+       reads its 20 words
      - ``kbank``
      - induction fails
    * - a request is accepted in the cycle of a start command
@@ -974,7 +1070,17 @@ These are deliberate test bugs, never part of the design.
      - counterexample at step 10, a property fails
    * - the horizontal block's weight uses ``32 - dx`` in place of ``dx``
      - ``blend.sby`` task ``bmc``
-     - counterexample at step 3, the weight helper fails
+     - counterexample at step 3, the table-weight property fails
+   * - an odd term is added even when its pass is negated
+     - ``blend.sby`` task ``bmc``
+     - counterexample at step 10, the row-sum properties fail
+   * - an odd row sum keeps the previous step's total at a first term
+     - ``blend.sby`` task ``bmc``
+     - counterexample at step 10, the row-sum properties fail
+   * - an odd byte leaves after every odd term, not only after a row's last
+     - ``blend.sby`` task ``bmc``
+     - no result, the search was still at step 10 when the 900 s limit ran
+       out, so this bug is not caught
    * - a tree pass selects the file after its own (``+ 1`` on the file
        select in ``ngb_gabor_issue``)
      - ``tag.sby`` task ``bmc``
@@ -995,6 +1101,15 @@ These are deliberate test bugs, never part of the design.
    * - a load may take a file whose count is not zero
      - ``tag.sby`` task ``bank``
      - induction fails, the bank rule on counted files
+   * - a quad load ends after its even half
+     - ``tag.sby`` task ``bank``
+     - induction fails
+   * - the odd words of a load are written into the neighbouring file
+     - ``tag.sby`` task ``bank``
+     - induction fails
+   * - the odd half of a file is never written
+     - ``tag.sby`` task ``bank``
+     - induction fails
    * - the plan reads its own block's record from the other strip's buffer
        (``!i_plan_strip[0]`` in ``ngb_gabor_records``)
      - ``tag.sby`` task ``lookup``
@@ -1018,7 +1133,15 @@ pool bugs need a load of 11 cycles, also deeper than the base case. A bounded
 run of 30 steps, made by hand on each copy and not repeated by the script,
 gave a trace for each: the count bug at step 15 and the valid-bit bug at
 step 5. The
-Gabor order bugs give traces that fail at steps 17 and 22. Each of them was
+six odd-half bugs need a quad load of 20 words, so they too make the
+induction fail. Bounded runs of each copy, made by hand to depths of 18 to 30
+steps and not repeated by the script, gave a trace for each. The early end of
+a quad load lets an odd word arrive after the load ended (step 14 in both
+proofs), the odd words of a plain load go into the active file (step 14 in
+both), and an odd half that is never written breaks the helper that ties a
+running load to the halves it began (step 16 in both). No trace reaches the
+read of a file with a stale odd half itself, which comes about 10 steps
+later. The Gabor order bugs give traces that fail at steps 17 and 22. Each of them was
 also built once by hand into the Verilator run of ``ngb_formal_gabor``, and
 both runs stopped in the first job at an assertion of the filter itself.
 ``formal/run_sva.sh`` does not repeat that. The step-hold bug needs a blend
@@ -1073,7 +1196,11 @@ Limits
   the ``kbank`` proof. Counts up to the limit of 7 are checked by
   ``make unit-kbank``, and ``kbank_tag`` proves its properties for any number
   of claims up to that limit.
-- The kernel-bank proof assumes that the mode bit changes only together with
+- The kernel-bank proofs track, for each half of a file, the tag of the load
+  that last wrote a word of it, not each word. A load that writes only some
+  words of a half is not caught by them. ``make unit-kbank`` checks every
+  coefficient of both halves.
+- The kernel-bank proof assumes that the mode bits change only together with
   a start or an abort. A job that ends with a configuration error changes it
   without either, while the bank is idle.
 - The sequencer proofs check the handshake at the sequencer's ports, after
