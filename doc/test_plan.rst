@@ -266,6 +266,7 @@ Features, tests and cover points
      - ``quad_job_*``, ``stream_quad_job_*``, ``quad_corners``,
        ``stream_quad_corners``, ``quad_edges``, ``quad_signs``,
        ``stream_quad_signs``, ``stream_quad_gaps``, ``quad_saturation``,
+       ``stream_quad_edges``, ``stream_quad_saturation``,
        ``quad_print_*``, ``quad_blend_print_*``, ``random_quad``,
        ``random_quad_stream``
      - ``cover_quad.cp_mode``, ``cover_quad_sign.cp_transform``,
@@ -1076,7 +1077,7 @@ after which three new kernels are needed.
    * - ``quad_corners``, ``stream_quad_corners``
      - both quad modes on ``corners_64x64`` and ``corners_128x112``,
        foreground up to all four frame corners
-   * - ``quad_edges``
+   * - ``quad_edges``, ``stream_quad_edges``
      - blend quad jobs on ``blend_kedges_256x128`` with the write channel
        always ready and at backpressure level 2 (every foreground-to-background
        column edge with K from 1 to 3, and K 4 one half block earlier), a
@@ -1088,7 +1089,7 @@ after which three new kernels are needed.
        neighbours with far stored bins)
    * - ``stream_quad_gaps``
      - both quad modes on ``partial_256x400``, a print with background gaps
-   * - ``quad_saturation``
+   * - ``quad_saturation``, ``stream_quad_saturation``
      - both quad modes on ``mixed_64x64`` at ``ODD_SHIFT`` 9 and 0, where the
        model's odd sums must saturate at both ends, and at 31
    * - ``quad_abort``, ``quad_reset``

@@ -37,6 +37,8 @@ package ngb_tb_quad_tests_pkg;
           "stream_quad_corners",
           "stream_quad_signs",
           "stream_quad_gaps",
+          "stream_quad_edges",
+          "stream_quad_saturation",
           "random_quad",
           "random_quad_stream"
       };
@@ -69,7 +71,7 @@ package ngb_tb_quad_tests_pkg;
           both_modes("corners_64x64", 1);
           both_modes("corners_128x112", 2);
         end
-        "quad_edges": begin
+        "quad_edges", "stream_quad_edges": begin
           quad_data_job("blend_kedges_256x128", 1'b1, 0, 0);
           quad_data_job("blend_kedges_256x128", 1'b1, 2, 0);
           quad_data_job("blend_kedges_256x128", 1'b0, 1, 0);
@@ -81,7 +83,7 @@ package ngb_tb_quad_tests_pkg;
           both_modes("quad_bgbins_256x128", 1);
         end
         "stream_quad_gaps": both_modes("partial_256x400", 1);
-        "quad_saturation": test_saturation();
+        "quad_saturation", "stream_quad_saturation": test_saturation();
         "quad_abort": test_quad_stops(1'b0);
         "quad_reset": test_quad_stops(1'b1);
         "quad_slverr": test_quad_write_error(AXI_RESP_SLVERR);

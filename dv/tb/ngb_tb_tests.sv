@@ -1275,6 +1275,7 @@ package ngb_tb_tests_pkg;
       end
       vif.rst_n = 1'b1;
       env.mode_written = 1'b0;
+      env.odd_valid = 1'b0;
       env.reader.reset();
       env.writer.reset();
       env.stream.reset();

@@ -117,7 +117,7 @@ mem_tests+=(quad_job_64x64 quad_job_80x80 quad_job_256x400 quad_corners quad_edg
   quad_budget_whorl quad_lead quad_blend_print_whorl_256x400 quad_blend_print_loop_256x400
   quad_blend_print_delta_256x400 quad_blend_print_split_256x400)
 stream_tests+=(stream_quad_job_64x64 stream_quad_job_80x80 stream_quad_job_256x400
-  stream_quad_corners stream_quad_signs stream_quad_gaps)
+  stream_quad_corners stream_quad_signs stream_quad_gaps stream_quad_edges stream_quad_saturation)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)
