@@ -117,7 +117,7 @@ mem_tests+=(quad_job_64x64 quad_job_80x80 quad_job_256x400 quad_corners quad_edg
   quad_budget_whorl quad_lead quad_blend_print_whorl_256x400 quad_blend_print_loop_256x400
   quad_blend_print_delta_256x400 quad_blend_print_split_256x400)
 stream_tests+=(stream_quad_job_64x64 stream_quad_job_80x80 stream_quad_job_256x400
-  stream_quad_corners stream_quad_signs stream_quad_gaps)
+  stream_quad_corners stream_quad_signs stream_quad_gaps stream_quad_edges stream_quad_saturation)
 # Quad-mode registers, commands, kernel windows, errors and collisions
 mem_tests+=(quad_registers quad_shadow quad_config_errors quad_kload quad_kload_errors
   quad_kload_commands quad_qchannel_kload quad_qchannel_start)
