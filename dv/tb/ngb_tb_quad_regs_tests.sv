@@ -1044,6 +1044,17 @@ package ngb_tb_quad_regs_tests_pkg;
       env.reader.set_kernels(quad.odd_kernel_base);
     endfunction
 
+    // Let the read model take one set again from its base
+    function void arm_set(ngb_job_t job, ngb_quad_t quad, bit [31:0] command);
+      if (command == CMD_KLOAD) env.reader.set_frame(job.kernel_base, KERNEL_BYTES, 1);
+      else env.reader.set_kernels(quad.odd_kernel_base);
+    endfunction
+
+    function int unsigned unread_set_bytes(bit [31:0] command);
+      return command == CMD_KLOAD ? env.reader.unread_frame_bytes() :
+          env.reader.unread_kernel_bytes();
+    endfunction
+
     function bit [31:0] load_name_bit(bit [31:0] command);
       return command == CMD_KLOAD_ODD ? KVALID_ODD : KVALID_EVEN;
     endfunction
@@ -1115,6 +1126,15 @@ package ngb_tb_quad_regs_tests_pkg;
       else
         env.apb.access_at(1'b1, REG_CTRL, second, 4'hF, first_edge + length + offset, 1'b0, rdata,
                           error, second_edge);
+      // Restart the read model for a second load of the same set. Each load reads its set in
+      // ascending order from the base, and the first load has read all of it by KLOAD_DONE.
+      // access_at returns before the edge after the command, the first that can take an AR.
+      if (second == first && !error) begin
+        if (unread_set_bytes(first) != 0)
+          log.fail($sformatf(
+                   "%s: %0d bytes of the first load not read", what, unread_set_bytes(first)));
+        arm_set(job, quad, second);
+      end
       if (error == expect_accept)
         log.fail($sformatf(
                  "%s: %s, expected %s",
