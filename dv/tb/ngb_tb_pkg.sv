@@ -805,6 +805,10 @@ package ngb_tb_pkg;
     int unsigned latency_min;
     int unsigned latency_max;
     ngb_error_range_t error_ranges[$];
+    // Hold a failing response of one image until a burst of the other image is in flight, at
+    // most this many edges past its ready cycle, 0 for no hold
+    int unsigned error_hold_limit;
+    int unsigned error_hold_edges;
 
     // Output regions and write counts
     bit [31:0] image_base;
@@ -882,6 +886,8 @@ package ngb_tb_pkg;
       w_held_edges = 0;
       shut_first = 1;
       shut_last = 0;
+      error_hold_limit = 0;
+      error_hold_edges = 0;
       reset();
     endfunction
 
@@ -999,6 +1005,20 @@ package ngb_tb_pkg;
       return odd_bytes > 0 && address >= odd_base && address < odd_base + odd_bytes;
     endfunction
 
+    function bit other_image(bit [31:0] first, bit [31:0] second);
+      return in_image(first) && in_odd(second) || in_odd(first) && in_image(second);
+    endfunction
+
+    // Hold a failing response at the head while no burst of the other image is in flight
+    function bit hold_head();
+      bit [31:0] address = responses[0].address;
+      if (error_hold_limit == 0 || responses[0].resp == AXI_RESP_OKAY) return 1'b0;
+      if (log.cycle >= responses[0].ready_cycle + error_hold_limit) return 1'b0;
+      foreach (responses[i]) if (i > 0 && other_image(address, responses[i].address)) return 1'b0;
+      foreach (bursts[i]) if (other_image(address, bursts[i].address)) return 1'b0;
+      return 1'b1;
+    endfunction
+
     function bit in_map(bit [31:0] address);
       return map_records > 0 && address >= map_base && address < map_base + map_span();
     endfunction
@@ -1048,6 +1068,10 @@ package ngb_tb_pkg;
       end
       if (b_valid) return;
       b_open = pattern_open(2, b_ready_percent);
+      if (responses.size() > 0 && responses[0].ready_cycle <= log.cycle && hold_head()) begin
+        error_hold_edges++;
+        b_open = 1'b0;
+      end
       if (responses.size() > 0 && responses[0].ready_cycle <= log.cycle &&
           log.cycle >= b_stall_until && b_open) begin
         b_valid = 1'b1;

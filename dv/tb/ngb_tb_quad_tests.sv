@@ -336,6 +336,10 @@ package ngb_tb_quad_tests_pkg;
         env.writer.latency_min = 10;
         env.writer.latency_max = 40;
         env.writer.error_ranges.push_back(beat_error(address, resp));
+        // Hold the failing response until a burst of the other image is in flight. Blend quad
+        // bursts are too sparse for the two images to overlap by themselves.
+        env.writer.error_hold_limit = FLIGHT_WAIT;
+        env.writer.error_hold_edges = 0;
         log.note($sformatf("%s at 0x%08h", what, address));
         env.prepare_job(frame_case, job);
         env.write(REG_IRQ_ENABLE, 32'hF);
@@ -346,8 +350,9 @@ package ngb_tb_quad_tests_pkg;
             flight(job, image, odd);
             seen = 1'b1;
             log.note($sformatf(
-                     "%s: response taken with %0d image and %0d odd image bursts still in flight",
+                     "%s: response held %0d edges, taken with %0d image and %0d odd image bursts still in flight",
                      what,
+                     env.writer.error_hold_edges,
                      image,
                      odd
                      ));
@@ -370,6 +375,7 @@ package ngb_tb_quad_tests_pkg;
                  ));
         env.write(REG_ERR_CAUSE, 0);
         env.writer.error_ranges.delete();
+        env.writer.error_hold_limit = 0;
         quad_mode_job(frame_case, job, {"job after ", what});
       end
     endtask
