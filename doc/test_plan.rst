@@ -1063,22 +1063,6 @@ bin pairs 4/5, 8/9, 12/13 and 15/0 across block edges, foreground neighbours
 exactly 8 and more than 8 bins apart, background neighbours whose stored bins
 are more than 8 from the own bin, and a block row of six background blocks
 after which three new kernels are needed.
-Quad-mode register tests
-------------------------
-
-These tests check the registers, commands, kernel windows and errors that
-quad mode adds, and the requests that meet them, in
-``dv/tb/ngb_tb_quad_regs_tests.sv``. Their quad jobs run on
-``stripes_030_64x64`` (``noisy_160x240`` in ``stream_quad_window_busy``) with
-the odd image placed right after the enhanced image, so the write model takes
-it as rows ``H`` to ``2H - 1`` of the image and flags an odd byte written
-twice, missing or written anywhere else. The enhanced image and the map are
-compared with the C model in plain or blend mode. The odd bytes are checked
-against two rules of the specification only: a background block gives 0, and
-``ODD_SHIFT`` 26 gives 0 everywhere, because ``acc_o`` stays below 2^25. The
-odd kernels come from ``dv/tests/cases/kernels_odd.hex``. While that file is
-missing, the run log says so and the odd set is a copy of the even set.
-Accesses at 0x4000 and above use a 15-bit APB access of the test class.
 
 .. list-table::
    :header-rows: 1
@@ -1118,8 +1102,10 @@ Accesses at 0x4000 and above use a 15-bit APB access of the test class.
        quad job
    * - ``quad_slverr``, ``quad_decerr``
      - the error on one beat of the odd image, then of the image, in each
-       quad mode on ``mixed_256x400``. A burst of the other image must be in
-       flight when the failing response is taken. The job must end with
+       quad mode on ``mixed_256x400``. The write model holds the failing
+       response until a burst of the other image is in flight, for at most
+       50,000 edges, and the test fails unless one is in flight when the
+       response is taken. The job must end with
        ERROR, cause WRITE at the burst address, every written byte correct
        and written once, then a clean quad job
    * - ``quad_modes``
@@ -1163,8 +1149,65 @@ Accesses at 0x4000 and above use a 15-bit APB access of the test class.
        (each odd byte as its unsigned 8-bit pattern), for the odd accuracy
        target
 
-No quad test has run against RTL with quad mode yet, so this section gives no
-results.
+One run of each quad test gave the results below, several runs at a time
+beside other builds. ``quad_slverr``, ``quad_decerr`` and ``random_quad`` ran
+on the tree with the test fixes of this section. The other runs used the tree
+just before them, and those fixes change nothing that these tests use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quad test
+     - Result
+   * - ``quad_job_*`` and their ``stream_`` twins, ``quad_corners``,
+       ``quad_edges``, ``quad_signs``, ``quad_saturation`` and their
+       ``stream_`` twins, ``stream_quad_gaps``, ``quad_modes``
+     - pass
+   * - ``quad_abort``, ``quad_reset``
+     - pass
+   * - ``quad_slverr``, ``quad_decerr``
+     - pass. The failing response of the blend quad odd-image case was held
+       188 edges, the other three were taken at once
+   * - ``quad_budget_256x400``
+     - pass. Pass 3 211,063 against 211,063 (+0.00%), bare formula +0.32%,
+       ``LOAD_WAITS`` 0
+   * - ``quad_budget_whorl``
+     - pass. Pass 3 614,265 against 614,263 (+0.00%), bare formula +0.11%,
+       ``LOAD_WAITS`` 0
+   * - ``quad_lead``
+     - pass. ``LOAD_WAITS`` 0 with QUAD clear and set
+   * - the 23 ``quad_print_NAME`` and 4 ``quad_blend_print_NAME`` tests
+     - pass. The odd accuracy target was not run on their dumps
+   * - ``random_quad@1``, ``random_quad@2``, ``random_quad_stream@1``,
+       ``random_quad_stream@2``
+     - fail, listed in ``dv/tb/known_issues.txt``. Odd bytes come out one
+       off (modulo 256) in plain and blend quad jobs whose write channels
+       stall in pass 3, from 1 to 4,610 bytes a job. The enhanced images and
+       maps match, and so do the odd bytes of the two quad jobs that ran
+       without stalls
+
+Quad-mode register tests
+------------------------
+
+These tests check the registers, commands, kernel windows and errors that
+quad mode adds, and the requests that meet them, in
+``dv/tb/ngb_tb_quad_regs_tests.sv``. Their quad jobs run on
+``stripes_030_64x64`` (``noisy_160x240`` in ``stream_quad_window_busy``) with
+the odd image placed right after the enhanced image, so the write model takes
+it as rows ``H`` to ``2H - 1`` of the image and flags an odd byte written
+twice, missing or written anywhere else. The enhanced image and the map are
+compared with the C model in plain or blend mode. The odd bytes are checked
+against two rules of the specification only: a background block gives 0, and
+``ODD_SHIFT`` 26 gives 0 everywhere, because ``acc_o`` stays below 2^25. The
+odd kernels come from ``dv/tests/cases/kernels_odd.hex``. While that file is
+missing, the run log says so and the odd set is a copy of the even set.
+Accesses at 0x4000 and above use a 15-bit APB access of the test class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Test
      - What it checks
    * - ``quad_registers``, ``stream_quad_registers``
@@ -1240,6 +1283,28 @@ results.
      - both windows refused for read and write in every phase of a quad job
        and in the stopped state, the odd window working in the denied
        state, and sampled words of both sets unchanged afterwards
+
+One run of each register test on the same tree gave these results.
+``quad_kload_commands`` ran with its fix of this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test
+     - Result
+   * - ``quad_registers``, ``quad_shadow``, ``quad_config_errors`` and their
+       ``stream_`` twins
+     - pass
+   * - ``quad_kload``, ``quad_kload_errors``, ``quad_kload_commands``,
+       ``quad_qchannel_kload``
+     - pass
+   * - ``quad_qchannel_start``, ``stream_quad_qchannel_start``,
+       ``stream_quad_window``, ``stream_quad_window_busy``
+     - pass
+   * - ``regs_reset``, ``blend_modes``, ``collide_mode_start``,
+       ``stream_collide_mode_start``
+     - pass
 
 Unreachable points
 ------------------
