@@ -261,6 +261,31 @@ Features, tests and cover points
    * - Blend-mode pass 3 cycles and counters (Counters, Blend mode)
      - ``blend_budget_256x400``, ``blend_budget_whorl``
      - none, the tests compare the counters with the formula
+   * - Odd image in plain and blend mode, odd kernel of a block and its bin
+       sign (Odd kernel of a block, Pass 3, Blend mode)
+     - ``quad_job_*``, ``stream_quad_job_*``, ``quad_corners``,
+       ``stream_quad_corners``, ``quad_edges``, ``quad_signs``,
+       ``stream_quad_signs``, ``stream_quad_gaps``, ``quad_saturation``,
+       ``stream_quad_edges``, ``stream_quad_saturation``,
+       ``quad_print_*``, ``quad_blend_print_*``, ``random_quad``,
+       ``random_quad_stream``
+     - ``cover_quad.cp_mode``, ``cover_quad_sign.cp_transform``,
+       ``cover_quad_sigma.cp_minus_terms`` 1 to 3,
+       ``cover_quad_sigma.cp_background_far``,
+       ``cover_odd_byte.cp_extreme``
+   * - ``MODE.QUAD`` between jobs, the image and map of a quad job against
+       the same job with QUAD clear (Registers, Pass 3)
+     - ``quad_modes``, ``random_quad``, ``random_quad_stream``, and every
+       quad test above
+     - ``cover_quad.cp_mode``
+   * - ABORT, SLVERR, DECERR and reset in a quad pass 3 (Commands, Job
+       sequence, Write master)
+     - ``quad_abort``, ``quad_reset``, ``quad_slverr``, ``quad_decerr``
+     - ``cover_lanes.cp_stall``
+   * - Quad-mode pass 3 cycles, ``LOAD_WAITS`` after a background run
+       (Counters)
+     - ``quad_budget_256x400``, ``quad_budget_whorl``, ``quad_lead``
+     - none, the tests compare the counters with the formula
 
 Cover points
 ------------
@@ -357,6 +382,27 @@ Cover points
    * - ``cover_pool_state.cp_abort_loading``
      - an ABORT command is accepted while a file that was given a tag has
        not yet raised its valid bit
+   * - ``cover_quad.cp_mode``
+     - a START is accepted with ``MODE.QUAD`` set and ``MODE.BLEND`` clear
+       (plain_quad) or set (blend_quad)
+   * - ``cover_quad_sign.cp_transform``
+     - a complete map of a quad job has a foreground block under that
+       transform, whose odd kernel has the sign in the bin's name
+   * - ``cover_quad_sigma.cp_minus_terms``
+     - a complete map of a blend quad job, equal to the model's map, has a
+       foreground half-block column step with that many foreground
+       neighbours more than 8 bins from the own bin (terms with sigma -1)
+   * - ``cover_quad_sigma.cp_background_far``
+     - such a step has a background neighbour whose stored bin is more than
+       8 from the own bin, which takes sigma +1
+   * - ``cover_odd_byte.cp_extreme``
+     - a byte of -128 or 127 is written to the odd image, equal to the
+       model's byte, and the model's odd sum of that pixel
+       (``ngb_dpi_trace_odd_sum``) rounds and shifts past that end, so the
+       byte is saturated
+   * - ``cover_lanes.cp_stall``
+     - WVALID waits for WREADY while bursts of the image and of the odd
+       image both have their address accepted and not all their data
 
 The engine monitor also prints a line ``cover monitor: ...`` when a request
 is accepted with activity in its decision cycle, when one is denied with none,
@@ -999,6 +1045,266 @@ twins of ``whorl_256x400``, ``loop_256x400``, ``delta_256x400`` and
 ``split_256x400`` have a largest error of 1 LSB and a mean of 0.051 LSB over
 369,664 foreground pixels, against limits of 4 LSB and 0.5 LSB, and every
 background byte is ``FILL_VALUE``.
+
+Quad-mode tests
+---------------
+
+Every quad test compares each odd byte with the C model, and each output
+byte and block record both with the model's quad job and with the model's
+job with QUAD clear, under the write model that flags a byte written twice
+or outside the two images and the map. It reads ``MODE`` back after each job.
+The odd kernels come from ``dv/tests/cases/kernels_odd.hex``. A quad job
+loads them with KLOAD_ODD in the memory build and through the odd kernel
+window at 0x4000 in the stream build, and checks ``KVALID.ODD`` and
+``STATUS.KVALID_ODD``. ``ODD_SHIFT`` is 13 unless a test says otherwise. The
+frames ``quad_*`` come from ``dv/tb/ngb_directed_cases.py``, and its
+``--quad-report`` option runs the C model on them and fails unless they give
+bin pairs 4/5, 8/9, 12/13 and 15/0 across block edges, foreground neighbours
+exactly 8 and more than 8 bins apart, background neighbours whose stored bins
+are more than 8 from the own bin, and a block row of six background blocks
+after which three new kernels are needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quad test
+     - What it checks
+   * - ``quad_job_64x64``, ``quad_job_80x80``, ``quad_job_256x400`` and
+       their ``stream_`` twins
+     - a plain quad job and a blend quad job on ``mixed_*`` with
+       backpressure level 1
+   * - ``quad_corners``, ``stream_quad_corners``
+     - both quad modes on ``corners_64x64`` and ``corners_128x112``,
+       foreground up to all four frame corners
+   * - ``quad_edges``, ``stream_quad_edges``
+     - blend quad jobs on ``blend_kedges_256x128`` with the write channel
+       always ready and at backpressure level 2 (every foreground-to-background
+       column edge with K from 1 to 3, and K 4 one half block earlier), a
+       plain quad job on it, and a blend quad job on ``edges_checker_64x64``
+   * - ``quad_signs``, ``stream_quad_signs``
+     - both quad modes on ``quad_pairs_256x128`` (bin pairs across each sign
+       change and the 0/180 seam), ``quad_sign_256x128`` (neighbours 8 and
+       more than 8 bins apart) and ``quad_bgbins_256x128`` (background
+       neighbours with far stored bins)
+   * - ``stream_quad_gaps``
+     - both quad modes on ``partial_256x400``, a print with background gaps
+   * - ``quad_saturation``, ``stream_quad_saturation``
+     - both quad modes on ``mixed_64x64`` at ``ODD_SHIFT`` 9 and 0, where the
+       model's odd sums must saturate at both ends, and at 31
+   * - ``quad_abort``, ``quad_reset``
+     - in each quad mode on ``bandsfb_256x128``, ABORT at 0, 17, 300 and
+       2,500 cycles into pass 3, or a reset with random inputs at 0 and 700,
+       then a stop once bursts of both images are in flight, early and at
+       half of pass 3. The written bytes must match the model and be written
+       once, an ABORT must end with ABORTED and an empty log, and a reset
+       must clear ``MODE`` and ``KVALID``. Each stop is followed by a clean
+       quad job
+   * - ``quad_slverr``, ``quad_decerr``
+     - the error on one beat of the odd image, then of the image, in each
+       quad mode on ``mixed_256x400``. The write model holds the failing
+       response until a burst of the other image is in flight, for at most
+       50,000 edges, and the test fails unless one is in flight when the
+       response is taken. The job must end with
+       ERROR, cause WRITE at the burst address, every written byte correct
+       and written once, then a clean quad job
+   * - ``quad_modes``
+     - ``MODE`` reads 3 after a write of all ones. QUAD, plain, QUAD, then
+       QUAD, blend, blend QUAD, back to back on ``blend_aba_256x64``, with
+       the odd image moved between quad jobs
+   * - ``quad_budget_256x400``, ``quad_budget_whorl``
+     - a plain job with QUAD clear, then a plain quad job on
+       ``allfg_256x400`` or a blend quad job on ``whorl_256x400``, write
+       channel always ready. Pass 3 must be within 2% of the sum over the
+       strips of 28 plus P(c) for every column (2 for a background column,
+       4K for a foreground one, K from the map the job wrote), plus the
+       plain job's pass-3 count minus 2W + 28 per strip. The log line
+       ``quad budget NAME: ...`` gives pass 3, the formula with and without
+       that overhead, the job time, ``LOAD_WAITS`` and the tree and
+       normalization enables
+   * - ``quad_lead``
+     - blend jobs on ``quad_lead_256x128`` with QUAD clear and set, write
+       channel always ready. Block rows 3 to 7 start with six background
+       blocks under a foreground row, and the first foreground half block
+       needs three kernels that the end of the strip did not use.
+       ``LOAD_WAITS`` must be 0 in both jobs
+   * - ``random_quad@1``, ``random_quad@2``, ``random_quad_stream@1``,
+       ``random_quad_stream@2``
+     - 10 jobs in the memory build and 6 in the stream build, every mode
+       combination at least twice (the stream build once at least), on the
+       frames of ``random_blend`` with random ``ODD_SHIFT`` (0, 1 to 8, 9 to
+       16 or 31) and odd image placement. The first quad job and about 40% of
+       the others have their write channels stalled again and again in pass
+       3. The others run under random backpressure with the long stalls,
+       register rewrites, polling and Q-channel requests of
+       ``random_jobs``. The even and odd
+       kernel banks are mixed from the test sets, the odd bank with junk in
+       coefficient 112 and in the unused bits, and reloaded now and then.
+       The run fails without a job in each mode, a stalled quad job, or a
+       cycle in which bursts of both images wait on W
+   * - ``quad_print_NAME``, ``quad_blend_print_NAME``
+     - a plain quad twin of every print test and a blend quad twin of the
+       four blend prints, at backpressure level 2. Each dumps ``odd.hex``
+       beside ``image.hex`` and ``map.hex``, in the format of ``image.hex``
+       (each odd byte as its unsigned 8-bit pattern), for the odd accuracy
+       target
+
+One run of each quad test gave the results below, several runs at a time
+beside other builds. ``quad_slverr``, ``quad_decerr`` and ``random_quad`` ran
+on the tree with the test fixes of this section. The other runs used the tree
+just before them, and those fixes change nothing that these tests use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quad test
+     - Result
+   * - ``quad_job_*`` and their ``stream_`` twins, ``quad_corners``,
+       ``quad_edges``, ``quad_signs``, ``quad_saturation`` and their
+       ``stream_`` twins, ``stream_quad_gaps``, ``quad_modes``
+     - pass
+   * - ``quad_abort``, ``quad_reset``
+     - pass
+   * - ``quad_slverr``, ``quad_decerr``
+     - pass. The failing response of the blend quad odd-image case was held
+       188 edges, the other three were taken at once
+   * - ``quad_budget_256x400``
+     - pass. Pass 3 211,063 against 211,063 (+0.00%), bare formula +0.32%,
+       ``LOAD_WAITS`` 0
+   * - ``quad_budget_whorl``
+     - pass. Pass 3 614,265 against 614,263 (+0.00%), bare formula +0.11%,
+       ``LOAD_WAITS`` 0
+   * - ``quad_lead``
+     - pass. ``LOAD_WAITS`` 0 with QUAD clear and set
+   * - the 23 ``quad_print_NAME`` and 4 ``quad_blend_print_NAME`` tests
+     - pass. The odd accuracy target was not run on their dumps
+   * - ``random_quad@1``, ``random_quad@2``, ``random_quad_stream@1``,
+       ``random_quad_stream@2``
+     - fail, listed in ``dv/tb/known_issues.txt``. Odd bytes come out one
+       off (modulo 256) in plain and blend quad jobs whose write channels
+       stall in pass 3, from 1 to 4,610 bytes a job. The enhanced images and
+       maps match, and so do the odd bytes of the two quad jobs that ran
+       without stalls
+
+Quad-mode register tests
+------------------------
+
+These tests check the registers, commands, kernel windows and errors that
+quad mode adds, and the requests that meet them, in
+``dv/tb/ngb_tb_quad_regs_tests.sv``. Their quad jobs run on
+``stripes_030_64x64`` (``noisy_160x240`` in ``stream_quad_window_busy``) with
+the odd image placed right after the enhanced image, so the write model takes
+it as rows ``H`` to ``2H - 1`` of the image and flags an odd byte written
+twice, missing or written anywhere else. The enhanced image and the map are
+compared with the C model in plain or blend mode. The odd bytes are checked
+against two rules of the specification only: a background block gives 0, and
+``ODD_SHIFT`` 26 gives 0 everywhere, because ``acc_o`` stays below 2^25. The
+odd kernels come from ``dv/tests/cases/kernels_odd.hex``. While that file is
+missing, the run log says so and the odd set is a copy of the even set.
+Accesses at 0x4000 and above use a 15-bit APB access of the test class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``quad_registers``, ``stream_quad_registers``
+     - reset values of ``MODE``, ``ODD_BASE``, ``ODD_SHIFT``,
+       ``ODD_KERNEL_BASE`` and both ``KVALID`` bits, read-back of all ones,
+       a pattern and zero, strobes 0101, 1010 and 0000 and address bits 1:0,
+       ``ODD_KERNEL_BASE`` reading 0 in the stream build, ``STATUS.KVALID``
+       and ``STATUS.KVALID_ODD`` for each ``KVALID`` value, the unmapped words
+       0x064 to 0x07C, ``CTRL`` with KLOAD_ODD and a second command bit, and
+       KLOAD_ODD without strobe 0. Accesses to 0x5900, 0x6000, 0x78FC,
+       0x7FFC and every 0x3F4 bytes between must get PSLVERR and leave every
+       register as it was, and 0x3900, 0x3904 and 0x3FFC must read 0 without
+       PSLVERR. In the memory build both windows, their ends and the old
+       14-bit aliases (0x4004, 0x4014, 0x4054 and others) must be refused and
+       start nothing. In the stream build KLOAD_ODD must be refused
+   * - ``quad_shadow``, ``stream_quad_shadow``
+     - ``MODE``, ``ODD_BASE`` and ``ODD_SHIFT`` written on the three edges
+       before START and the three after it with no wait state, and again
+       1,500 cycles later: QUAD set then cleared, ``ODD_BASE`` moved to an
+       address outside the write model's regions, QUAD clear then set, and
+       ``ODD_SHIFT`` 0 raised to 26, which must leave more than half of the
+       foreground odd bytes nonzero. Then a blend job with QUAD set
+   * - ``quad_config_errors``, ``stream_quad_config_errors``
+     - KERNELS with QUAD set and ``KVALID`` 0, 1 or 2, with BLEND clear and
+       set, ALIGN on ``ODD_BASE`` bits 0 to 2, the order SIZE, ALIGN,
+       KERNELS with both odd checks failing, no bus traffic after a failed
+       check, and plain and blend jobs with QUAD clear, ``KVALID.ODD`` clear
+       and ``ODD_BASE`` misaligned, which must end with DONE
+   * - ``quad_kload``
+     - KLOAD_ODD with backpressure level 2 from ``KVALID`` 1, 0 and 3: the
+       status during the load, each of the 6,400 bytes read once in
+       ascending bursts under the read-master rules, ``KVALID.EVEN`` kept and
+       KLOAD_DONE alone. ALIGN on ``ODD_KERNEL_BASE`` bits 0 to 2 only, KLOAD
+       with ``ODD_KERNEL_BASE`` misaligned, ABORT 2, 40 and 300 edges into the
+       load ignored, ``ODD_KERNEL_BASE`` written on the second edge after
+       KLOAD_ODD (its old base is read, the new one would fail) and
+       ``KVALID`` writes refused during the load. Then a quad and a plain job
+   * - ``quad_kload_errors``
+     - KLOAD_ODD with SLVERR, DECERR, an early RLAST and a missing RLAST in
+       a burst between bytes 800 and 5,600, with ``KVALID.EVEN`` set and
+       clear: ERROR and KLOAD_DONE, cause KERNEL_READ or PROTOCOL with the
+       failing burst's address, no burst left outstanding, ``KVALID.ODD``
+       clear and ``KVALID.EVEN`` as it was, then a quad START failing with
+       KERNELS and no read traffic. Then a plain job on the even set alone
+       and a quad job after a clean KLOAD_ODD
+   * - ``quad_kload_commands``
+     - KLOAD, KLOAD_ODD, START and ``KVALID`` writes refused while either
+       load runs. With the read latency fixed, each load is measured and a
+       second command is placed one edge before, on and one edge after its
+       KLOAD_DONE edge: KLOAD_ODD after KLOAD, KLOAD after KLOAD_ODD,
+       KLOAD_ODD after KLOAD_ODD, START of a quad job after KLOAD_ODD and a
+       ``KVALID`` write of 0 after either load, which on the edge must leave
+       only the bit of the load set. Then KLOAD and KLOAD_ODD refused in the
+       fill, pass 1, pass 3 and drain of a quad job, and all three commands
+       and ``KVALID`` writes refused in the stopped state
+   * - ``quad_qchannel_kload``
+     - a request lowered 0 to 8 cycles around a KLOAD_ODD write: decided
+       before the command's edge it must be accepted and the command refused,
+       on or after it denied and the load run. A request in the middle of the
+       load is denied with ``o_qactive`` high, and requests lowered from 8
+       cycles before the measured end of the load to 2 after are denied
+   * - ``quad_qchannel_start``, ``stream_quad_qchannel_start``
+     - the same sweep against the START of a quad job, which must run to DONE
+       whenever the request is decided on or after the START edge
+   * - ``stream_quad_window``
+     - every word of both windows written with its own pattern and read back,
+       strobes at the window ends, 0x3900 to 0x3FFC unmapped, every word
+       from 0x5900 to 0x7FFC refused for read and write, the old 14-bit
+       aliases of ten registers (0x4000 to 0x4060) landing in odd window
+       words and changing no register, and both windows read back again.
+       Then both sets loaded through the windows and a quad job
+   * - ``stream_quad_window_busy``
+     - both windows refused for read and write in every phase of a quad job
+       and in the stopped state, the odd window working in the denied
+       state, and sampled words of both sets unchanged afterwards
+
+One run of each register test on the same tree gave these results.
+``quad_kload_commands`` ran with its fix of this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test
+     - Result
+   * - ``quad_registers``, ``quad_shadow``, ``quad_config_errors`` and their
+       ``stream_`` twins
+     - pass
+   * - ``quad_kload``, ``quad_kload_errors``, ``quad_kload_commands``,
+       ``quad_qchannel_kload``
+     - pass
+   * - ``quad_qchannel_start``, ``stream_quad_qchannel_start``,
+       ``stream_quad_window``, ``stream_quad_window_busy``
+     - pass
+   * - ``regs_reset``, ``blend_modes``, ``collide_mode_start``,
+       ``stream_collide_mode_start``
+     - pass
 
 Unreachable points
 ------------------
