@@ -231,3 +231,76 @@ cases through it. These cases held for the plan and were fixed in it.
        and by every kernel-SRAM write, and set only when its file's load is
        complete.
      - ``top/blend_reload``, ``top/blend_modes``, ``top/blend_load_abort``
+
+Quad mode
+---------
+
+The plan for the odd (quadrature) output was reviewed in the same way before
+its design work. These cases held for the plan and were fixed in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Sensor build with the kernel window grown to 800 words from 0x2000.
+       Word 512 sits at 0x4000, past the 14-bit APB address, so it aliases
+       to 0x0000 (the counters, or CTRL if the interconnect drops bit 14) and
+       is lost or starts a job, and odd kernels 11 to 39 are filtered from
+       unwritten SRAM.
+     - high
+     - The APB address is 15 bits in both builds. The odd kernels have their
+       own window at 0x4000 to 0x58FC, every other address stays where it
+       was, and the unmapped addresses from 0x5900 to 0x7FFF are refused.
+     - ``top/stream_quad_window`` (every odd kernel word written and read
+       back, both window ends, the words just past them, the refused range
+       and the old aliases), ``top/quad_registers``,
+       ``top/stream_quad_registers``, ``unit/csr``
+   * - Blend mode with QUAD set, own block (2, 3), its horizontal and
+       diagonal neighbours in the background with stored bin 14. Taking
+       sigma from the stored bin gives ``S_o = 64 acc_o`` by the four-term
+       sum but ``1,024 acc_o`` once equal tags are merged (byte 7 against 116
+       at ``ODD_SHIFT`` 13), and at a frame corner an absent bin read as 0
+       flips the sign.
+     - high
+     - A term outside the frame or in the background takes the own block's
+       kernel and bin, so its sigma is +1. The stored bin of a background
+       block is never used.
+     - ``top/quad_signs`` and ``top/stream_quad_signs``
+       (``quad_bgbins_256x128``, background neighbours whose stored bins are
+       more than 8 from the own bin), ``top/quad_corners``,
+       ``unit/gabor_blend`` (far background bins and the four frame corners)
+   * - Blend mode with QUAD set, six background blocks at the start of a
+       block row and three new kernels at the first foreground half block.
+       A planner two half blocks ahead starts the loads only 32 cycles
+       early, three loads of 20 words take about 63, and the strip waits
+       about 31 cycles.
+     - medium
+     - The planner's lead counts foreground half blocks only, so the loads
+       start as soon as the pool has free files. Blend-mode cycles with QUAD
+       clear may only drop.
+     - ``top/quad_lead`` (``LOAD_WAITS`` 0 with QUAD set and
+       clear), ``unit/gabor_blend`` (loads after a background run),
+       ``top/blend_budget_256x400``, ``top/blend_budget_whorl``
+   * - A write buffer kept at 4,096 bits and split into four queues of one
+       burst each. At column 128 all four are full, their bursts leave one
+       after another on the single W channel, the last waits about 48 cycles,
+       and the strips stall about 64 of 1,052 cycles.
+     - medium
+     - The odd image gets two 256-byte row queues beside those of the
+       enhanced image, and the credits cover both images.
+     - ``top/quad_budget_256x400`` (pass 3 within 2% of the
+       strip formula with the write channel always ready), ``unit/wdma``
+       (``quad_ready_256x400``, no cycle waiting for write space)
+   * - 800 kernel words in the two 512 x 64 macros of the blend design. With
+       the address cut to 9 bits, word 512 of a KLOAD_ODD overwrites even
+       kernel 0.
+     - low
+     - The kernel SRAM uses two 1024 x 64 macros.
+     - ``top/quad_lead`` and every other quad job (kernel 0 and
+       the odd kernels after KLOAD then KLOAD_ODD, both images bit-exact),
+       ``unit/sram_sp_macro`` (every word of the 800 x 128 RAM on the IHP
+       macro models), the address assertion of ``ngb_sram_sp``
