@@ -41,6 +41,9 @@ WAIVED = {
     "cover_blend_edge.cp_before_background.kernels_4":
         "the horizontal and diagonal terms of the step before a background block name that "
         "block's column, and a background block takes the own kernel, so at most 3 remain",
+    "cover_blend_edge.cp_load_waits.seen":
+        "the planner's lead counts foreground half blocks only, and no frame is known on which "
+        "a blend job still waits for a coefficient load",
 }
 for transform in range(4, 8):
     for action in ("skipped", "loaded"):
