@@ -514,8 +514,8 @@ the 4 KB boundary, whichever comes first, and it is ready once all its words
 are in the queue. The map has a planner of its own over an 8-beat record buffer
 that the block map fills during the drain. In each cycle that the address
 channel is free and fewer than 4 bursts are outstanding, the picker issues
-one ready burst. The two images take turns. After a burst of one image the
-queues of the other image go first, and within an image row ``2s`` goes
+one ready burst. The two images take turns, the enhanced image first in
+each job. After a burst of one image the queues of the other image go first, and within an image row ``2s`` goes
 before row ``2s + 1``. The map goes last. With QUAD clear the odd queues are
 never ready, so the order and every cycle are those of the enhanced image
 alone. A four-entry FIFO keeps the source and length of each issued burst for

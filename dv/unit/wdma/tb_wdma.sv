@@ -296,6 +296,7 @@ module tb_wdma;
 
   // Write slave settings
   int unsigned awready_percent;
+  logic [AXI_ADDR_WIDTH-1:0] first_aw_address;
   int unsigned wready_percent;
   int unsigned stall_percent_per_mille;
   int unsigned min_response_latency;
@@ -483,6 +484,7 @@ module tb_wdma;
       if (awvalid && awready) begin
         burst_t burst;
         aw_count++;
+        if (aw_count == 1) first_aw_address = awaddr;
         if (stop_seen) aw_after_stop++;
         check_axi_address(checker_errors, cycle, "AW", awaddr, awlen, awsize, awburst, awcache,
                           awprot, awid);
@@ -828,6 +830,28 @@ module tb_wdma;
     max_kernels = kernels;
   endtask
 
+  // Fill both lanes in the same cycles, so that both images have their first burst ready at
+  // once, and check that the enhanced image takes the first turn
+  task automatic test_first_turn(input string name);
+    int   cycles;
+    logic timed_out;
+    int   missing;
+    clear_state();
+    set_quad(1'b1, 0, 1);
+    odd_base = 32'h0900_2000;
+    run_job(64, 64, 32'h0900_0000, 32'h0900_4000, -1, 1'b0, cycles, timed_out);
+    missing = unwritten_bytes();
+    judge(name, !timed_out && missing == 0 && image_of(first_aw_address) == 0, $sformatf(
+          "first AW at %h in image %0d, %0d unwritten, %0d cycles",
+          first_aw_address,
+          image_of(
+              first_aw_address
+          ),
+          missing,
+          cycles
+          ));
+  endtask
+
   logic [AXI_ADDR_WIDTH-1:0] failing[$];
 
   // Print a section title, and mark it in the bus log
@@ -852,6 +876,7 @@ module tb_wdma;
     abort = 1'b0;
     filter_running = 1'b0;
     job_config = '0;
+    first_aw_address = '0;
     pipeline_latency = 12;
     pacing_random_percent = 0;
     gap_percent = 0;
@@ -985,6 +1010,7 @@ module tb_wdma;
     gap_percent = 0;
     set_slave(100, 100, 0, 2, 2);
     test_job("quad_job_after_abort", 64, 80, 32'h0700_0FF0, 32'h0700_5008, 32'h0700_4000, 1'b0);
+    test_first_turn("quad_first_turn_64x64");
 
     section("Quad mode clear after quad jobs");
     set_quad(1'b0, 0, 1);
