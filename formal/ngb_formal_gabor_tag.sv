@@ -66,6 +66,8 @@ module ngb_formal_gabor_tag
   localparam int GROUP_SLOTS = 2 * MAX_BLOCKS_X;
   // The issue point releases a half block's files two cycles after its last select
   localparam int RELEASE_STAGES = ISSUE_TO_TREE + 2;
+  // Width of the issue point's pass counters, four passes per kernel in quad mode
+  localparam int PASS_WIDTH = BLEND_INDEX_WIDTH + 2;
   // State codes of the plan, the issue point and the record fetch, as their enums encode them
   localparam logic [1:0] PLAN_IDLE_STATE = 2'd0;
   localparam logic [1:0] PLAN_LOOKUP_STATE = 2'd1;
@@ -753,7 +755,8 @@ module ngb_formal_gabor_tag
     helper_failures[11] = holding && (u_gabor.u_issue.final_pass_r !=
                                       ((u_gabor.u_issue.info_r.output_valid &&
                                         u_gabor.u_issue.info_r.foreground) ?
-                                       3'({group.kernels, 1'b0} - 1'b1) : 3'd1));
+                                       PASS_WIDTH'({group.kernels, 1'b0} - 1'b1) :
+                                       PASS_WIDTH'(1)));
     helper_failures[12] = holding && (u_gabor.u_issue.info_r.output_valid !=
                                       u_gabor.u_issue.has_output);
     helper_failures[13] = holding && (u_gabor.u_issue.group_end_r !=
