@@ -151,12 +151,27 @@ top_data() {
   done < <(bash dv/tb/run_top.sh --list)
 }
 
+# List the missing data of a suite that no listed known issue explains, because a
+# failing run leaves no data and running the suite again would not give it
+unlisted_missing() {
+  local line run name
+  while read -r line; do
+    if [[ $line == "missing unit "* ]]; then
+      name=${line#missing unit }
+      [[ $known == *" $name "* ]] || echo "$line"
+    elif [[ $line == "missing top "* ]]; then
+      run=${line#missing top }
+      grep -qE "^($run|${run%@*})(\s|$)" dv/tb/known_issues.txt 2>/dev/null || echo "$line"
+    fi
+  done < <("${1}_data")
+}
+
 # Tell whether a suite has to run again for its coverage
 is_stale() {
   local suite=$1
   if [ "$(stamp_of "$suite")" != "$(cat "$coverage_dir/$suite.stamp" 2>/dev/null)" ]; then
     echo "coverage: $suite suite is older than its sources, running it"
-  elif grep -q '^missing ' <<<"$("${suite}_data")"; then
+  elif grep -q '^missing ' <<<"$(unlisted_missing "$suite")"; then
     echo "coverage: $suite suite left no data for some runs, running it"
   else
     echo "coverage: $suite suite data is up to date"
