@@ -9,8 +9,11 @@ top-level tests that may fail is ``dv/tb/known_issues.txt``.
 Missed targets and failing tests
 --------------------------------
 
-No test fails. One target is missed: not every unit has a finished layout at
-64 MHz, see Layouts not finished and Frame buffer layout not finished below.
+Six top-level tests fail and stay in the suite, all for one reason (LOAD_WAITS
+no longer reached below). One target is missed: not every unit has a
+finished layout at 64 MHz, see Layouts not finished and Frame buffer layout
+not finished below. Quad mode is built and tested but not yet released, see
+Quad mode below.
 
 Weaknesses
 ----------
@@ -22,7 +25,9 @@ Weaknesses
    * - Item
      - What happens
    * - Reach of the random blend tests
-     - The drawn rounds of ``random_blend`` and ``random_blend_stream``
+     - The text below describes the random blend tests before the planner's
+       lead counted foreground half blocks only. Since then no blend job
+       waits (LOAD_WAITS no longer reached). The drawn rounds of ``random_blend`` and ``random_blend_stream``
        reach a neighbour pair whose kernels differ in transform only and a
        blend job with ``LOAD_WAITS`` above 0 only now and then. The
        orientation smoothing turns most such pairs into a middle bin, and in
@@ -210,12 +215,25 @@ Blend mode
        still caught only by a failed induction, because a trace needs a step
        of two kernels near cycle 64, beyond a bounded search that finishes in
        reasonable time.
-   * - Loads that miss their window
-     - A blend job on ``mixed_256x400`` or ``split_256x400`` waits 24 cycles
-       in ``LOAD_WAITS``, and the Gabor unit test sees 30 to 36 on its
-       staircase and random masks. The planner looks two half-blocks ahead
-       and the loader takes one kernel at a time. No figure is held for these
-       waits. They are reported by the blend tests.
+   * - LOAD_WAITS no longer reached
+     - The planner now looks two foreground half blocks ahead, and background
+       half blocks do not use up its lead. Blend jobs on ``mixed_256x400`` and
+       ``split_256x400``, which waited 24 cycles before, now count
+       ``LOAD_WAITS`` 0, and so did about 65 quad and plain blend frames
+       drawn to make the pool or the loader wait (random bins, checkerboards,
+       gaps, staircases), with and without write backpressure. A half block
+       adds at most two kernels that the one before it lacks, or three after a
+       background gap of at least two blocks, and the two half blocks of lead
+       give 32 cycles or more (64 in quad mode) for two loads of 11 cycles (21
+       in quad mode). No frame is known on which a blend job still waits, so
+       the tests that need a wait fail with their checks unrun and are listed
+       in ``dv/tb/known_issues.txt``: ``collide_load_waits``,
+       ``collide_load_waits_backpressure``, ``collide_load_waits_write_space``,
+       ``stream_collide_load_waits_backpressure``, ``random_blend`` and
+       ``random_blend_stream``. The last two still run all their bit-exact
+       checks and fail only on the missing wait. The rules of ``LOAD_WAITS``
+       are therefore not checked at the top level any more, and the cover
+       point of a wait is waived with this reason.
    * - Four kernels before a background block
      - A column step just before a background block names that block as its
        horizontal term, which takes the own kernel, so such a step has at
@@ -325,9 +343,12 @@ Timing and layout
        ``ngb_wdma``, ``ngb_orient``, ``ngb_grad``, ``ngb_kbank`` and
        ``ngb_gabor`` (at reduced tree size). ``ngb_freq_fill`` has had two
        runs, both on a machine loaded with other layouts and at the default
-       density, and a third at the lower density that let ``ngb_orient`` and
-       ``ngb_grad`` finish, which had not finished detailed route when the
-       time available ran out. ``syn/README.rst`` gives the stage each run
+       density, and a third and a fourth at the lower density that let
+       ``ngb_orient`` and ``ngb_grad`` finish, neither of which finished
+       detailed route in the time available. The fourth ran from synthesis
+       with 3 cores, beside the frame buffer's layout and a loaded machine,
+       and after 3 h 20 min was in the second iteration of detailed route,
+       having left 30,071 violations after the first. ``syn/README.rst`` gives the stage each run
        reached and the setup slack that the flow estimated after global
        route, +0.25 ns for the third run of ``ngb_freq_fill``. This
        unit and the frame buffer have no sign-off slack, hold or DRC figure.
@@ -341,10 +362,13 @@ Timing and layout
        That layout meets 64 MHz with +0.940 ns setup slack at the slow corner.
        The full tree is timed only in ``make synth-ngb_gabor``, before
        placement, at +2.080 ns, and its wiring is not laid out.
-   * - CI time on 2 cores
-     - The last ``.ci/run`` took 853 s on 8 cores with no layout running. No
-       run on 2 cores was measured. Its proofs run with a time limit of 990 s,
-       and three of them took about 300 s on a machine loaded with layouts.
+   * - CI time
+     - The quad-mode tests made the test lane of the last ``.ci/run`` take
+       1,798 s on 8 cores with the layouts stopped, just over the half-hour
+       aim, and the mutant lane 1,588 s. No run on 2 cores was measured. The
+       proofs run with a time limit of 990 s, and the longest,
+       ``gabor_tag_cover``, took 259 s in that run and about 1,000 s on a
+       machine loaded with layouts and other builds.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
@@ -382,7 +406,14 @@ Timing and layout
        grid passes it on both nets. A third run with both changes reached
        detailed route with 0 global-route overflow, 0 antenna violations
        after global route and -0.06 ns setup estimated there, and had not
-       finished when the time available ran out. Its routed power-grid check,
+       finished when the time available ran out. A fourth run from synthesis
+       with the same settings, 3 cores and a loaded machine spent 58 minutes
+       on the pin access of global route, needed extra global-route
+       iterations against overflow, then had 0 antenna violations after
+       global route with -0.062 ns setup estimated there, and after 3 h 20 min
+       was in the first iteration of detailed route with 34,712 violations at
+       80% of it. The -0.06 ns estimate, found by both runs, suggests a path
+       at the macros that the register boundary must fix before sign-off. Its routed power-grid check,
        antenna count and sign-off slack are not known (Power grid of the frame
        buffer in ``syn/README.rst``).
    * - Macros placed by script
@@ -410,3 +441,65 @@ Timing and layout
        which skips a net whose stripe touches the rails at their very end.
        ``syn/macro_rows.tcl`` leaves 60 um between macros in a row, so the
        grid of ``ngb_kbank`` is in that case, and it was not checked.
+
+Quad mode
+---------
+
+Quad mode (``MODE.QUAD``) is in the RTL of both builds, the C model and the
+tests, and its tests pass. It is not yet released, because these parts of it
+are not done:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - What happens
+   * - Layouts and full synthesis
+     - ``ngb_kbank``, ``ngb_gabor``, ``ngb_wdma`` and ``ngb_csr`` changed for
+       quad mode and have not been laid out again, so their layout figures in
+       ``syn/README.rst`` are of the RTL before quad mode. ``make synth`` of
+       both builds was not run again. Of the changed units only two were
+       synthesized alone, before placement at the slow corner:
+       ``ngb_kbank`` with +1.560 ns, 122,601 cells and 14,931 flops
+       (``make synth-ngb_kbank``) and ``ngb_wdma`` with +5.990 ns, 49,921
+       cells and 9,367 flops (``make synth-ngb_wdma``).
+   * - Area of the kernel bank
+     - The odd halves of the six coefficient files and their select grew
+       ``ngb_kbank`` from 40,029 to 122,601 cells in ``make synth-ngb_kbank``.
+       About 68,000 of them are buffers added by the mapping, and 13,500 are
+       enable muxes in front of the file flops. The transform select drives
+       the lane muxes through 29 kept copies, without which the unit missed
+       64 MHz before placement by 4.54 ns. Clock gates per file, as in
+       ``ngb_gabor``, could replace the enable muxes and were not tried.
+   * - Odd row queues in flops
+     - The two odd row queues of ``ngb_wdma`` are 4,096 bits of flops, which
+       add 28,500 cells and 0.457 mm2 in ``make synth-ngb_wdma``. One
+       64 x 64 SRAM macro behind ``ngb_sram_sp`` would hold both queues in
+       about 0.05 mm2. It needs a read-ahead register and was not built.
+   * - Odd coefficient -512
+     - An odd coefficient stored as -512 is read as -511, as the specification
+       states, because its negation by the mirror rule or the bin sign would
+       not fit 10 bits. An odd kernel set that uses -512 is filtered with
+       -511 in its place.
+   * - Which load ended
+     - KLOAD_DONE does not say whether the even or the odd set was loaded, so
+       software has to remember which command it gave. Both sets use the
+       error causes of KLOAD.
+   * - Proofs of quad mode
+     - The coefficient-file proof of the kernel bank covers both halves, the
+       write-once proof covers the odd image in two more tasks, and the
+       order and blend proofs run with the quad bit free per job. The filter
+       half of the tag proof does not check that a file read by an odd pass
+       had its odd half loaded, because the pool contract has no quad input.
+       The new deliberate test bugs of the kernel bank and the write master
+       are caught only by a failed induction, and the deliberate bug
+       ``blend_odd_every_term`` of ``formal/run_mutants.sh`` gave no result
+       within 900 s. ``formal/run_mutants.sh`` is not part of ``make formal``.
+   * - Quad jobs checked against the model only for odd bytes
+     - The odd image is compared byte for byte with the C model, and the C
+       model with an independent NumPy and SciPy reference that builds each
+       bin's odd kernel from its own direction. The quad register tests
+       check odd bytes only by the rules that a background block gives 0 and
+       a shift of 26 gives 0 everywhere, and place the odd image right after
+       the enhanced image.
