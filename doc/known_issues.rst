@@ -347,7 +347,7 @@ Timing and layout
        ``ngb_orient`` and ``ngb_grad`` finish, neither of which finished
        detailed route in the time available. The fourth ran from synthesis
        with 3 cores, beside the frame buffer's layout and a loaded machine,
-       and after 3 h 20 min was in the second iteration of detailed route,
+       and after 3 h 25 min, 34 minutes of them stopped for a CI run, was in the second iteration of detailed route,
        having left 30,071 violations after the first. ``syn/README.rst`` gives the stage each run
        reached and the setup slack that the flow estimated after global
        route, +0.25 ns for the third run of ``ngb_freq_fill``. This
@@ -410,10 +410,10 @@ Timing and layout
        with the same settings, 3 cores and a loaded machine spent 58 minutes
        on the pin access of global route, needed extra global-route
        iterations against overflow, then had 0 antenna violations after
-       global route with -0.062 ns setup estimated there, and after 3 h 20 min
-       was in the first iteration of detailed route with 34,712 violations at
-       80% of it. The -0.06 ns estimate, found by both runs, suggests a path
-       at the macros that the register boundary must fix before sign-off. Its routed power-grid check,
+       global route with -0.062 ns setup estimated there, and after 3 h 25 min, 34 minutes of them stopped for a CI run, was in the first iteration of detailed route with 34,712 violations at
+       80% of it. Both runs estimated -0.06 ns after global route, which is
+       not a sign-off figure. If routing confirms it, the path must be fixed
+       in the floorplan or the register boundary at the macros. The routed power-grid check,
        antenna count and sign-off slack are not known (Power grid of the frame
        buffer in ``syn/README.rst``).
    * - Macros placed by script
