@@ -459,11 +459,13 @@ are not done:
      - ``ngb_kbank``, ``ngb_gabor``, ``ngb_wdma`` and ``ngb_csr`` changed for
        quad mode and have not been laid out again, so their layout figures in
        ``syn/README.rst`` are of the RTL before quad mode. ``make synth`` of
-       both builds was not run again. Of the changed units only two were
+       both builds was not run again. Of the changed units only three were
        synthesized alone, before placement at the slow corner:
        ``ngb_kbank`` with +1.560 ns, 122,601 cells and 14,931 flops
-       (``make synth-ngb_kbank``) and ``ngb_wdma`` with +5.990 ns, 49,921
-       cells and 9,367 flops (``make synth-ngb_wdma``).
+       (``make synth-ngb_kbank``), ``ngb_wdma`` with +5.990 ns, 49,921
+       cells and 9,367 flops (``make synth-ngb_wdma``) and the full-size
+       ``ngb_gabor`` with +2.000 ns, 225,284 cells and 9,265 flops
+       (``make synth-ngb_gabor``).
    * - Area of the kernel bank
      - The odd halves of the six coefficient files and their select grew
        ``ngb_kbank`` from 40,029 to 122,601 cells in ``make synth-ngb_kbank``.
