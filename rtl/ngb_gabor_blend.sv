@@ -29,26 +29,6 @@ module ngb_gabor_blend
   localparam int SPAN = 2 * BLOCK_SIZE;
   localparam int HALF_WIDTH = DISTANCE_WIDTH + 2;
   localparam int ROWS = 2;
-  localparam int SIGNED_BYTE_MAX = 2 ** (PIXEL_WIDTH - 1) - 1;
-  localparam int SIGNED_BYTE_MIN = -(2 ** (PIXEL_WIDTH - 1));
-
-  // Round, shift and clamp an odd sum to a two's complement byte. The shift
-  // is at least the weight scale, so a rounding bit is always added.
-  function automatic logic [PIXEL_WIDTH-1:0] signed_byte(
-      input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
-      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount);
-    logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
-    logic        [       PIXEL_WIDTH-1:0] result;
-    shifted = (value + (OUTPUT_ROUND_WIDTH'(1) <<< (amount - 1'b1))) >>> amount;
-    if (shifted < $signed(OUTPUT_ROUND_WIDTH'(SIGNED_BYTE_MIN))) begin
-      result = PIXEL_WIDTH'(SIGNED_BYTE_MIN);
-    end else if (shifted > $signed(OUTPUT_ROUND_WIDTH'(SIGNED_BYTE_MAX))) begin
-      result = PIXEL_WIDTH'(SIGNED_BYTE_MAX);
-    end else begin
-      result = PIXEL_WIDTH'(shifted);
-    end
-    return result;
-  endfunction
 
   // Pass descriptors, one per tree stage
   blend_pass_t                       pass_r              [            1:TREE_STAGES];
@@ -218,7 +198,7 @@ module ngb_gabor_blend
 
   // Round, shift by the odd shift and the weight scale, clamp
   assign odd_total = odd_accumulator_r[sum_pass_r.second];
-  assign odd_filtered = signed_byte(
+  assign odd_filtered = odd_byte(
       OUTPUT_ROUND_WIDTH'(odd_total),
       OUTPUT_AMOUNT_WIDTH'(i_odd_shift) + OUTPUT_AMOUNT_WIDTH'(WEIGHT_SHIFT)
   );
