@@ -308,8 +308,8 @@ it. The Q-channel request ``i_qreqn`` is the only asynchronous input. It passes
 a two-flop synchronizer, so the block sees a change two or three cycles late.
 
 ``i_rst_n`` is synchronous and must be held low for at least 4 cycles. It
-clears every register, counter, status bit, the error log, the kernels-valid
-flag and all control state, including the state of units whose clocks are
+clears every register, counter, status bit, the error log, both ``KVALID``
+bits and all control state, including the state of units whose clocks are
 gated, because every clock gate is held open while reset is low. The frame
 buffer, the kernel SRAM and the block map keep their contents, and none of
 them is accessed while reset is low. From the first
@@ -355,18 +355,23 @@ A request is accepted only if, in the cycle it is decided, no job or kernel
 load is active, no start or kernel-load command is being accepted, no kernel
 window access is in progress, every bit of ``IRQ_STATUS`` is clear (whatever
 ``IRQ_ENABLE`` holds) and ``ERR_CAUSE`` is zero. Otherwise it is denied. A
-start written in the same cycle as a request is decided is accepted, and the
-request is denied. A request decided in the cycle a job or kernel load ends is
-denied, because the status bit it sets is not yet visible. Clear ``IRQ_STATUS``
-and the error log after you read them, and the next request is accepted.
+kernel window access is in progress in every cycle of its access phase, the
+first one included. A START, KLOAD or KLOAD_ODD written in the cycle a request
+is decided is accepted whenever it would be accepted without the request, and
+the request is denied. A request decided in the cycle a job or kernel load ends
+is denied, because the status bit it sets is not yet visible. Clear
+``IRQ_STATUS`` and the error log after you read them, and the next request is
+accepted.
 
 In the stopped state the START, KLOAD and KLOAD_ODD commands, writes to
-``KVALID`` and accesses to either kernel window are refused with PSLVERR. Other registers work.
+``KVALID`` and accesses to either kernel window are refused with PSLVERR.
+Other registers work.
 ``o_qactive`` is high while a job or kernel load is active, while a kernel
 window access is in progress, and from the edge that ends the setup phase of an
 APB access made in the stopped state until the block returns to run. After
-power returns the block is reset, so the kernels are not valid and you must
-load them again.
+power returns the block is reset, so both ``KVALID`` bits are clear. Load the
+even kernels again before the next job, and the odd kernels too before a quad
+job.
 
 Registers
 ---------
@@ -388,24 +393,28 @@ write on any later edge of the job, the edge that ends it and the cycles of an
 abort drain included, changes only the register you read back and the next
 job.
 
-A write to ``KVALID`` is refused with PSLVERR and changes nothing while a job or
-kernel load is active, and in the stopped state. ``KVALID`` has one bit per
-kernel set, bit 0 (EVEN) for the even kernels that KLOAD loads and bit 1 (ODD)
-for the odd kernels that KLOAD_ODD loads. A kernel load clears the bit of its
-own set when it is accepted and sets it when it succeeds, whatever was written
-in between, and leaves the bit of the other set as it was, also when it fails.
-A write to ``KVALID`` whose access phase ends on the edge that sets KLOAD_DONE
-is not refused, but a load that succeeds still leaves the bit of its set set.
-The bit of the other set takes the written value, and so does the bit of a
-load that failed.
+``KVALID`` has one bit per kernel set, bit 0 (EVEN) for the even kernels that
+KLOAD loads and bit 1 (ODD) for the odd kernels that KLOAD_ODD loads. A write
+to ``KVALID`` is refused with PSLVERR and changes nothing while a job or a
+kernel load of either set is active, and in the stopped state. A kernel load
+clears the bit of its own set on the edge that accepts it, and sets it on the
+edge that sets KLOAD_DONE if the load succeeded. It leaves the bit of the
+other set as it was, also when it fails. A write to ``KVALID`` whose access
+phase ends on the edge that sets KLOAD_DONE is not refused. On that edge a load
+that succeeded sets the bit of its set whatever the write holds, and the other
+bit takes the written value, as does the bit of a load that failed.
+
 ``KERNEL_BASE`` is read on the edge that accepts KLOAD and ``ODD_KERNEL_BASE``
 on the edge that accepts KLOAD_ODD. A write to either during a load changes
-the register you read back and the next load, not the running one.
+the register you read back and the next load, not the running one. The job
+registers, ``MODE``, ``ODD_BASE`` and ``ODD_SHIFT`` among them, can be written
+during a kernel load of either set and take effect at the next START.
 
 A job filters with the kernels of both sets that the kernel SRAM holds when
-its START is accepted, in every mode, whatever kernels earlier jobs used. A kernel load or
-kernel window write accepted as a job ends, even an aborted one, therefore
-takes effect at the next job.
+its START is accepted, in every mode, whatever kernels earlier jobs used. A
+kernel load or kernel window write accepted as a job ends, even an aborted
+one, therefore takes effect at the next job (see the last paragraph of
+Commands for the edges).
 
 .. list-table::
    :header-rows: 1
@@ -574,13 +583,14 @@ Below 0x4000 the rule for unmapped addresses above holds, so 0x3900 to 0x3FFC
 read as 0 and ignore writes.
 
 ``STATUS.BUSY`` is high while a job runs and ``STATUS.KLOAD_BUSY`` while a
-kernel load of either set runs, from the edge that accepts the command. A ``STATUS`` read
-whose access phase ends on the edge that sets DONE, ERROR, ABORTED or
-KLOAD_DONE already shows the bit low, while an ``IRQ_STATUS`` read on that edge
-does not yet show the end bit. An ``IRQ_STATUS`` read after a ``STATUS`` read
-that shows the bit low shows the end bit. ``STATUS.KVALID`` reads as
-``KVALID.EVEN``, ``STATUS.KVALID_ODD`` as ``KVALID.ODD``, and ``STATUS.STOPPED`` is high while the Q-channel is in the
-stopped state, that is while ``o_qacceptn`` is low.
+kernel load of either set runs, from the edge that accepts the command. A
+``STATUS`` read whose access phase ends on the edge that sets DONE, ERROR,
+ABORTED or KLOAD_DONE already shows the bit low, while an ``IRQ_STATUS`` read
+on that edge does not yet show the end bit. An ``IRQ_STATUS`` read after a
+``STATUS`` read that shows the bit low shows the end bit. ``STATUS.KVALID``
+reads as ``KVALID.EVEN``, ``STATUS.KVALID_ODD`` as ``KVALID.ODD``, and
+``STATUS.STOPPED`` is high while the Q-channel is in the stopped state, that is
+while ``o_qacceptn`` is low.
 
 ``STATUS.PHASE`` holds the phase code of the running job or kernel load of
 either set, with the timing of BUSY: 0 idle, 1 check, 2 fill, 3 pass 1,
@@ -596,10 +606,13 @@ registers, so a write during a job takes effect at the next one.
 
 ``MODE.QUAD`` adds the odd image to a job in either mode (quad mode, see Pass
 3). With QUAD clear the job writes exactly what it writes without the bit,
-with the same counters, and ``ODD_BASE``, ``ODD_SHIFT`` and the odd kernels
-are not used. With QUAD set the enhanced image and the map are byte for byte
-those of the same job with QUAD clear, and the odd image is written beside
-them. All four combinations of BLEND and QUAD work.
+with the same counters. ``ODD_BASE``, ``ODD_SHIFT`` and the odd kernels are
+then not used, and neither ``KVALID.ODD`` nor the alignment of ``ODD_BASE`` is
+checked. With QUAD set the enhanced image and the map are byte for byte those
+of the same job with QUAD clear, and the odd image is written beside them.
+Pass 3 then takes longer (see Counters), and the cycle counters and clock
+enables differ from those of the job with QUAD clear. All four combinations of
+BLEND and QUAD work. QUAD is shadowed at START like BLEND.
 
 Commands
 ~~~~~~~~
@@ -626,7 +639,8 @@ nothing.
      - clears ``KVALID.EVEN`` and loads the 40 even kernels from
        ``KERNEL_BASE`` into kernel SRAM words 0 to 399
    * - KLOAD_ODD
-     - as KLOAD
+     - memory-attached build, no job or kernel load is active and the
+       Q-channel is in run or denied
      - clears ``KVALID.ODD`` and loads the 40 odd kernels from
        ``ODD_KERNEL_BASE`` into kernel SRAM words 400 to 799
 
@@ -642,7 +656,10 @@ at a time, so two commands never meet in one cycle, and a command that ends
 its access phase on the edge that sets KLOAD_DONE meets no running load.
 KLOAD_ODD is a kernel load in every rule of the Q-channel. It ends with
 KLOAD_DONE, and also with ERROR when it failed, with the causes, addresses and
-read checks of KLOAD. Its ALIGN check is on ``ODD_KERNEL_BASE``.
+read checks of KLOAD. Its ALIGN check is on ``ODD_KERNEL_BASE``. KLOAD_DONE
+and the error causes do not tell which set was loaded, so remember which
+command you gave, or read ``STATUS.KVALID`` and ``STATUS.KVALID_ODD`` after
+KLOAD_DONE.
 
 When a unit error and an ABORT command arrive in the same cycle, the job ends
 with ERROR. At the ports this is the case when the APB access phase of the
@@ -665,7 +682,11 @@ DONE. Only DONE tells you that the image and map are complete.
 No job runs from the edge that sets DONE, ERROR or ABORTED on. A START, KLOAD
 or KLOAD_ODD whose access phase ends on that edge or later meets no running
 job, and one that ends on an earlier edge is refused. The same holds for a
-kernel load and the edge that sets KLOAD_DONE.
+kernel load and the edge that sets KLOAD_DONE. A write to ``KVALID`` follows
+the same rule, and so does a kernel window access by the first cycle of its
+access phase. A window access whose first access cycle ends on that edge or
+later is carried out, and one whose first access cycle ends on an earlier edge
+is refused.
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -687,13 +708,13 @@ that took the failing R beat, B response or stream beat. A read of
 old value, and a read ending on the next edge returns the new one. A failed
 check at START, KLOAD or KLOAD_ODD is logged on the edge that sets ERROR, two
 edges after the command. Every error is in the log by the edge that sets its
-ERROR status bit, so when you see ERROR the log is complete. A clear whose access phase
-ends on the logging edge leaves the error stored, and a clear on any later
-edge removes it. This holds when the log is already full too. The clear then
-removes the error held before it, and the error logged on that edge is stored
-as the first one, with its cause and address and with ``OVERFLOW`` clear. An
-error that finds the log full sets ``OVERFLOW`` on its own logging edge, so a
-read ending on that edge still shows ``OVERFLOW`` clear.
+ERROR status bit, so when you see ERROR the log is complete. A clear whose
+access phase ends on the logging edge leaves the error stored, and a clear on
+any later edge removes it. This holds when the log is already full too. The
+clear then removes the error held before it, and the error logged on that edge
+is stored as the first one, with its cause and address and with ``OVERFLOW``
+clear. An error that finds the log full sets ``OVERFLOW`` on its own logging
+edge, so a read ending on that edge still shows ``OVERFLOW`` clear.
 
 ``ERR_CAUSE`` and ``ERR_ADDR`` are written on the same edge and then hold
 until the log is cleared. A later error sets only ``OVERFLOW``. Read
@@ -793,10 +814,9 @@ access, so reads on successive edges differ by at most one.
    * - 0x0A0
      - in pass 3 in which a strip waits at the filter's issue point because a
        coefficient file it needs is not yet assigned or not yet loaded
-       (``LOAD_WAITS``). A cycle in which the
-       strip also waits for block records, normalized rows or write space is
-       not counted.
-       Always 0 in plain mode
+       (``LOAD_WAITS``). A cycle in which the strip also waits for block
+       records, normalized rows or write space is not counted. Always 0 in
+       plain mode, with ``MODE.QUAD`` set or clear
    * - 0x0C0 + 4u
      - with the clock enable of unit u high: 0 fill, 1 frame buffer,
        2 grad, 3 orient, 4 segm, 5 freq, 6 kernel bank, 7 gabor, 8 write DMA,
@@ -806,7 +826,8 @@ access, so reads on successive edges differ by at most one.
    * - 0x0EC
      - with the gabor normalization clock enable high
 
-The job cycle count minus the fill count is the figure of the cycle target.
+The job cycle count minus the fill count is the figure of the cycle target,
+which is measured with ``MODE.QUAD`` clear.
 
 Pass 3 begins with a normalization pre-pass. It normalizes each tile of 16 rows
 by 8 columns that a foreground output reads, in about 19 cycles per tile,
@@ -833,20 +854,21 @@ strip ``s`` reads its first tile.
 Kernel window
 ~~~~~~~~~~~~~
 
-In the sensor-attached build the kernel SRAM appears at 0x2000 to 0x38FC.
+In the sensor-attached build the even kernels appear at 0x2000 to 0x38FC.
 Byte offset ``a = PADDR - 0x2000`` addresses SRAM word ``a / 16``, 32-bit lane
 ``(a / 4) mod 4`` (lane 0 is bits 31:0). Writes honour ``i_pstrb``. An access
-takes a few wait states. It is refused with PSLVERR while a job is active or in
-the stopped state. Writing the window does not change ``KVALID``. Set it once
-all 400 words are written. In the memory-attached build an access to the window
-is refused with PSLVERR.
+takes a few wait states. It is refused with PSLVERR while a job is active and
+in the stopped state, and in the memory-attached build it is always refused. A
+refused access completes without a wait state and changes nothing. Writing the
+window does not change ``KVALID``. Set ``KVALID.EVEN`` once all 400 words are
+written.
 
-The odd kernels appear at 0x4000 to 0x58FC under the same rules. Byte offset
-``a = PADDR - 0x4000`` addresses SRAM word ``400 + a / 16``, lane ``(a / 4) mod
-4``, so odd kernel ``q``, word ``w`` is at ``0x4000 + 16 (10 q + w)``. Writing
-it does not change ``KVALID.ODD``. Set that bit once all 400 odd words are
-written. A window access of either set is refused during a job, also one that
-the job would not read.
+The odd kernels appear at 0x4000 to 0x58FC under the same rules, in the
+sensor-attached build only. Byte offset ``a = PADDR - 0x4000`` addresses SRAM
+word ``400 + a / 16``, lane ``(a / 4) mod 4``, so odd kernel ``q``, word ``w``
+is at ``0x4000 + 16 (10 q + w)``. Writing it does not change ``KVALID.ODD``.
+Set that bit once all 400 odd words are written. A window access of either set
+is refused during a job, also one that the job would not read.
 
 The odd window takes the addresses that a 14-bit interconnect would have
 folded onto the registers. An address ``0x4000 + r``, with ``r`` a register
@@ -878,10 +900,10 @@ A job runs these phases in order. Each starts when the one before has ended.
      - frequency of failed blocks from their neighbours, final bins written
    * - pass 3
      - normalization of block row 0 written back to the frame buffer, then
-       Gabor filter and image writes, with the later block rows normalized
-       beside the strips
+       Gabor filter and image writes (in quad mode of both images), with the
+       later block rows normalized beside the strips
    * - drain
-     - map writes, last write responses
+     - image bursts still in the write buffer, map writes, last write responses
 
 When a read or write error occurs, or ABORT is written, the job leaves its
 phase for the abort drain. No new AXI burst is issued, issued write bursts get
@@ -993,13 +1015,14 @@ Write master
 ~~~~~~~~~~~~
 
 Image rows, odd image rows and the map are written in INCR bursts of at most
-16 beats that never cross a 4 KB boundary or the end of a row. The 4
-outstanding bursts are shared by all three. Image beats have all
-strobes set. At most 4 bursts are outstanding (address issued, response not
-yet received). An address is issued only when all the data of its burst is in
-the write buffer, so every issued burst completes. Write data may appear before
-its address. The order of bursts is free, but every burst's data follows the
-order of the addresses. ``o_bready`` is high whenever the write master is active.
+16 beats that never cross a 4 KB boundary or the end of a row. Beats of both
+images have all strobes set. At most 4 bursts are outstanding (address issued,
+response not yet received), shared by the image, the odd image and the map. An
+address is issued only when all the data of its burst is in the write buffer,
+so every issued burst completes. Write data may appear before its address. The
+order of bursts is free, between the two images and the map as well as within
+each, but every burst's data follows the order of the addresses. ``o_bready``
+is high whenever the write master is active.
 On SLVERR or DECERR the burst address is logged, no further address is issued,
 the issued bursts complete and their responses are collected, and the job ends
 with ERROR. Every failing response is an error of its own, so a second one sets
@@ -1297,13 +1320,15 @@ blocks, whose pixels are normalized like any other.
 
 In quad mode each output pixel also has an odd byte. For a pixel of a
 background block it is 0. In a foreground block, ``acc_o`` is the ``acc``
-above computed with the block's odd kernel, and::
+above computed with the block's odd kernel (see Odd kernel of a block), and::
 
     r_o = acc_o                                    if ODD_SHIFT = 0
     r_o = (acc_o + 2^(ODD_SHIFT - 1)) >> ODD_SHIFT   otherwise
     odd = clamp(r_o, -128, 127)
 
-``odd`` is written as a two's complement byte. There is no offset.
+``acc_o`` fits 26 bits, as ``acc`` does. ``odd`` is written as a two's
+complement byte at the pixel's place in the odd image. There is no offset, and
+``FILL_VALUE`` does not apply to the odd image.
 
 Blend mode
 ^^^^^^^^^^
@@ -1376,8 +1401,9 @@ otherwise. Two neighbours across the 0/180-degree seam then add instead of
 cancelling. A term whose block is outside the frame or in the background takes
 the own block's kernel and also its bin, so its ``sigma_j`` is +1. The bin
 stored for a background block is never used. Equal kernels have equal bins,
-so terms with equal kernels have equal ``sigma_j`` and merge as in ``S``. The
-odd byte of a background block is 0.
+so terms with equal kernels have equal ``sigma_j`` and merge as in ``S``.
+``S_o`` fits 37 bits signed, as ``S`` does, and is rounded even with
+``ODD_SHIFT = 0``. The odd byte of a background block is 0.
 
 When the four kernels of a pixel are equal, ``S = 1024 acc`` and the output
 equals the plain-mode byte at every ``OUT_SHIFT``. A frame whose foreground
@@ -1424,6 +1450,53 @@ Kernel (12, 3) carries 621 + 115 = 736 and gives ``acc`` = -278,620. Kernel
 (-242,528,800 + 2^22) >> 23 = -29, and the output byte is 99. Plain mode
 gives 94 for the same pixel, from (-278,620 + 2^12) >> 13 = -34.
 
+The odd example below is the same job with ``MODE.QUAD`` set and
+``ODD_SHIFT`` 13, as the C model computes it. Pixel (53, 140) has the same
+``u``, ``v`` and weights as the pixel above, and its block lies at the
+0/180-degree seam. The horizontal and diagonal terms have bin 0, which differs
+from the own bin 15 by more than 8, so they take ``sigma_j = -1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Block
+     - Bins ``(k, f)``
+     - Kernel ``(q, t)``
+     - Weight
+     - ``sigma_j``
+   * - own
+     - (3, 8)
+     - (15, 2)
+     - (10, 3)
+     - 621
+     - +1
+   * - horizontal
+     - (3, 9)
+     - (0, 2)
+     - (2, 0)
+     - 243
+     - -1
+   * - vertical
+     - (2, 8)
+     - (15, 2)
+     - (10, 3)
+     - 115
+     - +1
+   * - diagonal
+     - (2, 9)
+     - (0, 2)
+     - (2, 0)
+     - 45
+     - -1
+
+Odd kernel (10, 3) carries 621 + 115 = 736 and gives ``acc_o`` = 576,837.
+Odd kernel (2, 0) has ``acc_o`` = -594,363 and carries 243 + 45 = 288 with
+sign -1. So ``S_o`` = 736 x 576,837 - 288 x (-594,363) = 595,728,576,
+``r_o`` = (595,728,576 + 2^22) >> 23 = 71, and the odd byte is 71. With
+``sigma_j = +1`` on every term the two kernels would nearly cancel and give
+30. Plain mode gives 70 for the same pixel, from (576,837 + 2^12) >> 13.
+
 Kernel set used by the tests
 ----------------------------
 
@@ -1447,5 +1520,7 @@ a pair have about the same gain::
 The second term of the maximum keeps the odd kernel within 10 bits. It decides
 only for kernels (2, 7), (3, 7) and (4, 7), whose ``h`` would otherwise peak
 above 511. ``h`` sums to zero, so it needs no mean removal. Its stored
-coefficients are ``k_o`` rounded half away from zero, and its centre is 0. With an output shift of 13, a matched stripe of amplitude
-40 after normalization gives a response of about 116 LSB.
+coefficients are ``k_o`` rounded half away from zero, and its centre is 0.
+With a shift of 13, a stripe of amplitude 40 after normalization that matches
+the direction and period of a kernel pair gives about 105 to 155 LSB from
+either kernel of the pair (orientation 0, all 8 frequency bins).
