@@ -45,7 +45,7 @@ synchronizer of the Q-channel request, one clock gate per unit and the units.
      - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes,
        and in blend mode the planner and the weight stage
    * - ``ngb_wdma``
-     - image and map writes over AXI4
+     - image, odd image and map writes over AXI4
 
 Unit control
 ------------
@@ -236,18 +236,18 @@ Coefficient-file pool. In blend mode the kernel bank keeps its six coefficient
 files as a pool. Each file has a tag (kernel and transform), a valid bit and a
 count of the column-step groups that name it. Gabor assigns each distinct tag
 of a group once before the group issues and releases it once when the group's
-last tree pass has left the multipliers. A tag that is valid or being loaded
-is taken at once. A new tag is taken when the loader is free and some file has
-a zero count, preferring an invalid file, and its load starts. The loader
-writes only that file, and its valid bit rises when the load of both halves in
-a quad job, or of the even half otherwise, completes. Gabor reads a file only
-after its valid bit rose, and names it one cycle ahead because the file select
-is registered in front of the multipliers. Every valid bit clears at a start
-and at every kernel-SRAM write of either set, and the counts clear at a start.
-An abort drops the running load, so its file stays invalid, and clears the
-counts with the flushed filter. In plain mode the same loader fills files 0
-and 1 as active and shadow, and the registered select keeps the cycle timing
-of the swap.
+last tree pass has left the multipliers. A tag that is valid or being loaded is
+taken at once. A new tag is taken when the loader is free and some file has a
+zero count, preferring an invalid file, and its load starts. The loader writes
+only that file, and its valid bit rises when the load of both halves in a quad
+job, or of the even half otherwise, completes. Gabor reads a file only after
+its valid bit rose, and names it one cycle ahead because the file select is
+registered in front of the multipliers. Every valid bit clears at a start and
+at every kernel-SRAM write of either set, and the counts clear at a start. An
+abort drops the running load, so its file stays invalid, and clears the counts
+with the flushed filter. In plain mode the same loader fills files 0 and 1 as
+active and shadow, and the registered select keeps the cycle timing of the
+swap.
 
 Output bytes. Gabor sends the enhanced image on the even lane and, in quad
 mode, the odd image on the odd lane, each at most one byte per cycle. On each
@@ -342,9 +342,10 @@ coefficient 112. In plain mode the bank reads the half of the active file. A
 background, lead-in or lead-out step keeps its two cycles, so a strip takes 28
 plus the sum of ``P(c)`` over its columns, with ``P = 4`` for a foreground
 column and 2 for a background one. ``o_advance`` still marks the first pass of
-a block's first step. The last-of-strip flag of a pass marks the strip's last
-even pass and, in quad mode, also its last odd pass, so each lane can close
-its strip.
+a block's first step. The last-of-strip flag marks the strip's last even pass
+and, in quad mode, also its last odd pass. The tree and the weight stage pass
+it on with the even byte only, and an assertion in ``ngb_gabor`` checks that
+every strip gives ``2W`` even bytes. The odd lane carries no strip end.
 
 A flag travels with every pass and sends the tree output to the even or the
 odd byte lane. An odd pass gives an odd byte, which ``odd_byte`` in
@@ -381,7 +382,8 @@ Blend mode in pass 3
 
 With ``MODE.BLEND`` set, the strips run the same window and tree as in plain
 mode, but each column step holds the window for two cycles per distinct kernel
-of its half block and runs the tree once per kernel and row. Four parts of
+of its half block (four in quad mode) and runs the tree once per kernel, row
+and, in quad mode, half. Four parts of
 ``ngb_gabor`` carry the mode, and with the bit clear none of them takes part.
 
 .. list-table::
@@ -401,9 +403,10 @@ of its half block and runs the tree once per kernel and row. Four parts of
        issue point
    * - ``ngb_gabor_issue``
      - takes a half block's plan at its first column step once every file of
-       the plan is loaded, issues ``2K`` passes per step, names the file of
-       each pass one cycle before the multipliers read it, and releases the
-       files once the half block's last pass has left the multipliers
+       the plan is loaded, issues ``2K`` passes per step (``4K`` in quad
+       mode), names the file of each pass one cycle before the multipliers
+       read it, and releases the files once the half block's last pass has
+       left the multipliers
    * - ``ngb_gabor_blend``
      - computes the merged weight of each pass from ``u``, ``v`` and the
        blocks that share the kernel, multiplies it with the tree's ``acc``,
@@ -417,19 +420,18 @@ even row ``r + 1``, odd row ``r`` and odd row ``r + 1``. An odd pass adds its
 weighted term to the odd accumulator of its row, or subtracts it when the pass
 is negated. The odd bytes leave on their own lane two cycles after the even
 bytes of the step, so each lane carries one byte per cycle at most, in row
-order. A background pass of a quad job gives the fill byte on the even lane
-and a zero on the odd lane in the same cycle. The issue point puts the
-strip-end bit on the even pass of row ``r + 1`` of the last kernel, because
-the strip-end flag goes with the even lane.
+order. A background pass of a quad job gives the fill byte on the even lane and
+a zero on the odd lane in the same cycle. The weight stage takes the strip-end
+flag from the even pass of row ``r + 1`` of the last kernel, because only the
+even lane reports the end of a strip.
 
 A background step and a lead-in step keep their two cycles, and a strip takes
 ``28 + sum of 2K(c)`` cycles over its columns, with ``4K`` for a foreground
-column in quad mode, plus any wait for a load. Every
-output of a blended job goes through the weight stage, foreground or not, so
-a fill byte has the same latency as a blended byte and never overtakes one.
-The weight stage adds three cycles after the tree's accumulator, the product,
-the sum and the output byte, for eight cycles from the last pass of a step to
-its byte.
+column in quad mode, plus any wait for a load. Every output of a blended job
+goes through the weight stage, foreground or not, so a fill byte has the same
+latency as a blended byte and never overtakes one. The weight stage adds three
+cycles after the tree's accumulator, the product, the sum and the output byte,
+for eight cycles from the last pass of a step to its byte.
 
 Half blocks. Output rows ``r`` and ``r + 1`` of a strip lie in one half of a
 block row, and the eight columns of one half of a block share their four
@@ -513,14 +515,15 @@ Bursts. A planner's next burst ends at 16 beats, at the end of the row or at
 the 4 KB boundary, whichever comes first, and it is ready once all its words
 are in the queue. The map has a planner of its own over an 8-beat record buffer
 that the block map fills during the drain. In each cycle that the address
-channel is free and fewer than 4 bursts are outstanding, the picker issues
-one ready burst. The two images take turns, the enhanced image first in
-each job. After a burst of one image the queues of the other image go first, and within an image row ``2s`` goes
-before row ``2s + 1``. The map goes last. With QUAD clear the odd queues are
-never ready, so the order and every cycle are those of the enhanced image
-alone. A four-entry FIFO keeps the source and length of each issued burst for
-the data channel, which sends the bursts in address order, and a second one
-keeps each burst's address for its response.
+channel is free and fewer than 4 bursts are outstanding, the picker issues one
+ready burst. The two images take turns, the enhanced image first in each job.
+After a burst of one image the queues of the other image go first, and within
+an image row ``2s`` goes before row ``2s + 1``. A map burst is issued only in a
+cycle with no image burst ready. With QUAD clear the odd queues are never
+ready, so the order and every cycle are those of the enhanced image alone. A
+four-entry FIFO keeps the source and length of each issued burst for the data
+channel, which sends the bursts in address order, and a second one keeps each
+burst's address for its response.
 
 Queue size. In quad mode a foreground column step takes 4 cycles and puts one
 byte into each of the four queues, so a queue fills a 16-beat burst in 512
