@@ -20,7 +20,8 @@ synchronizer of the Q-channel request, one clock gate per unit and the units.
    * - Unit
      - Job
    * - ``ngb_csr``
-     - APB registers, shadow copy, interrupt, error log, counters, kernel window
+     - APB registers, shadow copy, interrupt, error log, counters, both kernel
+       windows
    * - ``ngb_ctl``
      - phase sequencer, abort drain, clock enables, Q-channel
    * - ``ngb_fill_axi``, ``ngb_fill_stream``

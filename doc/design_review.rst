@@ -271,8 +271,10 @@ its design work. These cases held for the plan and were fixed in it.
        block is never used.
      - ``top/quad_signs`` and ``top/stream_quad_signs``
        (``quad_bgbins_256x128``, background neighbours whose stored bins are
-       more than 8 from the own bin), ``top/quad_corners``,
-       ``unit/gabor_blend`` (far background bins and the four frame corners)
+       more than 8 from the own bin), ``top/quad_corners`` and
+       ``top/stream_quad_corners`` (foreground up to all four frame corners),
+       ``unit/gabor_blend`` (frames with background neighbours of far stored
+       bins and neighbours outside the frame)
    * - Blend mode with QUAD set, six background blocks at the start of a
        block row and three new kernels at the first foreground half block.
        A planner two half blocks ahead starts the loads only 32 cycles
@@ -300,7 +302,7 @@ its design work. These cases held for the plan and were fixed in it.
        kernel 0.
      - low
      - The kernel SRAM uses two 1024 x 64 macros.
-     - ``top/quad_lead`` and every other quad job (kernel 0 and
-       the odd kernels after KLOAD then KLOAD_ODD, both images bit-exact),
+     - ``top/quad_lead`` (KLOAD then KLOAD_ODD, both images bit-exact on a
+       frame with 15 foreground blocks on kernel 0 in the C model),
        ``unit/sram_sp_macro`` (every word of the 800 x 128 RAM on the IHP
        macro models), the address assertion of ``ngb_sram_sp``
