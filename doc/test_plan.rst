@@ -286,6 +286,30 @@ Features, tests and cover points
        (Counters)
      - ``quad_budget_256x400``, ``quad_budget_whorl``, ``quad_lead``
      - none, the tests compare the counters with the formula
+   * - ``MODE``, ``ODD_BASE`` and ``ODD_SHIFT`` reset values, read-back and
+       shadowing, the KERNELS and ALIGN checks with QUAD set and clear
+       (Registers, Interrupt and error log)
+     - ``quad_registers``, ``stream_quad_registers``, ``quad_shadow``,
+       ``stream_quad_shadow``, ``quad_config_errors``,
+       ``stream_quad_config_errors``
+     - none, the tests check the registers, the log and the bus traffic
+   * - KLOAD_ODD, ``ODD_KERNEL_BASE``, ``KVALID.ODD`` and
+       ``STATUS.KVALID_ODD``, read errors of an odd kernel load (Commands,
+       Registers, Read master)
+     - ``quad_kload``, ``quad_kload_errors``, ``quad_registers``, every quad
+       test of the memory build
+     - none, the tests check the registers, the read traffic and the log
+   * - KLOAD against KLOAD_ODD, either load against START, ABORT, ``KVALID``
+       writes, base writes and the Q-channel (Commands, Registers, Q-channel)
+     - ``quad_kload_commands``, ``quad_kload``, ``quad_qchannel_kload``,
+       ``quad_qchannel_start``, ``stream_quad_qchannel_start``
+     - none, the tests place each access on a measured edge
+   * - Odd kernel window, the refused range from 0x5900, the old 14-bit
+       aliases, and window accesses of both sets during a quad job and in the
+       stopped state (Kernel window, Registers)
+     - ``stream_quad_window``, ``stream_quad_window_busy``,
+       ``quad_registers``, ``stream_quad_registers``, unit test ``csr``
+     - none, the tests check PSLVERR, the registers and the window words
 
 Cover points
 ------------
@@ -1150,9 +1174,11 @@ after which three new kernels are needed.
        target
 
 One run of each quad test gave the results below, several runs at a time
-beside other builds. ``quad_slverr``, ``quad_decerr`` and ``random_quad`` ran
-on the tree with the test fixes of this section. The other runs used the tree
-just before them, and those fixes change nothing that these tests use.
+beside other builds. ``quad_slverr`` and ``quad_decerr`` ran on the tree with
+the test fixes of this section, and the other runs used the tree just before
+them, whose fixes change nothing that these tests use. The four random
+quad runs were repeated with ``bash dv/tb/run_top.sh -j 2`` on the RTL of
+``83203d6``.
 
 .. list-table::
    :header-rows: 1
@@ -1178,14 +1204,16 @@ just before them, and those fixes change nothing that these tests use.
    * - ``quad_lead``
      - pass. ``LOAD_WAITS`` 0 with QUAD clear and set
    * - the 23 ``quad_print_NAME`` and 4 ``quad_blend_print_NAME`` tests
-     - pass. The odd accuracy target was not run on their dumps
+     - pass. ``make test`` measures the odd accuracy target on their dumps,
+       and the README gives the figures of its last run
    * - ``random_quad@1``, ``random_quad@2``, ``random_quad_stream@1``,
        ``random_quad_stream@2``
-     - fail, listed in ``dv/tb/known_issues.txt``. Odd bytes come out one
-       off (modulo 256) in plain and blend quad jobs whose write channels
-       stall in pass 3, from 1 to 4,610 bytes a job. The enhanced images and
-       maps match, and so do the odd bytes of the two quad jobs that ran
-       without stalls
+     - pass, in 116 s, 100 s, 78 s and 73 s. On an earlier tree they failed
+       with odd bytes one off (modulo 256), from 1 to 4,610 bytes a job, in
+       quad jobs whose write channels stalled, and were listed as known
+       issues. They were dropped from that list when they passed with the
+       kernel bank's rule for a stored -512. Which change mended the fault
+       was not traced
 
 Quad-mode register tests
 ------------------------
