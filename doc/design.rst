@@ -383,8 +383,9 @@ Blend mode in pass 3
 
 With ``MODE.BLEND`` set, the strips run the same window and tree as in plain
 mode, but each column step holds the window for two cycles per distinct kernel
-of its half block (four in quad mode) and runs the tree once per kernel, row
-and, in quad mode, half. Four parts of
+of its half block and runs the tree once per kernel and row. In quad mode it
+holds four cycles per kernel and runs the tree twice per kernel and row, once
+with the even and once with the odd half of the file. Four parts of
 ``ngb_gabor`` carry the mode, and with the bit clear none of them takes part.
 
 .. list-table::

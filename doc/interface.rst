@@ -632,7 +632,7 @@ nothing.
      - shadows the job registers, clears the counters and starts a job
    * - ABORT
      - always
-     - ends a running job as aborted; ignored when no job runs
+     - ends a running job as aborted, and is ignored when no job runs
    * - KLOAD
      - memory-attached build, no job or kernel load is active and the
        Q-channel is in run or denied
@@ -649,7 +649,7 @@ KLOAD_ODD are always refused in the sensor-attached build. A write to ``CTRL``
 without ``i_pstrb[0]`` carries no command. ABORT during a kernel load of
 either set is ignored.
 
-KLOAD_ODD follows every rule of KLOAD in this document: one kernel load runs
+KLOAD_ODD follows every rule of KLOAD in this document. One kernel load runs
 at a time, so either command is refused while a load of either set or a job
 is active, and START is refused while either load runs. APB takes one access
 at a time, so two commands never meet in one cycle, and a command that ends
@@ -677,7 +677,8 @@ A job runs until the edge that sets DONE in ``IRQ_STATUS``. An ABORT accepted
 on any earlier edge ends the job as ABORTED, even when the last write response
 has already been taken and the image and map are complete in memory. An ABORT
 accepted on the edge that sets DONE, or later, is ignored and the job ends with
-DONE. Only DONE tells you that the image and map are complete.
+DONE. Only DONE tells you that the image and map, and in quad mode the odd
+image, are complete.
 
 No job runs from the edge that sets DONE, ERROR or ABORTED on. A START, KLOAD
 or KLOAD_ODD whose access phase ends on that edge or later meets no running
