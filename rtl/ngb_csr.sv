@@ -283,7 +283,7 @@ module ngb_csr
         OFFSET_COH_THRESHOLD: read_data[COHERENCE_WIDTH-1:0] = config_r.coherence_threshold;
         OFFSET_TARGET_DEV: read_data[7:0] = config_r.target_deviation;
         OFFSET_DEFAULT_FREQ: read_data[FREQ_BIN_WIDTH-1:0] = config_r.default_frequency;
-        OFFSET_OUT_SHIFT: read_data[4:0] = config_r.output_shift;
+        OFFSET_OUT_SHIFT: read_data[SHIFT_FIELD_WIDTH-1:0] = config_r.output_shift;
         OFFSET_OUT_OFFSET: read_data[7:0] = config_r.output_offset;
         OFFSET_FILL_VALUE: read_data[7:0] = config_r.fill_value;
         OFFSET_FRAME_BASE: read_data = config_r.frame_base;
@@ -295,7 +295,7 @@ module ngb_csr
           read_data[MODE_QUAD_BIT]  = config_r.quad;
         end
         OFFSET_ODD_BASE: read_data = config_r.odd_base;
-        OFFSET_ODD_SHIFT: read_data[4:0] = config_r.odd_shift;
+        OFFSET_ODD_SHIFT: read_data[SHIFT_FIELD_WIDTH-1:0] = config_r.odd_shift;
         OFFSET_ODD_KERNEL_BASE: read_data = odd_kernel_base_r;
         OFFSET_LOAD_WAITS: read_data = load_wait_count_r;
         default: read_data = '0;
@@ -338,7 +338,8 @@ module ngb_csr
               FREQ_BIN_WIDTH'(merge_write(32'(config_r.default_frequency), i_pwdata, i_pstrb));
         end
         OFFSET_OUT_SHIFT: begin
-          config_r.output_shift <= 5'(merge_write(32'(config_r.output_shift), i_pwdata, i_pstrb));
+          config_r.output_shift <=
+              SHIFT_FIELD_WIDTH'(merge_write(32'(config_r.output_shift), i_pwdata, i_pstrb));
         end
         OFFSET_OUT_OFFSET: begin
           config_r.output_offset <= 8'(merge_write(32'(config_r.output_offset), i_pwdata, i_pstrb));
@@ -370,7 +371,8 @@ module ngb_csr
           config_r.odd_base <= merge_write(config_r.odd_base, i_pwdata, i_pstrb);
         end
         OFFSET_ODD_SHIFT: begin
-          config_r.odd_shift <= 5'(merge_write(32'(config_r.odd_shift), i_pwdata, i_pstrb));
+          config_r.odd_shift <=
+              SHIFT_FIELD_WIDTH'(merge_write(32'(config_r.odd_shift), i_pwdata, i_pstrb));
         end
         OFFSET_ODD_KERNEL_BASE: begin
           if (!SENSOR_BUILD) begin
@@ -568,7 +570,8 @@ module ngb_csr
   else $error("ngb_csr: more than one command");
 
   // Check no kernel load in the sensor build
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(SENSOR_BUILD && (o_kload || o_kload_odd)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(SENSOR_BUILD && (o_kload || o_kload_odd)))
   else $error("ngb_csr: kernel load in the sensor build");
 
   // Check a load leaves the other set alone
@@ -588,6 +591,29 @@ module ngb_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_window_valid |-> 32'(o_window_address) < KSRAM_DEPTH * WINDOW_LANES)
   else $error("ngb_csr: window address past the kernel SRAM");
+
+  // Check each window reaches the words of its own kernel set
+  logic [WINDOW_WORD_WIDTH-1:0] check_window_address;
+
+  assign check_window_address = WINDOW_WORD_WIDTH'(window_offset >> 2) + window_first_word;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   window_issue |->
+                   (odd_window_space == (check_window_address >= ODD_WINDOW_FIRST)))
+  else $error("ngb_csr: window access at 0x%04h reaches the other kernel set", offset);
+
+  // Check a refused access past the odd window changes nothing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   range_error |-> o_pready && o_pslverr && !window_issue && !ctrl_write &&
+                   !kvalid_write && !log_clear && (irq_clear == '0))
+  else $error("ngb_csr: access at 0x%04h past the odd window took effect", offset);
+
+  logic [$bits(job_config_t)+2*AXI_ADDR_WIDTH+IRQ_WIDTH-1:0] check_registers;
+
+  assign check_registers = {config_r, kernel_base_r, odd_kernel_base_r, irq_enable_r};
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_error |=> $stable(check_registers))
+  else $error("ngb_csr: access past the odd window changed a register");
 
   // Check error reports carry a cause
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -64,6 +64,9 @@ package ngb_pkg;
   localparam int ORIENT_BIN_WIDTH = 4;
   localparam int FREQ_BIN_WIDTH = 3;
 
+  // Output and odd output shifts
+  localparam int SHIFT_FIELD_WIDTH = 5;
+
   // Write buffer of each image, one credit return frees this many bytes
   localparam int IMAGE_BUFFER_BYTES = 512;
   localparam int CREDIT_RETURN_BYTES = 8;
@@ -137,22 +140,22 @@ package ngb_pkg;
 
   // Shadowed job configuration
   typedef struct packed {
-    logic                       quad;
-    logic                       blend;
-    logic [SIZE_WIDTH-1:0]      width;
-    logic [SIZE_WIDTH-1:0]      height;
-    logic [15:0]                variance_threshold;
-    logic [COHERENCE_WIDTH-1:0] coherence_threshold;
-    logic [7:0]                 target_deviation;
-    logic [FREQ_BIN_WIDTH-1:0]  default_frequency;
-    logic [4:0]                 output_shift;
-    logic [7:0]                 output_offset;
-    logic [7:0]                 fill_value;
-    logic [4:0]                 odd_shift;
-    logic [AXI_ADDR_WIDTH-1:0]  frame_base;
-    logic [AXI_ADDR_WIDTH-1:0]  image_base;
-    logic [AXI_ADDR_WIDTH-1:0]  map_base;
-    logic [AXI_ADDR_WIDTH-1:0]  odd_base;
+    logic                         quad;
+    logic                         blend;
+    logic [SIZE_WIDTH-1:0]        width;
+    logic [SIZE_WIDTH-1:0]        height;
+    logic [15:0]                  variance_threshold;
+    logic [COHERENCE_WIDTH-1:0]   coherence_threshold;
+    logic [7:0]                   target_deviation;
+    logic [FREQ_BIN_WIDTH-1:0]    default_frequency;
+    logic [SHIFT_FIELD_WIDTH-1:0] output_shift;
+    logic [7:0]                   output_offset;
+    logic [7:0]                   fill_value;
+    logic [SHIFT_FIELD_WIDTH-1:0] odd_shift;
+    logic [AXI_ADDR_WIDTH-1:0]    frame_base;
+    logic [AXI_ADDR_WIDTH-1:0]    image_base;
+    logic [AXI_ADDR_WIDTH-1:0]    map_base;
+    logic [AXI_ADDR_WIDTH-1:0]    odd_base;
   } job_config_t;
 
   // Block record, also the map format in memory
