@@ -765,6 +765,36 @@ module ngb_wdma
                     stored_words_r[2] == '0 && stored_words_r[3] == '0))
   else $error("ngb_wdma: odd image traffic without quad mode");
 
+  // Check no odd credit owed or returned without quad mode
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (busy_r && !i_config.quad) |->
+                   (odd_beat_balance_r == '0 && odd_credit_pending_r == '0 &&
+                    !o_odd_credit_return))
+  else $error("ngb_wdma: odd image credit without quad mode");
+
+  // Check the images take turns, so a ready burst of one image never waits for two of the other
+  logic check_last_odd_r;
+  logic check_last_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy_r) begin
+      check_last_valid_r <= 1'b0;
+      check_last_odd_r   <= 1'b0;
+    end else if (issue && select_source != SOURCE_MAP) begin
+      check_last_valid_r <= 1'b1;
+      check_last_odd_r   <= select_queue[1];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue && select_source != SOURCE_MAP && check_last_valid_r &&
+                   (select_queue[1] == check_last_odd_r) |->
+                   ((check_last_odd_r ? image_ready[ROWS-1:0] : image_ready[QUEUES-1:ROWS]) == '0))
+  else
+    $error(
+        "ngb_wdma: image %0d issued twice while the other image had a ready burst", select_queue[1]
+    );
+
   // Check a record lands on a free map slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_bmap_read_valid |-> ((map_receive_slot - map_sent_r) <
