@@ -419,8 +419,9 @@ is negated. The odd bytes leave on their own lane two cycles after the even
 bytes of the step, so each lane carries one byte per cycle at most, in row
 order. A background pass of a quad job gives the fill byte on the even lane
 and a zero on the odd lane in the same cycle. The issue point puts the
-strip-end bit on the even pass of row ``r + 1`` of the last kernel, because
-the strip-end flag goes with the even lane.
+strip-end bit on the even pass of row ``r + 1`` of the last kernel and, in
+quad mode, also on the odd pass of that row. The weight stage passes it on
+with the even byte only, because the strip-end flag goes with the even lane.
 
 A background step and a lead-in step keep their two cycles, and a strip takes
 ``28 + sum of 2K(c)`` cycles over its columns, with ``4K`` for a foreground
