@@ -221,13 +221,79 @@ Blend mode
        ``split_256x400``, which waited 24 cycles before, now count
        ``LOAD_WAITS`` 0, and so did about 65 quad and plain blend frames
        drawn to make the pool or the loader wait (random bins, checkerboards,
-       gaps, staircases), with and without write backpressure. A half block
-       adds at most two kernels that the one before it lacks, or three after a
-       background gap of at least two blocks, and the two half blocks of lead
-       give 32 cycles or more (64 in quad mode) for two loads of 11 cycles (21
-       in quad mode). No frame is known on which a blend job still waits, so
-       the tests that need a wait fail with their checks unrun and are listed
-       in ``dv/tb/known_issues.txt``: ``collide_load_waits``,
+       gaps, staircases), with and without write backpressure.
+
+       A second probe tried the cases that the first one left out. It ran
+       each frame in the memory build as a blend job with QUAD clear, as a
+       blend job with QUAD set and, for all but one frame, as a plain quad
+       job, with a probe test and frames that are not kept in the suite. Its
+       122 frames were the following.
+
+       - A 2 x 2 block foreground patch in each corner of a 256 x 64 frame, a
+         2 x 3 patch in its top-left corner and a 2 x 2 patch in the top-left
+         corner of a 64 x 64 frame, the rest background, so that the first
+         foreground half block of the job follows the least pre-pass work.
+       - Frames 64 pixels wide, the narrowest that the specification allows,
+         64 to 400 rows high, with new kernels at the strip wraps.
+       - Runs of half blocks of one kernel ahead of a half block that needs
+         two new kernels, and 7 frames picked out of 120 in which the first
+         half block after a background gap three blocks high needs three
+         kernels that the half blocks just before it do not use.
+       - 80 frames of random kernels with background gaps, 64 to 256 pixels
+         wide (2 of them came out all background), 12 frames picked out of
+         150 for the most half blocks that find all six files claimed, and 5
+         frames of random kernels up to 256 x 400.
+
+       The probe also shut the write channel and released it at 832 points,
+       425 of which made pass 3 longer. It shut the channel for
+       1,500 edges at 193 points 53 edges apart over pass 3 of a 64 x 64
+       blend job, for 2,500 edges at 205 points 97 edges apart over the same
+       job with QUAD set, and for 1,200 edges at 434 points 3 edges apart
+       around the time at which a 96 x 64 blend job reaches a half block that
+       needs two new kernels after two half blocks of one kernel. The ports
+       do not show the column at which a strip stops, so it is not known
+       whether a stop fell on the first step of that half block.
+
+       Every one of the 373 jobs with the write channel ready and of the 832
+       runs with it shut counted ``LOAD_WAITS`` 0. On each of the 119 frames
+       with foreground and a plain quad job, pass 3 of both blend jobs took
+       exactly the strip formula of the specification plus the pre-pass and
+       tail cycles of the plain quad job plus 2. The issue point therefore
+       did not wait for anything, not even at the first foreground half
+       block of a job. Ten of these frames hold the tightest case that the
+       reasoning below finds.
+
+       The reasoning below follows the design description. It explains why a
+       wait does not arise after the first foreground half block of a job,
+       and it is not a proof. A load takes 11 cycles, or 21 with QUAD set,
+       and a foreground half block of ``K`` kernels holds the issue point
+       for ``16K`` cycles, or ``32K``. The planner claims the kernels of a
+       half block when the issue point takes the plan of the foreground half
+       block two before it, so its loads have at least 32 cycles (64 with
+       QUAD set). A half block right after another foreground half block
+       needs at most two kernels that the other lacks, which is 22 cycles of
+       loads (42). The left half of a block uses the same four blocks as the
+       right half before it, and the right half shares its own and its
+       vertical block with the left half. Three new kernels are possible
+       only after a background block, which adds at least 32 cycles, and the
+       half block at the left edge of a strip has at most two kernels and
+       follows the 28 cycles of lead-out and lead-in. Nor does the pool take
+       the margin away. When the two half blocks ahead are adjacent and of
+       one kernel each, which gives the least time, the half blocks that
+       still claim files hold at most four kernels, so both new kernels find
+       a free file at once. Write backpressure only stops the issue point
+       while the planner and the loader go on. The smallest margin is
+       therefore 10 cycles with QUAD clear and 22 with QUAD set, less the
+       latency of a claim and of a valid bit, and the ten tight frames show
+       that this latency fits. A schedule written from the design
+       description (not kept) found no smaller margin over 4,000 random
+       block maps. The design description does not give the timing of the
+       first half block of a job closely enough for this reasoning to cover
+       it.
+
+       No frame is known on which a blend job still waits, so the tests that
+       need a wait fail with their checks unrun and are listed in
+       ``dv/tb/known_issues.txt``: ``collide_load_waits``,
        ``collide_load_waits_backpressure``, ``collide_load_waits_write_space``,
        ``stream_collide_load_waits_backpressure``, ``random_blend`` and
        ``random_blend_stream``. The last two still run all their bit-exact
