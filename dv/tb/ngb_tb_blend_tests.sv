@@ -151,6 +151,13 @@ package ngb_tb_blend_tests_pkg;
       return count;
     endfunction
 
+    // Read the map a job wrote
+    function void read_map(ngb_job_t job, output bit [31:0] map[MAX_BLOCKS]);
+      int blocks = (job.width / BLOCK_SIZE) * (job.height / BLOCK_SIZE);
+      for (int b = 0; b < blocks; b++)
+      for (int i = 0; i < 4; i++) map[b][8*i+:8] = env.memory.read_byte(job.map_base + 4 * b + i);
+    endfunction
+
     // Pass-3 cycles of the blend formula over every strip, from the map the job wrote
     function longint unsigned blend_formula(ngb_job_t job, output int unsigned histogram[5]);
       bit [31:0] map[MAX_BLOCKS];
@@ -158,8 +165,7 @@ package ngb_tb_blend_tests_pkg;
       int block_height = job.height / BLOCK_SIZE;
       longint unsigned total = 0;
       histogram = '{default: 0};
-      for (int b = 0; b < block_width * block_height; b++)
-      for (int i = 0; i < 4; i++) map[b][8*i+:8] = env.memory.read_byte(job.map_base + 4 * b + i);
+      read_map(job, map);
       for (int strip = 0; strip < job.height / 2; strip++) begin
         int row = 2 * strip;
         total += STRIP_OVERHEAD;
@@ -177,6 +183,15 @@ package ngb_tb_blend_tests_pkg;
     //-------------------------------------------------------------------------
     // Budget
     //-------------------------------------------------------------------------
+    // Read the cycle counters, the enable counters and LOAD_WAITS of the last job
+    task automatic read_job_figures(output bit [31:0] cycles[8], output bit [31:0] tree,
+                                    output bit [31:0] norm, output bit [31:0] waits);
+      read_counters(cycles);
+      env.read(REG_TREE_ENABLES, tree);
+      env.read(REG_NORM_ENABLES, norm);
+      env.read(REG_LOAD_WAITS, waits);
+    endtask
+
     // Plain job, then blend job, on one print with the write channel always ready
     task automatic test_blend_budget(string name);
       ngb_case frame_case = env.load_case(name);
@@ -200,19 +215,13 @@ package ngb_tb_blend_tests_pkg;
 
       // Measure plain mode
       mode_job(frame_case, job, name);
-      read_counters(plain);
-      env.read(REG_TREE_ENABLES, plain_tree);
-      env.read(REG_NORM_ENABLES, plain_norm);
-      env.read(REG_LOAD_WAITS, plain_waits);
+      read_job_figures(plain, plain_tree, plain_norm, plain_waits);
       if (plain_waits != 0) log.fail($sformatf("LOAD_WAITS is %0d in plain mode", plain_waits));
 
       // Measure blend mode
       job.blend = 1'b1;
       mode_job(frame_case, job, name);
-      read_counters(blend);
-      env.read(REG_TREE_ENABLES, blend_tree);
-      env.read(REG_NORM_ENABLES, blend_norm);
-      env.read(REG_LOAD_WAITS, blend_waits);
+      read_job_figures(blend, blend_tree, blend_norm, blend_waits);
 
       // Compare pass 3 with the formula, the plain pre-pass overhead added
       plain_formula = longint'(job.height / 2) * (2 * job.width + STRIP_OVERHEAD);

@@ -641,6 +641,19 @@ package ngb_tb_pkg;
       end
     endfunction
 
+    // Check a burst inside a kernel set and mark its bytes read
+    function void check_kernel_burst(bit [31:0] address, int unsigned length, string name,
+                                     bit [31:0] base, ref bit [31:0] next,
+                                     ref bit read[KERNEL_BYTES]);
+      bit [31:0] last = address + 8 * (length + 1) - 1;
+      if (last >= base + KERNEL_BYTES)
+        log.fail($sformatf("AR 0x%08h len %0d runs past the %s", address, length, name));
+      if (address < next)
+        log.fail($sformatf("AR 0x%08h is not in ascending order (next 0x%08h)", address, next));
+      next = last + 1;
+      for (bit [31:0] a = address; a <= last && a < base + KERNEL_BYTES; a++) read[a-base] = 1'b1;
+    endfunction
+
     // Check a burst address against the read rules
     function void check_address(bit [31:0] address, int unsigned length);
       bit [31:0] last = address + 8 * (length + 1) - 1;
@@ -659,24 +672,11 @@ package ngb_tb_pkg;
         frame_read[a-frame_base] = 1'b1;
       end else if (kernel_enable && address >= kernel_base && address < kernel_base + KERNEL_BYTES)
       begin
-        if (last >= kernel_base + KERNEL_BYTES)
-          log.fail($sformatf("AR 0x%08h len %0d runs past the kernels", address, length));
-        if (address < kernel_next)
-          log.fail($sformatf(
-                   "AR 0x%08h is not in ascending order (next 0x%08h)", address, kernel_next));
-        kernel_next = last + 1;
-        for (bit [31:0] a = address; a <= last && a < kernel_base + KERNEL_BYTES; a++)
-        kernel_read[a-kernel_base] = 1'b1;
+        check_kernel_burst(address, length, "kernels", kernel_base, kernel_next, kernel_read);
       end else if (odd_kernel_enable && address >= odd_kernel_base &&
                    address < odd_kernel_base + KERNEL_BYTES) begin
-        if (last >= odd_kernel_base + KERNEL_BYTES)
-          log.fail($sformatf("AR 0x%08h len %0d runs past the odd kernels", address, length));
-        if (address < odd_kernel_next)
-          log.fail($sformatf(
-                   "AR 0x%08h is not in ascending order (next 0x%08h)", address, odd_kernel_next));
-        odd_kernel_next = last + 1;
-        for (bit [31:0] a = address; a <= last && a < odd_kernel_base + KERNEL_BYTES; a++)
-        odd_kernel_read[a-odd_kernel_base] = 1'b1;
+        check_kernel_burst(address, length, "odd kernels", odd_kernel_base, odd_kernel_next,
+                           odd_kernel_read);
       end else begin
         log.fail($sformatf("AR 0x%08h len %0d outside the frame and kernels", address, length));
       end
@@ -1083,27 +1083,49 @@ package ngb_tb_pkg;
       end
     endfunction
 
+    // Check a burst inside one of the images, which share their width
+    function void check_image_burst(bit [31:0] address, int unsigned length, string name,
+                                    bit [31:0] base, int unsigned bytes);
+      bit [31:0] last = address + 8 * (length + 1) - 1;
+      if (last >= base + bytes)
+        log.fail($sformatf("AW 0x%08h len %0d runs past the %s", address, length, name));
+      else if ((address - base) / image_width != (last - base) / image_width)
+        log.fail($sformatf("AW 0x%08h len %0d crosses an %s row end", address, length, name));
+    endfunction
+
     // Check a burst address against the write rules
     function void check_address(bit [31:0] address, int unsigned length);
       bit [31:0] last = address + 8 * (length + 1) - 1;
       check_burst_rules(log, "AW", address, length, vif.awsize, vif.awburst, vif.awid, vif.awcache,
                         vif.awprot, outstanding);
       if (in_image(address)) begin
-        if (last >= image_base + image_bytes)
-          log.fail($sformatf("AW 0x%08h len %0d runs past the image", address, length));
-        else if ((address - image_base) / image_width != (last - image_base) / image_width)
-          log.fail($sformatf("AW 0x%08h len %0d crosses an image row end", address, length));
+        check_image_burst(address, length, "image", image_base, image_bytes);
       end else if (in_odd(address)) begin
-        if (last >= odd_base + odd_bytes)
-          log.fail($sformatf("AW 0x%08h len %0d runs past the odd image", address, length));
-        else if ((address - odd_base) / image_width != (last - odd_base) / image_width)
-          log.fail($sformatf("AW 0x%08h len %0d crosses an odd image row end", address, length));
+        check_image_burst(address, length, "odd image", odd_base, odd_bytes);
       end else if (in_map(address)) begin
         if (last >= map_base + map_span())
           log.fail($sformatf("AW 0x%08h len %0d runs past the map", address, length));
       end else begin
         log.fail($sformatf("AW 0x%08h len %0d outside the images and map", address, length));
       end
+    endfunction
+
+    // Count a write of one image byte and report the first bytes written twice
+    function void count_image_byte(bit [31:0] byte_address, string name, bit [31:0] base,
+                                   ref byte unsigned count[]);
+      int unsigned offset = byte_address - base;
+      if (count[offset] != 0) begin
+        double_bytes++;
+        if (double_bytes <= 5)
+          log.fail($sformatf(
+                   "%s byte 0x%08h (row %0d, col %0d) written twice",
+                   name,
+                   byte_address,
+                   offset / image_width,
+                   offset % image_width
+                   ));
+      end
+      count[offset]++;
     endfunction
 
     // Apply one beat to its burst
@@ -1129,31 +1151,9 @@ package ngb_tb_pkg;
         bit [31:0] byte_address = address + i;
         if (!beat.strobe[i]) continue;
         if (in_image(byte_address)) begin
-          int unsigned offset = byte_address - image_base;
-          if (image_count[offset] != 0) begin
-            double_bytes++;
-            if (double_bytes <= 5)
-              log.fail($sformatf(
-                       "image byte 0x%08h (row %0d, col %0d) written twice",
-                       byte_address,
-                       offset / image_width,
-                       offset % image_width
-                       ));
-          end
-          image_count[offset]++;
+          count_image_byte(byte_address, "image", image_base, image_count);
         end else if (in_odd(byte_address)) begin
-          int unsigned offset = byte_address - odd_base;
-          if (odd_count[offset] != 0) begin
-            double_bytes++;
-            if (double_bytes <= 5)
-              log.fail($sformatf(
-                       "odd image byte 0x%08h (row %0d, col %0d) written twice",
-                       byte_address,
-                       offset / image_width,
-                       offset % image_width
-                       ));
-          end
-          odd_count[offset]++;
+          count_image_byte(byte_address, "odd image", odd_base, odd_count);
         end else if (map_records > 0 && byte_address >= map_base &&
                      byte_address < map_base + 4 * map_records) begin
           int unsigned offset = byte_address - map_base;
@@ -1478,12 +1478,18 @@ package ngb_tb_pkg;
 
     // Run the model on a frame with the job registers
     function bit predict(ngb_case frame_case, ngb_job_t job);
-      int status;
       width  = job.width;
       height = job.height;
       quad   = job.quad;
       if (job.quad) return predict_quad(frame_case, job);
-      status = ngb_dpi_run_job(
+      return predict_plain(frame_case, job, "", records, image);
+    endfunction
+
+    // Run the model with QUAD clear into a map and an image, suffix ending a failure message
+    function bit predict_plain(ngb_case frame_case, ngb_job_t job, string suffix,
+                               output int unsigned map[MAX_BLOCKS],
+                               output byte unsigned pixels[MAX_PIXELS]);
+      int status = ngb_dpi_run_job(
           job.width,
           job.height,
           job.variance_threshold,
@@ -1495,12 +1501,12 @@ package ngb_tb_pkg;
           job.fill_value,
           frame_case.frame,
           kernels,
-          records,
-          image,
+          map,
+          pixels,
           job.blend
       );
       if (status != 0) begin
-        log.fail($sformatf("model returned %0d for %s", status, frame_case.name));
+        log.fail({$sformatf("model returned %0d for %s", status, frame_case.name), suffix});
         return 0;
       end
       return 1;
@@ -1509,26 +1515,7 @@ package ngb_tb_pkg;
     // Run the job with QUAD clear, then with QUAD set, so the model's last job is the quad one
     function bit predict_quad(ngb_case frame_case, ngb_job_t job);
       int status;
-      status = ngb_dpi_run_job(
-          job.width,
-          job.height,
-          job.variance_threshold,
-          job.coherence_threshold,
-          job.target_deviation,
-          job.default_frequency,
-          job.output_shift,
-          job.output_offset,
-          job.fill_value,
-          frame_case.frame,
-          kernels,
-          plain_records,
-          plain_image,
-          job.blend
-      );
-      if (status != 0) begin
-        log.fail($sformatf("model returned %0d for %s with QUAD clear", status, frame_case.name));
-        return 0;
-      end
+      if (!predict_plain(frame_case, job, " with QUAD clear", plain_records, plain_image)) return 0;
       status = ngb_dpi_run_quad_job(
           job.width,
           job.height,
@@ -1715,25 +1702,22 @@ package ngb_tb_pkg;
         $fdisplay(file, "%08h", record);
       end
       $fclose(file);
-      file = $fopen({directory, "/image.hex"}, "w");
+      if (!dump_image(job.image_base, directory, "image.hex")) return;
+      if (quad) void'(dump_image(job.odd_base, directory, "odd.hex"));
+    endfunction
+
+    // Write one image in memory as 64-bit words
+    function bit dump_image(bit [31:0] base, string directory, string name);
+      int file = $fopen({directory, "/", name}, "w");
       if (file == 0) begin
-        log.fail($sformatf("cannot write %s/image.hex", directory));
-        return;
+        log.fail($sformatf("cannot write %s/%s", directory, name));
+        return 0;
       end
       for (int unsigned w = 0; w < width * height / 8; w++) begin
-        $fdisplay(file, "%016h", memory.read_word(job.image_base + 8 * w));
+        $fdisplay(file, "%016h", memory.read_word(base + 8 * w));
       end
       $fclose(file);
-      if (!quad) return;
-      file = $fopen({directory, "/odd.hex"}, "w");
-      if (file == 0) begin
-        log.fail($sformatf("cannot write %s/odd.hex", directory));
-        return;
-      end
-      for (int unsigned w = 0; w < width * height / 8; w++) begin
-        $fdisplay(file, "%016h", memory.read_word(job.odd_base + 8 * w));
-      end
-      $fclose(file);
+      return 1;
     endfunction
   endclass
 
@@ -1959,6 +1943,21 @@ package ngb_tb_pkg;
           return;
         end
         wait_cycles(20);
+      end
+    endtask
+
+    // Wait until STATUS.PHASE reaches a phase, 0 if the job passed it
+    task automatic wait_phase(phase_e phase, int unsigned bound, output bit reached);
+      bit [31:0] status;
+      int unsigned start = log.cycle;
+      reached = 1'b0;
+      forever begin
+        read(REG_STATUS, status);
+        if (status[7:4] == phase) begin
+          reached = 1'b1;
+          return;
+        end
+        if (status[7:4] > phase || status[0] == 1'b0 || log.cycle - start > bound) return;
       end
     endtask
 

@@ -131,51 +131,18 @@ package ngb_tb_quad_regs_tests_pkg;
       return quad;
     endfunction
 
-    // Run one APB access on the 15-bit address, setup phase in the next cycle
-    task automatic wide_access(input bit write, input bit [14:0] address, input bit [31:0] wdata,
-                               input bit [3:0] strobe, output bit [31:0] rdata, output bit error);
-      int unsigned waits = 0;
-      @(negedge vif.clk);
-      vif.psel = 1'b1;
-      vif.penable = 1'b0;
-      vif.pwrite = write;
-      vif.paddr = address;
-      vif.pwdata = write ? wdata : $urandom;
-      vif.pstrb = write ? strobe : 4'h0;
-      vif.pprot = 3'b010;
-      @(negedge vif.clk);
-      vif.penable = 1'b1;
-      #PREADY_TIME;
-      while (vif.pready !== 1'b1) begin
-        waits++;
-        if (waits > env.apb.wait_limit) begin
-          log.fail($sformatf(
-                   "APB access to 0x%04h got no PREADY in %0d cycles", address, env.apb.wait_limit
-                   ));
-          break;
-        end
-        @(negedge vif.clk);
-        #PREADY_TIME;
-      end
-      rdata = vif.prdata;
-      error = vif.pslverr;
-      env.apb.accesses++;
-      @(negedge vif.clk);
-      env.apb.idle();
-    endtask
-
     task automatic wide_write(bit [14:0] address, bit [31:0] data, string what,
                               bit [3:0] strobe = 4'hF);
       bit [31:0] unused;
       bit error;
-      wide_access(1'b1, address, data, strobe, unused, error);
+      env.apb.access(1'b1, address, data, strobe, unused, error);
       if (error) log.fail($sformatf("%s: write 0x%08h to 0x%04h got PSLVERR", what, data, address));
     endtask
 
     task automatic wide_expect_read(bit [14:0] address, bit [31:0] expected, string what);
       bit [31:0] data;
       bit error;
-      wide_access(1'b0, address, 0, 4'h0, data, error);
+      env.apb.access(1'b0, address, 0, 4'h0, data, error);
       if (error) log.fail($sformatf("%s: read of 0x%04h got PSLVERR", what, address));
       else if (data != expected)
         log.fail($sformatf(
@@ -186,9 +153,9 @@ package ngb_tb_quad_regs_tests_pkg;
     task automatic wide_refused(bit [14:0] address, bit [31:0] data, string what);
       bit [31:0] rdata;
       bit error;
-      wide_access(1'b1, address, data, 4'hF, rdata, error);
+      env.apb.access(1'b1, address, data, 4'hF, rdata, error);
       if (!error) log.fail($sformatf("%s: write to 0x%04h was not refused", what, address));
-      wide_access(1'b0, address, 0, 4'h0, rdata, error);
+      env.apb.access(1'b0, address, 0, 4'h0, rdata, error);
       if (!error) log.fail($sformatf("%s: read of 0x%04h was not refused", what, address));
     endtask
 
@@ -338,21 +305,6 @@ package ngb_tb_quad_regs_tests_pkg;
       env.backpressure(0);
     endtask
 
-    // Wait until STATUS.PHASE shows a phase of the running job
-    task automatic wait_phase(phase_e phase, int unsigned bound, output bit reached);
-      bit [31:0] status;
-      int unsigned start = log.cycle;
-      reached = 1'b0;
-      forever begin
-        env.read(REG_STATUS, status);
-        if (status[7:4] == phase) begin
-          reached = 1'b1;
-          return;
-        end
-        if (status[7:4] > phase || status[0] == 1'b0 || log.cycle - start > bound) return;
-      end
-    endtask
-
     //-------------------------------------------------------------------------
     // Reset values, read-back, strobes and the refused range
     //-------------------------------------------------------------------------
@@ -483,9 +435,9 @@ package ngb_tb_quad_regs_tests_pkg;
 
       log.note("an unmapped address below 0x4000 still reads 0 without PSLVERR");
       foreach (unmapped[i]) begin
-        wide_access(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, data, error);
+        env.apb.access(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, data, error);
         if (error) log.fail($sformatf("write to unmapped 0x%04h got PSLVERR", unmapped[i]));
-        wide_access(1'b0, unmapped[i], 0, 4'h0, data, error);
+        env.apb.access(1'b0, unmapped[i], 0, 4'h0, data, error);
         if (error || data != 0)
           log.fail($sformatf("read of unmapped 0x%04h: 0x%08h PSLVERR %0d", unmapped[i], data, error
                    ));
@@ -697,6 +649,64 @@ package ngb_tb_quad_regs_tests_pkg;
     //-------------------------------------------------------------------------
     // Q-channel request on the cycle a quad job starts
     //-------------------------------------------------------------------------
+    // Write a command to CTRL while a Q-channel request falls offset cycles after its setup,
+    // check that the earlier of the two wins, and release the request. The log names the
+    // command as name and object, and what it starts as work.
+    task automatic race_request(input bit [31:0] command, input string name, input string object,
+                                input string work, input int offset, output bit refused,
+                                output bit same_edge);
+      bit [31:0] rdata;
+      int unsigned transfer_edge;
+      int unsigned answer_edge = 0;
+      int delta;
+      bit q_accepted = 1'b0;
+      bit q_denied = 1'b0;
+      fork
+        env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, log.cycle + 6, 1'b0, rdata, refused,
+                          transfer_edge);
+        begin
+          repeat (offset) @(negedge vif.clk);
+          vif.qreqn = 1'b0;
+        end
+        for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
+          @(negedge vif.clk);
+          #READ_TIME;
+          q_accepted = !vif.qacceptn;
+          q_denied   = vif.qdeny;
+          if (q_accepted || q_denied) answer_edge = log.cycle - 1;
+        end
+      join
+      delta = int'(answer_edge) - int'(transfer_edge);
+      log.note($sformatf(
+               "offset %0d: request decided %0d edges from %s, %s %s, request %s",
+               offset,
+               delta,
+               object,
+               name,
+               refused ? string'("refused") : string'("accepted"),
+               q_accepted ? string'("accepted") : q_denied ? string'("denied") :
+                   string'("unanswered")
+               ));
+      if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
+      same_edge = delta == 0;
+      if (delta < 0 && (!q_accepted || !refused))
+        log.fail($sformatf(
+                 "offset %0d: request decided before %s, expected it accepted and %s refused",
+                 offset,
+                 object,
+                 object
+                 ));
+      if (delta >= 0 && (!q_denied || refused))
+        log.fail($sformatf(
+                 "offset %0d: request decided %0d edges after %s, expected it denied and the %s run",
+                 offset,
+                 delta,
+                 object,
+                 work
+                 ));
+      q_release($sformatf("offset %0d", offset));
+    endtask
+
     task automatic test_qchannel_start();
       ngb_case frame_case;
       ngb_job_t job;
@@ -706,52 +716,11 @@ package ngb_tb_quad_regs_tests_pkg;
       log.note("START of a quad job while a request is decided, over a range of offsets");
       for (int offset = 0; offset < 9; offset++) begin
         bit refused;
-        bit [31:0] rdata;
-        int unsigned transfer_edge;
-        int unsigned answer_edge = 0;
-        int delta;
-        bit q_accepted = 1'b0;
-        bit q_denied = 1'b0;
+        bit same_edge;
         prepare_quad_job(frame_case, job, quad);
         env.write(REG_IRQ_ENABLE, 32'hF);
-        fork
-          env.apb.access_at(1'b1, REG_CTRL, CMD_START, 4'hF, log.cycle + 6, 1'b0, rdata, refused,
-                            transfer_edge);
-          begin
-            repeat (offset) @(negedge vif.clk);
-            vif.qreqn = 1'b0;
-          end
-          for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
-            @(negedge vif.clk);
-            #READ_TIME;
-            q_accepted = !vif.qacceptn;
-            q_denied   = vif.qdeny;
-            if (q_accepted || q_denied) answer_edge = log.cycle - 1;
-          end
-        join
-        delta = int'(answer_edge) - int'(transfer_edge);
-        log.note($sformatf(
-                 "offset %0d: request decided %0d edges from the START, START %s, request %s",
-                 offset,
-                 delta,
-                 refused ? string'("refused") : string'("accepted"),
-                 q_accepted ? string'("accepted") : q_denied ? string'("denied") :
-                     string'("unanswered")
-                 ));
-        if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
-        if (delta == 0) same_seen = 1'b1;
-        if (delta < 0 && (!q_accepted || !refused))
-          log.fail($sformatf(
-                   "offset %0d: request decided before the START, expected it accepted and the START refused",
-                   offset
-                   ));
-        if (delta >= 0 && (!q_denied || refused))
-          log.fail($sformatf(
-                   "offset %0d: request decided %0d edges after the START, expected it denied and the job run",
-                   offset,
-                   delta
-                   ));
-        q_release($sformatf("offset %0d", offset));
+        race_request(CMD_START, "START", "the START", "job", offset, refused, same_edge);
+        if (same_edge) same_seen = 1'b1;
         if (!refused) begin
           env.wait_idle(env.job_bound(job), "quad job started against a request");
           env.expect_read(REG_IRQ_STATUS, IRQ_DONE, "quad job started against a request");
@@ -1245,7 +1214,7 @@ package ngb_tb_quad_regs_tests_pkg;
       env.write(REG_IRQ_ENABLE, 32'hF);
       env.write(REG_CTRL, CMD_START);
       foreach (phases[i]) begin
-        wait_phase(phases[i], env.job_bound(job), reached);
+        env.wait_phase(phases[i], env.job_bound(job), reached);
         if (!reached) begin
           log.note($sformatf("phase %0d not seen in STATUS", phases[i]));
           continue;
@@ -1290,51 +1259,10 @@ package ngb_tb_quad_regs_tests_pkg;
       log.note("KLOAD_ODD written while a request is decided, over a range of offsets");
       for (int offset = 0; offset < 9; offset++) begin
         bit refused;
-        bit [31:0] rdata;
-        int unsigned transfer_edge;
-        int unsigned answer_edge = 0;
-        int delta;
-        bit q_accepted = 1'b0;
-        bit q_denied = 1'b0;
+        bit same_edge;
         env.reader.set_kernels(quad.odd_kernel_base);
-        fork
-          env.apb.access_at(1'b1, REG_CTRL, CMD_KLOAD_ODD, 4'hF, log.cycle + 6, 1'b0, rdata,
-                            refused, transfer_edge);
-          begin
-            repeat (offset) @(negedge vif.clk);
-            vif.qreqn = 1'b0;
-          end
-          for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
-            @(negedge vif.clk);
-            #READ_TIME;
-            q_accepted = !vif.qacceptn;
-            q_denied   = vif.qdeny;
-            if (q_accepted || q_denied) answer_edge = log.cycle - 1;
-          end
-        join
-        delta = int'(answer_edge) - int'(transfer_edge);
-        log.note($sformatf(
-                 "offset %0d: request decided %0d edges from KLOAD_ODD, KLOAD_ODD %s, request %s",
-                 offset,
-                 delta,
-                 refused ? string'("refused") : string'("accepted"),
-                 q_accepted ? string'("accepted") : q_denied ? string'("denied") :
-                     string'("unanswered")
-                 ));
-        if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
-        if (delta == 0) same_seen = 1'b1;
-        if (delta < 0 && (!q_accepted || !refused))
-          log.fail($sformatf(
-                   "offset %0d: request decided before KLOAD_ODD, expected it accepted and KLOAD_ODD refused",
-                   offset
-                   ));
-        if (delta >= 0 && (!q_denied || refused))
-          log.fail($sformatf(
-                   "offset %0d: request decided %0d edges after KLOAD_ODD, expected it denied and the load run",
-                   offset,
-                   delta
-                   ));
-        q_release($sformatf("offset %0d", offset));
+        race_request(CMD_KLOAD_ODD, "KLOAD_ODD", "KLOAD_ODD", "load", offset, refused, same_edge);
+        if (same_edge) same_seen = 1'b1;
         if (!refused) begin
           env.wait_idle(40000, "KLOAD_ODD started against a request");
           env.expect_read(REG_IRQ_STATUS, IRQ_KLOAD_DONE, "KLOAD_ODD started against a request");
@@ -1471,9 +1399,9 @@ package ngb_tb_quad_regs_tests_pkg;
 
       log.note("just past the even window: unmapped, reads 0, writes ignored");
       foreach (unmapped[i]) begin
-        wide_access(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, data, error);
+        env.apb.access(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, data, error);
         if (error) log.fail($sformatf("write to unmapped 0x%04h got PSLVERR", unmapped[i]));
-        wide_access(1'b0, unmapped[i], 0, 4'h0, data, error);
+        env.apb.access(1'b0, unmapped[i], 0, 4'h0, data, error);
         if (error || data != 0)
           log.fail($sformatf("read of unmapped 0x%04h: 0x%08h PSLVERR %0d", unmapped[i], data, error
                    ));
@@ -1578,7 +1506,7 @@ package ngb_tb_quad_regs_tests_pkg;
       env.write(REG_IRQ_ENABLE, 32'hF);
       env.write(REG_CTRL, CMD_START);
       foreach (phases[i]) begin
-        wait_phase(phases[i], env.job_bound(job), reached);
+        env.wait_phase(phases[i], env.job_bound(job), reached);
         if (!reached) begin
           log.note($sformatf("phase %0d not seen in STATUS", phases[i]));
           continue;

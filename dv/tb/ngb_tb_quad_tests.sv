@@ -245,7 +245,7 @@ package ngb_tb_quad_tests_pkg;
       env.write_job(job);
       env.write(REG_IRQ_ENABLE, 32'hF);
       env.write(REG_CTRL, CMD_START);
-      wait_phase(PHASE_PASS3, env.job_bound(job), reached);
+      env.wait_phase(PHASE_PASS3, env.job_bound(job), reached);
       if (!reached) log.fail($sformatf("%s: pass 3 not seen in STATUS", what));
       start = log.cycle;
       while (log.cycle - start < delay && vif.irq !== 1'b1) env.wait_cycles(1);
@@ -363,18 +363,7 @@ package ngb_tb_quad_tests_pkg;
           env.wait_cycles(1);
         end
         env.expect_irq_status(IRQ_ERROR, what);
-        if (env.writer.error_responses == 0) log.fail($sformatf("%s: never injected", what));
-        env.expect_error(CAUSE_WRITE, env.writer.first_error_address, what);
-        env.check_partial(job, what);
-        env.expect_read(REG_STATUS, 0, {what, ": STATUS"}, STATUS_BUSY);
-        log.note($sformatf(
-                 "%s: %0d bytes written, %0d error responses",
-                 what,
-                 env.writer.written_bytes(),
-                 env.writer.error_responses
-                 ));
-        env.write(REG_ERR_CAUSE, 0);
-        env.writer.error_ranges.delete();
+        check_write_error(job, what);
         env.writer.error_hold_limit = 0;
         quad_mode_job(frame_case, job, {"job after ", what});
       end
@@ -418,8 +407,7 @@ package ngb_tb_quad_tests_pkg;
       int block_height = job.height / BLOCK_SIZE;
       longint unsigned total = 0;
       histogram = '{default: 0};
-      for (int b = 0; b < block_width * block_height; b++)
-      for (int i = 0; i < 4; i++) map[b][8*i+:8] = env.memory.read_byte(job.map_base + 4 * b + i);
+      read_map(job, map);
       for (int strip = 0; strip < job.height / 2; strip++) begin
         int row = 2 * strip;
         total += STRIP_OVERHEAD;
@@ -472,10 +460,7 @@ package ngb_tb_quad_tests_pkg;
       job.blend = blend;
       job.quad = 1'b1;
       quad_mode_job(frame_case, job, name);
-      read_counters(quad);
-      env.read(REG_TREE_ENABLES, quad_tree);
-      env.read(REG_NORM_ENABLES, quad_norm);
-      env.read(REG_LOAD_WAITS, quad_waits);
+      read_job_figures(quad, quad_tree, quad_norm, quad_waits);
       if (!blend && quad_waits != 0)
         log.fail($sformatf("LOAD_WAITS is %0d in plain quad mode", quad_waits));
 

@@ -506,21 +506,6 @@ package ngb_tb_tests_pkg;
     //-------------------------------------------------------------------------
     // Abort
     //-------------------------------------------------------------------------
-    // Wait until STATUS.PHASE reaches a phase, 0 if the job passed it
-    task automatic wait_phase(phase_e phase, int unsigned bound, output bit reached);
-      bit [31:0] status;
-      int unsigned start = log.cycle;
-      reached = 1'b0;
-      forever begin
-        env.read(REG_STATUS, status);
-        if (status[7:4] == phase) begin
-          reached = 1'b1;
-          return;
-        end
-        if (status[7:4] > phase || status[0] == 1'b0 || log.cycle - start > bound) return;
-      end
-    endtask
-
     task automatic abort_in_phase(ngb_case frame_case, ngb_job_t job, phase_e phase,
                                   bit with_writes);
       bit reached;
@@ -530,7 +515,7 @@ package ngb_tb_tests_pkg;
       env.write_job(job);
       env.write(REG_IRQ_ENABLE, 32'hF);
       env.write(REG_CTRL, CMD_START);
-      wait_phase(phase, env.job_bound(job), reached);
+      env.wait_phase(phase, env.job_bound(job), reached);
       if (!reached) begin
         log.fail($sformatf("%s: phase not seen in STATUS", what));
       end else if (with_writes) begin
@@ -593,6 +578,12 @@ package ngb_tb_tests_pkg;
       env.writer.error_ranges.push_back(beat_error(job.image_base + 64 * 30 + 8, resp));
       env.prepare_job(frame_case, job);
       env.run_job(job, IRQ_ERROR, what);
+      check_write_error(job, what);
+    endtask
+
+    // Check the error of a job with a failed write and its partial images, then clear the log
+    // and the injected errors
+    task automatic check_write_error(ngb_job_t job, string what);
       if (env.writer.error_responses == 0) log.fail($sformatf("%s: never injected", what));
       env.expect_error(CAUSE_WRITE, env.writer.first_error_address, what);
       env.check_partial(job, what);
@@ -623,7 +614,7 @@ package ngb_tb_tests_pkg;
       env.writer.latency_max = 40;
       env.prepare_job(frame_case, job);
       env.write(REG_CTRL, CMD_START);
-      wait_phase(PHASE_PASS3, env.job_bound(job), reached);
+      env.wait_phase(PHASE_PASS3, env.job_bound(job), reached);
       if (!reached) log.fail("pass 3 not seen before the reset");
       start = log.cycle;
       while (env.writer.outstanding == 0 && log.cycle - start < 20000) env.wait_cycles(1);
@@ -1029,7 +1020,7 @@ package ngb_tb_tests_pkg;
       env.write_job(job);
       env.write(REG_IRQ_ENABLE, 32'hF);
       env.write(REG_CTRL, CMD_START);
-      wait_phase(PHASE_PASS3, env.job_bound(job), reached);
+      env.wait_phase(PHASE_PASS3, env.job_bound(job), reached);
       if (!reached) log.fail($sformatf("%s: pass 3 not seen in STATUS", what));
       start = log.cycle;
       // Count from the first write burst of pass 3 if asked
@@ -1510,7 +1501,7 @@ package ngb_tb_tests_pkg;
       env.backpressure(1);
       env.start_job(frame_case, job);
       foreach (JOB_PHASES[i]) begin
-        wait_phase(JOB_PHASES[i], env.job_bound(job), reached);
+        env.wait_phase(JOB_PHASES[i], env.job_bound(job), reached);
         if (!reached) begin
           log.fail($sformatf("phase %0d not seen in STATUS", JOB_PHASES[i]));
           continue;
