@@ -717,6 +717,61 @@ module tb_ctl
           "Q-channel qacceptn %0b qdeny %0b", qacceptn, qdeny));
   endtask
 
+  // Run an access six cycles ahead while a Q-channel request falls offset cycles from the
+  // access, and give the cycle at which the synchronized request fell
+  task automatic race_access(input int offset, input logic write,
+                             input logic [APB_ADDR_WIDTH-1:0] address, input logic [31:0] wdata,
+                             output int access, output int sync_low, output logic [31:0] read_data,
+                             output logic error);
+    wait_cycles(2);
+    access   = cycle + 6;
+    sync_low = -1;
+    fork
+      apb_at(access, write, address, wdata, 4'hF, read_data, error);
+      begin
+        while (cycle < access - 2 + offset) @(negedge clk);
+        qreqn = 1'b0;
+        while (qreqn_sync) @(negedge clk);
+        sync_low = cycle;
+      end
+    join
+  endtask
+
+  // Check the outcome of a command raced against a request: refused and nothing run if the
+  // request fell first, else run to its end with the request denied. Release the request.
+  task automatic check_command_race(input int offset, input int access, input int sync_low,
+                                    input logic error, input logic load, input string cycle_name,
+                                    input string command, input string work);
+    if (offset == 0) begin
+      check(sync_low == access, {"request not decided in the ", cycle_name, " cycle"});
+    end
+    if (sync_low < access) begin
+      check(error, $sformatf("offset %0d: %s accepted while stopped", offset, command));
+      wait_qchannel(1'b1, 1'b0);
+      check(phase_log.size() == 0, {work, " ran while stopped"});
+    end else begin
+      check(!error, $sformatf("offset %0d: %s refused", offset, command));
+      wait_qchannel(1'b0, 1'b1);
+      wait_idle();
+      check((load ? kload_ok_count : done_count) == 1, {"raced ", work, " did not finish"});
+    end
+    qreqn = 1'b1;
+    wait_qchannel(1'b0, 1'b0);
+  endtask
+
+  // Drop the Q-channel request offset cycles from the planned end of a job or load, and
+  // expect the end on time and the request accepted after it
+  task automatic race_end(input int start, input int length, input int offset, input string what);
+    while (cycle < start + length - 2 + offset) @(negedge clk);
+    qreqn = 1'b0;
+    wait_idle();
+    check(end_cycle == start + length, {what, " end not at the planned cycle"});
+    wait_qchannel(1'b0, 1'b1);
+    check(qacceptn, $sformatf("offset %0d: request at the %s end accepted", offset, what));
+    qreqn = 1'b1;
+    wait_qchannel(1'b0, 1'b0);
+  endtask
+
   // Set stand-in timing
   task automatic default_units();
     stand_length[STAND_FILL]   = 20;
@@ -2096,18 +2151,7 @@ module tb_ctl
         int sync_low;
         window_delay = 6;
         clear_log();
-        wait_cycles(2);
-        access   = cycle + 6;
-        sync_low = -1;
-        fork
-          apb_at(access, 1'b0, WINDOW, 32'h0, 4'h0, data, error);
-          begin
-            while (cycle < access - 2 + offset) @(negedge clk);
-            qreqn = 1'b0;
-            while (qreqn_sync) @(negedge clk);
-            sync_low = cycle;
-          end
-        join
+        race_access(offset, 1'b0, WINDOW, 32'h0, access, sync_low, data, error);
         if (offset == 0) begin
           check(sync_low == access, "request not decided in the window access cycle");
         end
@@ -2139,33 +2183,9 @@ module tb_ctl
         int sync_low;
         clear_status();
         clear_log();
-        wait_cycles(2);
-        access   = cycle + 6;
-        sync_low = -1;
-        fork
-          apb_at(access, 1'b1, CTRL, KLOAD_ODD, 4'hF, data, error);
-          begin
-            while (cycle < access - 2 + offset) @(negedge clk);
-            qreqn = 1'b0;
-            while (qreqn_sync) @(negedge clk);
-            sync_low = cycle;
-          end
-        join
-        if (offset == 0) begin
-          check(sync_low == access, "request not decided in the odd load command cycle");
-        end
-        if (sync_low < access) begin
-          check(error, $sformatf("offset %0d: odd load accepted while stopped", offset));
-          wait_qchannel(1'b1, 1'b0);
-          check(phase_log.size() == 0, "odd load ran while stopped");
-        end else begin
-          check(!error, $sformatf("offset %0d: odd load refused", offset));
-          wait_qchannel(1'b0, 1'b1);
-          wait_idle();
-          check(kload_ok_count == 1, "raced odd load did not finish");
-        end
-        qreqn = 1'b1;
-        wait_qchannel(1'b0, 1'b0);
+        race_access(offset, 1'b1, CTRL, KLOAD_ODD, access, sync_low, data, error);
+        check_command_race(offset, access, sync_low, error, 1'b1, "odd load command", "odd load",
+                           "odd load");
       end
       for (int offset = -2; offset <= 2; offset++) begin
         int load_start;
@@ -2173,14 +2193,7 @@ module tb_ctl
         clear_log();
         write_ok(CTRL, KLOAD_ODD);
         load_start = apb_access_cycle;
-        while (cycle < load_start + load_length - 2 + offset) @(negedge clk);
-        qreqn = 1'b0;
-        wait_idle();
-        check(end_cycle == load_start + load_length, "odd load end not at the planned cycle");
-        wait_qchannel(1'b0, 1'b1);
-        check(qacceptn, $sformatf("offset %0d: request at the odd load end accepted", offset));
-        qreqn = 1'b1;
-        wait_qchannel(1'b0, 1'b0);
+        race_end(load_start, load_length, offset, "odd load");
       end
       clear_status();
       write_ok(KVALID, KVALID_EVEN);
@@ -2195,14 +2208,7 @@ module tb_ctl
     end_offset = end_cycle - start_cycle;
     for (int offset = -2; offset <= 2; offset++) begin
       start_job();
-      while (cycle < start_cycle + end_offset - 2 + offset) @(negedge clk);
-      qreqn = 1'b0;
-      wait_idle();
-      check(end_cycle == start_cycle + end_offset, "job end not at the planned cycle");
-      wait_qchannel(1'b0, 1'b1);
-      check(qacceptn, $sformatf("offset %0d: request at the job end accepted", offset));
-      qreqn = 1'b1;
-      wait_qchannel(1'b0, 1'b0);
+      race_end(start_cycle, end_offset, offset, "job");
       clear_status();
     end
 
@@ -2213,34 +2219,9 @@ module tb_ctl
       default_units();
       clear_status();
       clear_log();
-      wait_cycles(2);
-      access   = cycle + 6;
-      sync_low = -1;
-      fork
-        apb_at(access, 1'b1, CTRL, START, 4'hF, data, error);
-        begin
-          while (cycle < access - 2 + offset) @(negedge clk);
-          qreqn = 1'b0;
-          while (qreqn_sync) @(negedge clk);
-          sync_low = cycle;
-        end
-      join
+      race_access(offset, 1'b1, CTRL, START, access, sync_low, data, error);
       check(apb_access_cycle == access, "start not at the planned cycle");
-      if (offset == 0) begin
-        check(sync_low == access, "request not decided in the start cycle");
-      end
-      if (sync_low < access) begin
-        check(error, $sformatf("offset %0d: start accepted while stopped", offset));
-        wait_qchannel(1'b1, 1'b0);
-        check(phase_log.size() == 0, "job ran while stopped");
-      end else begin
-        check(!error, $sformatf("offset %0d: start refused", offset));
-        wait_qchannel(1'b0, 1'b1);
-        wait_idle();
-        check(done_count == 1, "raced job did not finish");
-      end
-      qreqn = 1'b1;
-      wait_qchannel(1'b0, 1'b0);
+      check_command_race(offset, access, sync_low, error, 1'b0, "start", "start", "job");
     end
     clear_status();
     end_test();
