@@ -1125,6 +1125,14 @@ module tb_gabor;
   endtask
 
   // Run one job and compare every byte
+  // Row and column of a byte of the strip order, two rows a column
+  function automatic void strip_position(job_t job, int index, output int y, output int x);
+    int strip = index / (2 * job.width);
+    int position = index % (2 * job.width);
+    x = position / 2;
+    y = 2 * strip + position % 2;
+  endfunction
+
   task automatic run_job(job_t job);
     int mismatches;
     int watchdog;
@@ -1194,15 +1202,10 @@ module tb_gabor;
     end
     mismatches = 0;
     for (int index = 0; index < bytes_received && index < job.width * job.height; index++) begin
-      int strip;
-      int position;
       int y;
       int x;
       int expected;
-      strip    = index / (2 * job.width);
-      position = index % (2 * job.width);
-      x        = position / 2;
-      y        = 2 * strip + position % 2;
+      strip_position(job, index, y, x);
       expected = ref_output(y, x);
       if (int'(received[index]) != expected) begin
         mismatches++;
@@ -1225,15 +1228,10 @@ module tb_gabor;
     end
     mismatches = 0;
     for (int index = 0; index < odd_bytes_received && index < job.width * job.height; index++) begin
-      int strip;
-      int position;
       int y;
       int x;
       int expected;
-      strip    = index / (2 * job.width);
-      position = index % (2 * job.width);
-      x        = position / 2;
-      y        = 2 * strip + position % 2;
+      strip_position(job, index, y, x);
       expected = ref_odd_output(y, x) & 255;
       if (int'(odd_received[index]) != expected) begin
         mismatches++;
