@@ -283,6 +283,15 @@ module tb_gabor_blend;
     expect_queue[lane].push_back(expected);
   endfunction
 
+  // Byte a lane must give from a four-term sum, counted when the column is foreground
+  function automatic int lane_byte(int lane, bit foreground, longint sum, int shift, int offset);
+    int value;
+    if (!foreground) return (lane == EVEN_LANE) ? int'(fill_value) : 0;
+    value = (lane == EVEN_LANE) ? blended_byte(sum, shift, offset) : odd_byte(sum, int'(odd_shift));
+    count_byte(lane, value);
+    return value;
+  endfunction
+
   // Build the passes of one column step with free kernels and signs, and the bytes they must give
   task automatic queue_step(case_t settings, bit strip_last);
     int tags[BLEND_BLOCKS];
@@ -418,12 +427,8 @@ module tb_gabor_blend;
           if (lane == ODD_LANE && kernel_negate[block_kernel[block]]) term = -term;
           sum += term;
         end
-        if (!foreground) begin
-          value = (lane == EVEN_LANE) ? int'(fill_value) : 0;
-        end else begin
-          value = (lane == EVEN_LANE) ? blended_byte(sum, shift, offset) :
-              odd_byte(sum, int'(odd_shift));
-          count_byte(lane, value);
+        value = lane_byte(lane, foreground, sum, shift, offset);
+        if (foreground) begin
           // One kernel alone must give the plain-mode byte
           if (lane == EVEN_LANE && kernels == 1 && value != plain_byte(
                   kernel_acc[0][0][second], shift, offset
@@ -843,13 +848,7 @@ module tb_gabor_blend;
           end
           sum += term;
         end
-        if (!foreground) begin
-          value = (lane == EVEN_LANE) ? int'(fill_value) : 0;
-        end else begin
-          value = (lane == EVEN_LANE) ? blended_byte(sum, shift, offset) :
-              odd_byte(sum, int'(odd_shift));
-          count_byte(lane, value);
-        end
+        value = lane_byte(lane, foreground, sum, shift, offset);
         expect_byte(lane, value, (lane == EVEN_LANE) && strip_last && (second == 1));
       end
     end
