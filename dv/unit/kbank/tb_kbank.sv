@@ -221,8 +221,8 @@ module tb_kbank;
     return (t == 1 || t == 2) ? -c : c;
   endfunction
 
-  // Compare the shown odd half with the reference, exactly
-  function automatic int odd_errors(input int q, input int t, input bit verbose = 1'b1);
+  // Compare the shown coefficients with the even or odd half of the reference, exactly
+  function automatic int half_errors(input int q, input int t, input bit odd, input bit verbose);
     int                                      errors;
     int                                      expected;
     logic        [COEF_COUNT*COEF_WIDTH-1:0] flat;
@@ -231,16 +231,22 @@ module tb_kbank;
     flat   = coefficients;
     for (int index = 0; index < COEF_COUNT; index++) begin
       value = flat[COEF_WIDTH*index+:COEF_WIDTH];
-      expected = (index < ODD_COEF_COUNT) ? odd_reference(q, t, index) : 0;
+      if (!odd) expected = ref_coefficient(q, t, index);
+      else expected = (index < ODD_COEF_COUNT) ? odd_reference(q, t, index) : 0;
       if (int'(value) != expected) begin
         errors++;
         if (verbose && errors <= 3) begin
-          $display("  odd kernel %0d transform %0d coefficient %0d seen %0d expected %0d", q, t,
-                   index, value, expected);
+          $display("  %skernel %0d transform %0d coefficient %0d seen %0d expected %0d",
+                   odd ? "odd " : "", q, t, index, value, expected);
         end
       end
     end
     return errors;
+  endfunction
+
+  // Compare the shown odd half with the reference
+  function automatic int odd_errors(input int q, input int t, input bit verbose = 1'b1);
+    return half_errors(q, t, 1'b1, verbose);
   endfunction
 
   // Write one word through the load port
@@ -269,22 +275,7 @@ module tb_kbank;
 
   // Compare the active file with the reference
   function automatic int file_errors(input int q, input int t, input bit verbose = 1'b1);
-    int                                      errors;
-    logic        [COEF_COUNT*COEF_WIDTH-1:0] flat;
-    logic signed [           COEF_WIDTH-1:0] value;
-    errors = 0;
-    flat   = coefficients;
-    for (int index = 0; index < COEF_COUNT; index++) begin
-      value = flat[COEF_WIDTH*index+:COEF_WIDTH];
-      if (int'(value) != ref_coefficient(q, t, index)) begin
-        errors++;
-        if (verbose && errors <= 3) begin
-          $display("  kernel %0d transform %0d coefficient %0d seen %0d expected %0d", q, t, index,
-                   value, ref_coefficient(q, t, index));
-        end
-      end
-    end
-    return errors;
+    return half_errors(q, t, 1'b0, verbose);
   endfunction
 
   // Request a kernel, wait for loaded, advance; returns cycles to loaded
