@@ -158,6 +158,14 @@ def _kernel_input(kernel_bytes):
     return data
 
 
+def _kernel_array(function, kernel_bytes, size, *args):
+    """Run a model function on a kernel image and return its int16 output of size values."""
+    data = _kernel_input(kernel_bytes)
+    out = np.zeros(size, dtype=np.int16)
+    function(_pointer(data, ctypes.c_uint8), *args, _pointer(out, ctypes.c_int16))
+    return out
+
+
 def _sums(sums):
     if isinstance(sums, Sums):
         return sums
@@ -281,36 +289,22 @@ def kernel_select(orientation):
 
 
 def canonical_coefficients(kernel_bytes, q):
-    data = _kernel_input(kernel_bytes)
-    out = np.zeros(COEFFICIENTS, dtype=np.int16)
-    _lib.ngb_canonical_coefficients(_pointer(data, ctypes.c_uint8), q,
-                                    _pointer(out, ctypes.c_int16))
-    return out
+    return _kernel_array(_lib.ngb_canonical_coefficients, kernel_bytes, COEFFICIENTS, q)
 
 
 def transformed_kernel(kernel_bytes, q, t):
-    data = _kernel_input(kernel_bytes)
-    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
-    _lib.ngb_transformed_kernel(_pointer(data, ctypes.c_uint8), q, t,
-                                _pointer(out, ctypes.c_int16))
+    out = _kernel_array(_lib.ngb_transformed_kernel, kernel_bytes, KERNEL_WINDOW, q, t)
     return out.reshape(15, 15)
 
 
 def block_kernel(kernel_bytes, orientation, frequency):
     """Return the 15 x 15 kernel of a block, indexed [dr + 7, dc + 7]."""
-    data = _kernel_input(kernel_bytes)
-    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
-    _lib.ngb_block_kernel(_pointer(data, ctypes.c_uint8), orientation, frequency,
-                          _pointer(out, ctypes.c_int16))
+    out = _kernel_array(_lib.ngb_block_kernel, kernel_bytes, KERNEL_WINDOW, orientation, frequency)
     return out.reshape(15, 15)
 
 
 def coefficient_file(kernel_bytes, q, t):
-    data = _kernel_input(kernel_bytes)
-    out = np.zeros(COEFFICIENTS, dtype=np.int16)
-    _lib.ngb_coefficient_file(_pointer(data, ctypes.c_uint8), q, t,
-                              _pointer(out, ctypes.c_int16))
-    return out
+    return _kernel_array(_lib.ngb_coefficient_file, kernel_bytes, COEFFICIENTS, q, t)
 
 
 # Pass 3
@@ -365,37 +359,24 @@ def odd_sign(orientation):
 
 
 def odd_canonical_coefficients(odd_kernel_bytes, q):
-    data = _kernel_input(odd_kernel_bytes)
-    out = np.zeros(COEFFICIENTS, dtype=np.int16)
-    _lib.ngb_odd_canonical_coefficients(_pointer(data, ctypes.c_uint8), q,
-                                        _pointer(out, ctypes.c_int16))
-    return out
+    return _kernel_array(_lib.ngb_odd_canonical_coefficients, odd_kernel_bytes, COEFFICIENTS, q)
 
 
 def odd_transformed_kernel(odd_kernel_bytes, q, t):
     """Return odd kernel q under transform t, without the bin sign."""
-    data = _kernel_input(odd_kernel_bytes)
-    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
-    _lib.ngb_odd_transformed_kernel(_pointer(data, ctypes.c_uint8), q, t,
-                                    _pointer(out, ctypes.c_int16))
+    out = _kernel_array(_lib.ngb_odd_transformed_kernel, odd_kernel_bytes, KERNEL_WINDOW, q, t)
     return out.reshape(15, 15)
 
 
 def odd_block_kernel(odd_kernel_bytes, orientation, frequency):
     """Return the 15 x 15 odd kernel of a block with its bin sign, indexed [dr + 7, dc + 7]."""
-    data = _kernel_input(odd_kernel_bytes)
-    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
-    _lib.ngb_odd_block_kernel(_pointer(data, ctypes.c_uint8), orientation, frequency,
-                              _pointer(out, ctypes.c_int16))
+    out = _kernel_array(_lib.ngb_odd_block_kernel, odd_kernel_bytes, KERNEL_WINDOW, orientation,
+                        frequency)
     return out.reshape(15, 15)
 
 
 def odd_coefficient_file(odd_kernel_bytes, q, t):
-    data = _kernel_input(odd_kernel_bytes)
-    out = np.zeros(COEFFICIENTS, dtype=np.int16)
-    _lib.ngb_odd_coefficient_file(_pointer(data, ctypes.c_uint8), q, t,
-                                  _pointer(out, ctypes.c_int16))
-    return out
+    return _kernel_array(_lib.ngb_odd_coefficient_file, odd_kernel_bytes, COEFFICIENTS, q, t)
 
 
 def odd_pixel(acc, odd_shift):
