@@ -872,6 +872,21 @@ static void blend_frame(uint8_t *frame) {
   }
 }
 
+/* The one coefficient of kernel q in the hand-computed jobs */
+static int hand_coefficient(int q) { return q == 2 ? 100 : q == 5 ? -60 : q == 6 ? 40 : 1; }
+
+/* Job registers of the hand-computed jobs on the blend frame */
+static void hand_config(ngb_config_t *config) {
+  memset(config, 0, sizeof(*config));
+  config->width = 64;
+  config->height = 64;
+  config->variance_threshold = 100;
+  config->target_deviation = 40;
+  config->output_shift = 3;
+  config->output_offset = 128;
+  config->fill_value = 9;
+}
+
 static void test_blend_job(void) {
   static uint8_t frame[64 * 64];
   static uint8_t plain[64 * 64];
@@ -891,16 +906,9 @@ static void test_blend_job(void) {
   blend_frame(frame);
   memset(bytes, 0, sizeof(bytes));
   for (q = 0; q < NGB_KERNEL_COUNT; q++) {
-    pack_coefficient(bytes, q, 112, q == 2 ? 100 : q == 5 ? -60 : q == 6 ? 40 : 1);
+    pack_coefficient(bytes, q, 112, hand_coefficient(q));
   }
-  memset(&config, 0, sizeof(config));
-  config.width = 64;
-  config.height = 64;
-  config.variance_threshold = 100;
-  config.target_deviation = 40;
-  config.output_shift = 3;
-  config.output_offset = 128;
-  config.fill_value = 9;
+  hand_config(&config);
   config.blend = 1;
   CHECK_EQUAL("blend job runs", ngb_run_job(&config, frame, bytes, records, blended, &trace),
               NGB_OK);
@@ -1204,17 +1212,10 @@ static void test_quad_job(void) {
   memset(bytes, 0, sizeof(bytes));
   memset(odd_bytes, 0, sizeof(odd_bytes));
   for (q = 0; q < NGB_KERNEL_COUNT; q++) {
-    pack_coefficient(bytes, q, 112, q == 2 ? 100 : q == 5 ? -60 : q == 6 ? 40 : 1);
-    pack_coefficient(odd_bytes, q, 111, q == 2 ? 100 : q == 5 ? -60 : q == 6 ? 40 : 1);
+    pack_coefficient(bytes, q, 112, hand_coefficient(q));
+    pack_coefficient(odd_bytes, q, 111, hand_coefficient(q));
   }
-  memset(&config, 0, sizeof(config));
-  config.width = 64;
-  config.height = 64;
-  config.variance_threshold = 100;
-  config.target_deviation = 40;
-  config.output_shift = 3;
-  config.output_offset = 128;
-  config.fill_value = 9;
+  hand_config(&config);
   config.odd_shift = 2;
   ngb_run_job(&config, frame, bytes, records, plain, NULL);
   config.quad = 1;
