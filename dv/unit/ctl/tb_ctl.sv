@@ -1561,6 +1561,25 @@ module tb_ctl
     end_test();
   endtask
 
+  // Run a kernel load command on an unaligned base and expect the alignment error two cycles
+  // after the command, with no fill
+  task automatic unaligned_load(input logic [31:0] command, input logic [31:0] kvalid,
+                                input string what);
+    int load_start;
+    clear_log();
+    write_ok(CTRL, command);
+    load_start = apb_access_cycle;
+    wait_idle();
+    check(end_cycle == load_start + 2, {what, " not two cycles after the command"});
+    check(fill_kload_start_count == 0, {"fill started for an ", what});
+    check(kload_done_count == 1 && kload_ok_count == 0, {what, " events"});
+    expect_reg(IRQ_STATUS, IRQ_KLOAD_DONE | IRQ_ERROR);
+    expect_reg(KVALID, kvalid);
+    expect_reg(ERR_CAUSE, 32'(CAUSE_ALIGN));
+    expect_reg(ERR_ADDR, 0);
+    clear_status();
+  endtask
+
   task automatic test_kernel_load();
     logic [31:0] data;
     int load_start;
@@ -1621,18 +1640,7 @@ module tb_ctl
     // Fail on an unaligned base
     write_ok(KVALID, 32'h1);
     write_ok(KERNEL_BASE, 32'h4000_0004);
-    clear_log();
-    write_ok(CTRL, KLOAD);
-    load_start = apb_access_cycle;
-    wait_idle();
-    check(end_cycle == load_start + 2, "unaligned load not two cycles after the command");
-    check(fill_kload_start_count == 0, "fill started for an unaligned load");
-    check(kload_done_count == 1 && kload_ok_count == 0, "unaligned load events");
-    expect_reg(IRQ_STATUS, IRQ_KLOAD_DONE | IRQ_ERROR);
-    expect_reg(KVALID, 0);
-    expect_reg(ERR_CAUSE, 32'(CAUSE_ALIGN));
-    expect_reg(ERR_ADDR, 0);
-    clear_status();
+    unaligned_load(KLOAD, 0, "unaligned load");
 
     // Start a job after a good load
     write_ok(KERNEL_BASE, 32'h4000_0000);
@@ -1798,18 +1806,7 @@ module tb_ctl
     write_ok(KVALID, KVALID_BOTH);
     write_ok(KERNEL_BASE, 32'h4000_0000);
     write_ok(ODD_KERNEL_BASE, 32'h5000_0001);
-    clear_log();
-    write_ok(CTRL, KLOAD_ODD);
-    load_start = apb_access_cycle;
-    wait_idle();
-    check(end_cycle == load_start + 2, "unaligned odd load not two cycles after the command");
-    check(fill_kload_start_count == 0, "fill started for an unaligned odd load");
-    check(kload_done_count == 1 && kload_ok_count == 0, "unaligned odd load events");
-    expect_reg(IRQ_STATUS, IRQ_KLOAD_DONE | IRQ_ERROR);
-    expect_reg(KVALID, KVALID_EVEN);
-    expect_reg(ERR_CAUSE, 32'(CAUSE_ALIGN));
-    expect_reg(ERR_ADDR, 0);
-    clear_status();
+    unaligned_load(KLOAD_ODD, KVALID_EVEN, "unaligned odd load");
     write_ok(KERNEL_BASE, 32'h4000_0006);
     write_ok(ODD_KERNEL_BASE, 32'h5000_0000);
     clear_log();
