@@ -159,6 +159,17 @@ package ngb_tb_quad_regs_tests_pkg;
       if (!error) log.fail($sformatf("%s: read of 0x%04h was not refused", what, address));
     endtask
 
+    // Expect a write and a read of an unmapped address to pass, the read giving 0
+    task automatic wide_unmapped(bit [14:0] address);
+      bit [31:0] data;
+      bit error;
+      env.apb.access(1'b1, address, 32'hFFFF_FFFF, 4'hF, data, error);
+      if (error) log.fail($sformatf("write to unmapped 0x%04h got PSLVERR", address));
+      env.apb.access(1'b0, address, 0, 4'h0, data, error);
+      if (error || data != 0)
+        log.fail($sformatf("read of unmapped 0x%04h: 0x%08h PSLVERR %0d", address, data, error));
+    endtask
+
     // Read every register word below the kernel window
     task automatic read_registers(output bit [31:0] values[64]);
       for (int i = 0; i < 64; i++) env.read(14'(4 * i), values[i]);
@@ -332,7 +343,6 @@ package ngb_tb_quad_regs_tests_pkg;
 
     task automatic test_registers();
       bit [31:0] saved[64];
-      bit [31:0] data;
       bit error;
       bit [14:0] refused[$];
       bit [14:0] unmapped[3] = '{15'h3900, 15'h3904, 15'h3FFC};
@@ -434,14 +444,7 @@ package ngb_tb_quad_regs_tests_pkg;
       expect_registers(saved, "after accesses to the refused range");
 
       log.note("an unmapped address below 0x4000 still reads 0 without PSLVERR");
-      foreach (unmapped[i]) begin
-        env.apb.access(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, data, error);
-        if (error) log.fail($sformatf("write to unmapped 0x%04h got PSLVERR", unmapped[i]));
-        env.apb.access(1'b0, unmapped[i], 0, 4'h0, data, error);
-        if (error || data != 0)
-          log.fail($sformatf("read of unmapped 0x%04h: 0x%08h PSLVERR %0d", unmapped[i], data, error
-                   ));
-      end
+      foreach (unmapped[i]) wide_unmapped(unmapped[i]);
       expect_registers(saved, "after accesses just past the even window");
 
 `ifndef NGB_STREAM
@@ -1359,8 +1362,6 @@ package ngb_tb_quad_regs_tests_pkg;
       bit [31:0] even[WINDOW_WORDS];
       bit [31:0] odd[WINDOW_WORDS];
       bit [31:0] saved[64];
-      bit [31:0] data;
-      bit error;
       bit [14:0] unmapped[3] = '{15'h3900, 15'h3904, 15'h3FFC};
       env.reset(8);
 
@@ -1398,14 +1399,7 @@ package ngb_tb_quad_regs_tests_pkg;
       read_registers(saved);
 
       log.note("just past the even window: unmapped, reads 0, writes ignored");
-      foreach (unmapped[i]) begin
-        env.apb.access(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, data, error);
-        if (error) log.fail($sformatf("write to unmapped 0x%04h got PSLVERR", unmapped[i]));
-        env.apb.access(1'b0, unmapped[i], 0, 4'h0, data, error);
-        if (error || data != 0)
-          log.fail($sformatf("read of unmapped 0x%04h: 0x%08h PSLVERR %0d", unmapped[i], data, error
-                   ));
-      end
+      foreach (unmapped[i]) wide_unmapped(unmapped[i]);
 
       log.note("just past the odd window and the whole refused range: PSLVERR");
       for (int a = int'(REFUSED_FIRST); a <= int'(REFUSED_LAST); a += 4)
