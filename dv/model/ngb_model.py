@@ -489,6 +489,24 @@ class JobError(Exception):
     pass
 
 
+def _job_config(frame, registers):
+    """Return a frame as uint8 and the Config of a job on it, refusing unknown registers."""
+    data = _input(frame, np.uint8)
+    height, width = data.shape
+    unknown = set(registers) - set(CONFIG_FIELDS[2:])
+    if unknown:
+        raise TypeError("unknown registers: %s" % ", ".join(sorted(unknown)))
+    return data, Config(width=width, height=height, **registers)
+
+
+def _job_records(status, records, height, width):
+    """Raise JobError on a failed job, else return its records of shape (BH, BW), BH and BW."""
+    if status != 0:
+        raise JobError("the job ends with error cause %d" % status)
+    bh, bw = height // 16, width // 16
+    return records[:bh * bw].reshape(bh, bw), bh, bw
+
+
 def run_job(frame, kernel_bytes, trace=False, **registers):
     """Run one job over a frame of shape (H, W).
 
@@ -497,12 +515,8 @@ def run_job(frame, kernel_bytes, trace=False, **registers):
     image is made, see run_quad_job. Returns records of shape (BH, BW), the image of shape
     (H, W) and, with trace, a dict of per-block intermediate values.
     """
-    data = _input(frame, np.uint8)
+    data, config = _job_config(frame, registers)
     height, width = data.shape
-    unknown = set(registers) - set(CONFIG_FIELDS[2:])
-    if unknown:
-        raise TypeError("unknown registers: %s" % ", ".join(sorted(unknown)))
-    config = Config(width=width, height=height, **registers)
     kernels = _kernel_input(kernel_bytes)
     records = np.zeros(MAX_BLOCKS, dtype=np.uint32)
     image = np.zeros((height, width), dtype=np.uint8)
@@ -512,10 +526,7 @@ def run_job(frame, kernel_bytes, trace=False, **registers):
                               _pointer(records, ctypes.c_uint32),
                               _pointer(image, ctypes.c_uint8),
                               ctypes.byref(trace_struct) if trace else None)
-    if status != 0:
-        raise JobError("the job ends with error cause %d" % status)
-    bh, bw = height // 16, width // 16
-    records = records[:bh * bw].reshape(bh, bw)
+    records, bh, bw = _job_records(status, records, height, width)
     if not trace:
         return records, image, None
     return records, image, _trace_dict(trace_struct, bh, bw)
@@ -528,13 +539,9 @@ def run_quad_job(frame, kernel_bytes, odd_kernel_bytes, trace=False, **registers
     int8 of shape (H, W) and, with trace, the dict of run_job with the odd sum of every pixel
     added as odd_sum, shape (H, W).
     """
-    data = _input(frame, np.uint8)
-    height, width = data.shape
-    unknown = set(registers) - set(CONFIG_FIELDS[2:])
-    if unknown:
-        raise TypeError("unknown registers: %s" % ", ".join(sorted(unknown)))
     registers.setdefault("quad", 1)
-    config = Config(width=width, height=height, **registers)
+    data, config = _job_config(frame, registers)
+    height, width = data.shape
     kernels = _kernel_input(kernel_bytes)
     odd_kernels = _kernel_input(odd_kernel_bytes)
     records = np.zeros(MAX_BLOCKS, dtype=np.uint32)
@@ -550,10 +557,7 @@ def run_quad_job(frame, kernel_bytes, odd_kernel_bytes, trace=False, **registers
                                    _pointer(odd_image, ctypes.c_uint8),
                                    _pointer(odd_sums, ctypes.c_int64),
                                    ctypes.byref(trace_struct) if trace else None)
-    if status != 0:
-        raise JobError("the job ends with error cause %d" % status)
-    bh, bw = height // 16, width // 16
-    records = records[:bh * bw].reshape(bh, bw)
+    records, bh, bw = _job_records(status, records, height, width)
     odd_image = odd_image.view(np.int8)
     if not trace:
         return records, image, odd_image, None
