@@ -1514,6 +1514,24 @@ module tb_gabor;
     return job;
   endfunction
 
+  // Run an 80 x 80 job in a mode, then plain, then in the mode again, on the same records
+  task automatic run_mixed(int seed, bit blend, bit quad, string first, string plain, string again);
+    job_t job;
+    void'($urandom(seed));
+    job = make_job(first, 80, 80, MASK_RANDOM);
+    job.blend = blend;
+    job.quad = quad;
+    run_job(job);
+    void'($urandom(seed));
+    job = make_job(plain, 80, 80, MASK_RANDOM);
+    run_job(job);
+    void'($urandom(seed));
+    job = make_job(again, 80, 80, MASK_RANDOM);
+    job.blend = blend;
+    job.quad = quad;
+    run_job(job);
+  endtask
+
   initial begin
     job_t job;
     void'($urandom(SEED));
@@ -1659,17 +1677,8 @@ module tb_gabor;
     run_job(job);
 
     // Blend, plain and blend again on the same records
-    void'($urandom(SEED + 9));
-    job = make_job("mixed_blend_first_80x80", 80, 80, MASK_RANDOM);
-    job.blend = 1'b1;
-    run_job(job);
-    void'($urandom(SEED + 9));
-    job = make_job("mixed_plain_80x80", 80, 80, MASK_RANDOM);
-    run_job(job);
-    void'($urandom(SEED + 9));
-    job = make_job("mixed_blend_again_80x80", 80, 80, MASK_RANDOM);
-    job.blend = 1'b1;
-    run_job(job);
+    run_mixed(SEED + 9, 1'b1, 1'b0, "mixed_blend_first_80x80", "mixed_plain_80x80",
+              "mixed_blend_again_80x80");
 
     // Abort a blended job, then blend again
     job = make_job("blend_abort_64x64", 64, 64, MASK_ALL);
@@ -1758,17 +1767,8 @@ module tb_gabor;
     run_job(job);
 
     // Quad, plain and quad again on the same records
-    void'($urandom(SEED + 11));
-    job = make_job("mixed_quad_first_80x80", 80, 80, MASK_RANDOM);
-    job.quad = 1'b1;
-    run_job(job);
-    void'($urandom(SEED + 11));
-    job = make_job("mixed_plain_after_quad_80x80", 80, 80, MASK_RANDOM);
-    run_job(job);
-    void'($urandom(SEED + 11));
-    job = make_job("mixed_quad_again_80x80", 80, 80, MASK_RANDOM);
-    job.quad = 1'b1;
-    run_job(job);
+    run_mixed(SEED + 11, 1'b0, 1'b1, "mixed_quad_first_80x80", "mixed_plain_after_quad_80x80",
+              "mixed_quad_again_80x80");
 
     // Abort and reset a quad job, then run again
     job = make_job("quad_abort_64x64", 64, 64, MASK_RANDOM);
