@@ -1559,30 +1559,42 @@ package ngb_tb_pkg;
       return count;
     endfunction
 
-    // Compare memory with the prediction, only where written if partial
-    function int unsigned compare(ngb_job_t job, bit partial, ngb_axi_write_slave writes,
-                                  string what);
+    // Compare one image in memory with its prediction, only where written if partial, and give
+    // the number of mismatches. The odd image is named and printed as signed bytes.
+    function int unsigned compare_image(
+        bit [31:0] base, const ref byte unsigned expected[MAX_PIXELS], input bit partial,
+        const ref byte unsigned count[], input bit odd, input string what);
       int unsigned mismatches = 0;
-      int unsigned blocks = (width / 16) * (height / 16);
       for (int unsigned i = 0; i < width * height; i++) begin
         byte unsigned seen;
-        if (partial && writes.image_count[i] == 0) continue;
-        seen = memory.read_byte(job.image_base + i);
-        if (seen != image[i]) begin
+        if (partial && count[i] == 0) continue;
+        seen = memory.read_byte(base + i);
+        if (seen != expected[i]) begin
           mismatches++;
           if (mismatches <= 8)
             log.fail($sformatf(
-                     "%s: pixel (row %0d, col %0d) at 0x%08h is %0d, expected %0d (block %0d)",
+                     "%s: %s (row %0d, col %0d) at 0x%08h is %0d, expected %0d (block %0d)",
                      what,
+                     odd ? "odd pixel" : "pixel",
                      i / width,
                      i % width,
-                     job.image_base + i,
-                     seen,
-                     image[i],
+                     base + i,
+                     odd ? int'(byte'(seen)) : int'(seen),
+                     odd ? int'(byte'(expected[i])) : int'(expected[i]),
                      (i / width / 16) * (width / 16) + (i % width) / 16
                      ));
         end
       end
+      return mismatches;
+    endfunction
+
+    // Compare memory with the prediction, only where written if partial
+    function int unsigned compare(ngb_job_t job, bit partial, ngb_axi_write_slave writes,
+                                  string what);
+      int unsigned blocks = (width / 16) * (height / 16);
+      int unsigned mismatches = compare_image(
+          job.image_base, image, partial, writes.image_count, 1'b0, what
+      );
       for (int unsigned b = 0; b < blocks; b++) begin
         bit [31:0] seen;
         if (partial && writes.map_count[4*b] == 0) continue;
@@ -1621,29 +1633,17 @@ package ngb_tb_pkg;
     // Compare the odd image with the prediction, and the image and map with the QUAD-clear job
     function int unsigned compare_quad(ngb_job_t job, bit partial, ngb_axi_write_slave writes,
                                        string what);
-      int unsigned odd_mismatches = 0;
       int unsigned plain_mismatches = 0;
       int unsigned blocks = (width / 16) * (height / 16);
-      for (int unsigned i = 0; i < width * height; i++) begin
-        byte unsigned seen;
-        if (partial && writes.odd_count.size() == width * height && writes.odd_count[i] == 0)
-          continue;
-        seen = memory.read_byte(job.odd_base + i);
-        if (seen != odd_image[i]) begin
-          odd_mismatches++;
-          if (odd_mismatches <= 8)
-            log.fail($sformatf(
-                     "%s: odd pixel (row %0d, col %0d) at 0x%08h is %0d, expected %0d (block %0d)",
-                     what,
-                     i / width,
-                     i % width,
-                     job.odd_base + i,
-                     byte'(seen),
-                     byte'(odd_image[i]),
-                     (i / width / 16) * (width / 16) + (i % width) / 16
-                     ));
-        end
-      end
+      // A job whose odd region was not set is checked everywhere
+      int unsigned odd_mismatches = compare_image(
+          job.odd_base,
+          odd_image,
+          partial && writes.odd_count.size() == width * height,
+          writes.odd_count,
+          1'b1,
+          what
+      );
       for (int unsigned i = 0; i < width * height; i++) begin
         byte unsigned seen;
         if (partial && writes.image_count[i] == 0) continue;
