@@ -158,6 +158,14 @@ def _kernel_input(kernel_bytes):
     return data
 
 
+def _kernel_array(function, kernel_bytes, size, *args):
+    """Run a model function on a kernel image and return its int16 output of size values."""
+    data = _kernel_input(kernel_bytes)
+    out = np.zeros(size, dtype=np.int16)
+    function(_pointer(data, ctypes.c_uint8), *args, _pointer(out, ctypes.c_int16))
+    return out
+
+
 def _sums(sums):
     if isinstance(sums, Sums):
         return sums
@@ -281,36 +289,22 @@ def kernel_select(orientation):
 
 
 def canonical_coefficients(kernel_bytes, q):
-    data = _kernel_input(kernel_bytes)
-    out = np.zeros(COEFFICIENTS, dtype=np.int16)
-    _lib.ngb_canonical_coefficients(_pointer(data, ctypes.c_uint8), q,
-                                    _pointer(out, ctypes.c_int16))
-    return out
+    return _kernel_array(_lib.ngb_canonical_coefficients, kernel_bytes, COEFFICIENTS, q)
 
 
 def transformed_kernel(kernel_bytes, q, t):
-    data = _kernel_input(kernel_bytes)
-    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
-    _lib.ngb_transformed_kernel(_pointer(data, ctypes.c_uint8), q, t,
-                                _pointer(out, ctypes.c_int16))
+    out = _kernel_array(_lib.ngb_transformed_kernel, kernel_bytes, KERNEL_WINDOW, q, t)
     return out.reshape(15, 15)
 
 
 def block_kernel(kernel_bytes, orientation, frequency):
     """Return the 15 x 15 kernel of a block, indexed [dr + 7, dc + 7]."""
-    data = _kernel_input(kernel_bytes)
-    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
-    _lib.ngb_block_kernel(_pointer(data, ctypes.c_uint8), orientation, frequency,
-                          _pointer(out, ctypes.c_int16))
+    out = _kernel_array(_lib.ngb_block_kernel, kernel_bytes, KERNEL_WINDOW, orientation, frequency)
     return out.reshape(15, 15)
 
 
 def coefficient_file(kernel_bytes, q, t):
-    data = _kernel_input(kernel_bytes)
-    out = np.zeros(COEFFICIENTS, dtype=np.int16)
-    _lib.ngb_coefficient_file(_pointer(data, ctypes.c_uint8), q, t,
-                              _pointer(out, ctypes.c_int16))
-    return out
+    return _kernel_array(_lib.ngb_coefficient_file, kernel_bytes, COEFFICIENTS, q, t)
 
 
 # Pass 3
@@ -365,37 +359,24 @@ def odd_sign(orientation):
 
 
 def odd_canonical_coefficients(odd_kernel_bytes, q):
-    data = _kernel_input(odd_kernel_bytes)
-    out = np.zeros(COEFFICIENTS, dtype=np.int16)
-    _lib.ngb_odd_canonical_coefficients(_pointer(data, ctypes.c_uint8), q,
-                                        _pointer(out, ctypes.c_int16))
-    return out
+    return _kernel_array(_lib.ngb_odd_canonical_coefficients, odd_kernel_bytes, COEFFICIENTS, q)
 
 
 def odd_transformed_kernel(odd_kernel_bytes, q, t):
     """Return odd kernel q under transform t, without the bin sign."""
-    data = _kernel_input(odd_kernel_bytes)
-    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
-    _lib.ngb_odd_transformed_kernel(_pointer(data, ctypes.c_uint8), q, t,
-                                    _pointer(out, ctypes.c_int16))
+    out = _kernel_array(_lib.ngb_odd_transformed_kernel, odd_kernel_bytes, KERNEL_WINDOW, q, t)
     return out.reshape(15, 15)
 
 
 def odd_block_kernel(odd_kernel_bytes, orientation, frequency):
     """Return the 15 x 15 odd kernel of a block with its bin sign, indexed [dr + 7, dc + 7]."""
-    data = _kernel_input(odd_kernel_bytes)
-    out = np.zeros(KERNEL_WINDOW, dtype=np.int16)
-    _lib.ngb_odd_block_kernel(_pointer(data, ctypes.c_uint8), orientation, frequency,
-                              _pointer(out, ctypes.c_int16))
+    out = _kernel_array(_lib.ngb_odd_block_kernel, odd_kernel_bytes, KERNEL_WINDOW, orientation,
+                        frequency)
     return out.reshape(15, 15)
 
 
 def odd_coefficient_file(odd_kernel_bytes, q, t):
-    data = _kernel_input(odd_kernel_bytes)
-    out = np.zeros(COEFFICIENTS, dtype=np.int16)
-    _lib.ngb_odd_coefficient_file(_pointer(data, ctypes.c_uint8), q, t,
-                                  _pointer(out, ctypes.c_int16))
-    return out
+    return _kernel_array(_lib.ngb_odd_coefficient_file, odd_kernel_bytes, COEFFICIENTS, q, t)
 
 
 def odd_pixel(acc, odd_shift):
@@ -508,6 +489,24 @@ class JobError(Exception):
     pass
 
 
+def _job_config(frame, registers):
+    """Return a frame as uint8 and the Config of a job on it, refusing unknown registers."""
+    data = _input(frame, np.uint8)
+    height, width = data.shape
+    unknown = set(registers) - set(CONFIG_FIELDS[2:])
+    if unknown:
+        raise TypeError("unknown registers: %s" % ", ".join(sorted(unknown)))
+    return data, Config(width=width, height=height, **registers)
+
+
+def _job_records(status, records, height, width):
+    """Raise JobError on a failed job, else return its records of shape (BH, BW), BH and BW."""
+    if status != 0:
+        raise JobError("the job ends with error cause %d" % status)
+    bh, bw = height // 16, width // 16
+    return records[:bh * bw].reshape(bh, bw), bh, bw
+
+
 def run_job(frame, kernel_bytes, trace=False, **registers):
     """Run one job over a frame of shape (H, W).
 
@@ -516,12 +515,8 @@ def run_job(frame, kernel_bytes, trace=False, **registers):
     image is made, see run_quad_job. Returns records of shape (BH, BW), the image of shape
     (H, W) and, with trace, a dict of per-block intermediate values.
     """
-    data = _input(frame, np.uint8)
+    data, config = _job_config(frame, registers)
     height, width = data.shape
-    unknown = set(registers) - set(CONFIG_FIELDS[2:])
-    if unknown:
-        raise TypeError("unknown registers: %s" % ", ".join(sorted(unknown)))
-    config = Config(width=width, height=height, **registers)
     kernels = _kernel_input(kernel_bytes)
     records = np.zeros(MAX_BLOCKS, dtype=np.uint32)
     image = np.zeros((height, width), dtype=np.uint8)
@@ -531,10 +526,7 @@ def run_job(frame, kernel_bytes, trace=False, **registers):
                               _pointer(records, ctypes.c_uint32),
                               _pointer(image, ctypes.c_uint8),
                               ctypes.byref(trace_struct) if trace else None)
-    if status != 0:
-        raise JobError("the job ends with error cause %d" % status)
-    bh, bw = height // 16, width // 16
-    records = records[:bh * bw].reshape(bh, bw)
+    records, bh, bw = _job_records(status, records, height, width)
     if not trace:
         return records, image, None
     return records, image, _trace_dict(trace_struct, bh, bw)
@@ -547,13 +539,9 @@ def run_quad_job(frame, kernel_bytes, odd_kernel_bytes, trace=False, **registers
     int8 of shape (H, W) and, with trace, the dict of run_job with the odd sum of every pixel
     added as odd_sum, shape (H, W).
     """
-    data = _input(frame, np.uint8)
-    height, width = data.shape
-    unknown = set(registers) - set(CONFIG_FIELDS[2:])
-    if unknown:
-        raise TypeError("unknown registers: %s" % ", ".join(sorted(unknown)))
     registers.setdefault("quad", 1)
-    config = Config(width=width, height=height, **registers)
+    data, config = _job_config(frame, registers)
+    height, width = data.shape
     kernels = _kernel_input(kernel_bytes)
     odd_kernels = _kernel_input(odd_kernel_bytes)
     records = np.zeros(MAX_BLOCKS, dtype=np.uint32)
@@ -569,10 +557,7 @@ def run_quad_job(frame, kernel_bytes, odd_kernel_bytes, trace=False, **registers
                                    _pointer(odd_image, ctypes.c_uint8),
                                    _pointer(odd_sums, ctypes.c_int64),
                                    ctypes.byref(trace_struct) if trace else None)
-    if status != 0:
-        raise JobError("the job ends with error cause %d" % status)
-    bh, bw = height // 16, width // 16
-    records = records[:bh * bw].reshape(bh, bw)
+    records, bh, bw = _job_records(status, records, height, width)
     odd_image = odd_image.view(np.int8)
     if not trace:
         return records, image, odd_image, None

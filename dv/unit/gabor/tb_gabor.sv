@@ -1125,6 +1125,14 @@ module tb_gabor;
   endtask
 
   // Run one job and compare every byte
+  // Row and column of a byte of the strip order, two rows a column
+  function automatic void strip_position(job_t job, int index, output int y, output int x);
+    int strip = index / (2 * job.width);
+    int position = index % (2 * job.width);
+    x = position / 2;
+    y = 2 * strip + position % 2;
+  endfunction
+
   task automatic run_job(job_t job);
     int mismatches;
     int watchdog;
@@ -1194,15 +1202,10 @@ module tb_gabor;
     end
     mismatches = 0;
     for (int index = 0; index < bytes_received && index < job.width * job.height; index++) begin
-      int strip;
-      int position;
       int y;
       int x;
       int expected;
-      strip    = index / (2 * job.width);
-      position = index % (2 * job.width);
-      x        = position / 2;
-      y        = 2 * strip + position % 2;
+      strip_position(job, index, y, x);
       expected = ref_output(y, x);
       if (int'(received[index]) != expected) begin
         mismatches++;
@@ -1225,15 +1228,10 @@ module tb_gabor;
     end
     mismatches = 0;
     for (int index = 0; index < odd_bytes_received && index < job.width * job.height; index++) begin
-      int strip;
-      int position;
       int y;
       int x;
       int expected;
-      strip    = index / (2 * job.width);
-      position = index % (2 * job.width);
-      x        = position / 2;
-      y        = 2 * strip + position % 2;
+      strip_position(job, index, y, x);
       expected = ref_odd_output(y, x) & 255;
       if (int'(odd_received[index]) != expected) begin
         mismatches++;
@@ -1516,6 +1514,24 @@ module tb_gabor;
     return job;
   endfunction
 
+  // Run an 80 x 80 job in a mode, then plain, then in the mode again, on the same records
+  task automatic run_mixed(int seed, bit blend, bit quad, string first, string plain, string again);
+    job_t job;
+    void'($urandom(seed));
+    job = make_job(first, 80, 80, MASK_RANDOM);
+    job.blend = blend;
+    job.quad = quad;
+    run_job(job);
+    void'($urandom(seed));
+    job = make_job(plain, 80, 80, MASK_RANDOM);
+    run_job(job);
+    void'($urandom(seed));
+    job = make_job(again, 80, 80, MASK_RANDOM);
+    job.blend = blend;
+    job.quad = quad;
+    run_job(job);
+  endtask
+
   initial begin
     job_t job;
     void'($urandom(SEED));
@@ -1661,17 +1677,8 @@ module tb_gabor;
     run_job(job);
 
     // Blend, plain and blend again on the same records
-    void'($urandom(SEED + 9));
-    job = make_job("mixed_blend_first_80x80", 80, 80, MASK_RANDOM);
-    job.blend = 1'b1;
-    run_job(job);
-    void'($urandom(SEED + 9));
-    job = make_job("mixed_plain_80x80", 80, 80, MASK_RANDOM);
-    run_job(job);
-    void'($urandom(SEED + 9));
-    job = make_job("mixed_blend_again_80x80", 80, 80, MASK_RANDOM);
-    job.blend = 1'b1;
-    run_job(job);
+    run_mixed(SEED + 9, 1'b1, 1'b0, "mixed_blend_first_80x80", "mixed_plain_80x80",
+              "mixed_blend_again_80x80");
 
     // Abort a blended job, then blend again
     job = make_job("blend_abort_64x64", 64, 64, MASK_ALL);
@@ -1760,17 +1767,8 @@ module tb_gabor;
     run_job(job);
 
     // Quad, plain and quad again on the same records
-    void'($urandom(SEED + 11));
-    job = make_job("mixed_quad_first_80x80", 80, 80, MASK_RANDOM);
-    job.quad = 1'b1;
-    run_job(job);
-    void'($urandom(SEED + 11));
-    job = make_job("mixed_plain_after_quad_80x80", 80, 80, MASK_RANDOM);
-    run_job(job);
-    void'($urandom(SEED + 11));
-    job = make_job("mixed_quad_again_80x80", 80, 80, MASK_RANDOM);
-    job.quad = 1'b1;
-    run_job(job);
+    run_mixed(SEED + 11, 1'b0, 1'b1, "mixed_quad_first_80x80", "mixed_plain_after_quad_80x80",
+              "mixed_quad_again_80x80");
 
     // Abort and reset a quad job, then run again
     job = make_job("quad_abort_64x64", 64, 64, MASK_RANDOM);
