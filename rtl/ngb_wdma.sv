@@ -67,6 +67,9 @@ module ngb_wdma
   localparam int QUEUE_COUNT_WIDTH = QUEUE_POINTER_WIDTH + 1;
   localparam int QUEUE_INDEX_WIDTH = $clog2(QUEUES);
   localparam int IMAGE_EVEN = 0;
+  // Each read pointer is kept in one copy per slice of the beat
+  localparam int READ_SLICES = 4;
+  localparam int SLICE_WIDTH = AXI_DATA_WIDTH / READ_SLICES;
   localparam int IMAGE_ODD = 1;
   // Map records, two to a beat
   localparam int MAP_POINTER_WIDTH = $clog2(MAP_BUFFER_BEATS);
@@ -111,7 +114,7 @@ module ngb_wdma
   logic           [            IMAGES-1:0] input_row_r;
   logic           [         ROW_WIDTH-1:0] input_strip_r        [          IMAGES];
   queue_pointer_t                          write_pointer_r      [          QUEUES];
-  queue_pointer_t                          read_pointer_r       [          QUEUES];
+  queue_pointer_t                          read_copies          [          QUEUES] [READ_SLICES];
   queue_count_t                            ready_words_r        [          QUEUES];
   queue_count_t                            stored_words_r       [          QUEUES];
   // Image burst planners
@@ -383,21 +386,37 @@ module ngb_wdma
     for (int queue = 0; queue < QUEUES; queue++) begin
       if (!i_rst_n || !busy_r) begin
         write_pointer_r[queue] <= '0;
-        read_pointer_r[queue]  <= '0;
         ready_words_r[queue]   <= '0;
         stored_words_r[queue]  <= '0;
       end else begin
         if (word_complete[queue]) begin
           write_pointer_r[queue] <= write_pointer_r[queue] + 1'b1;
         end
-        if (image_beat_sent[queue]) begin
-          read_pointer_r[queue] <= read_pointer_r[queue] + 1'b1;
-        end
         ready_words_r[queue] <= ready_words_r[queue] + queue_count_t'(word_complete[queue]) -
             ((issue && 32'(select_source) == queue) ? queue_count_t'(select_beats) : '0);
         stored_words_r[queue] <= stored_words_r[queue] + queue_count_t'(word_complete[queue]) -
             queue_count_t'(image_beat_sent[queue]);
       end
+    end
+  end
+
+  // Copy each read pointer, one flop set per slice of the beat
+  // One pointer would drive the read mux of all 64 bits of its queue. The keep attribute stops
+  // synthesis from merging the identical copies back.
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_read_queue
+    for (genvar slice = 0; slice < READ_SLICES; slice++) begin : g_read_slice
+      queue_pointer_t read_pointer_r;
+
+      (* keep *)
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || !busy_r) begin
+          read_pointer_r <= '0;
+        end else if (image_beat_sent[queue]) begin
+          read_pointer_r <= read_pointer_r + 1'b1;
+        end
+      end
+
+      assign read_copies[queue][slice] = read_pointer_r;
     end
   end
 
@@ -553,10 +572,30 @@ module ngb_wdma
   always_comb begin
     o_wstrb = '1;
     case (write_burst.source)
-      SOURCE_EVEN_FIRST:  o_wdata = image_buffer_r[0][read_pointer_r[0]];
-      SOURCE_EVEN_SECOND: o_wdata = image_buffer_r[1][read_pointer_r[1]];
-      SOURCE_ODD_FIRST:   o_wdata = odd_buffer_r[0][read_pointer_r[2]];
-      SOURCE_ODD_SECOND:  o_wdata = odd_buffer_r[1][read_pointer_r[3]];
+      SOURCE_EVEN_FIRST: begin
+        for (int slice = 0; slice < READ_SLICES; slice++) begin
+          o_wdata[slice*SLICE_WIDTH+:SLICE_WIDTH] =
+              image_buffer_r[0][read_copies[0][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
+        end
+      end
+      SOURCE_EVEN_SECOND: begin
+        for (int slice = 0; slice < READ_SLICES; slice++) begin
+          o_wdata[slice*SLICE_WIDTH+:SLICE_WIDTH] =
+              image_buffer_r[1][read_copies[1][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
+        end
+      end
+      SOURCE_ODD_FIRST: begin
+        for (int slice = 0; slice < READ_SLICES; slice++) begin
+          o_wdata[slice*SLICE_WIDTH+:SLICE_WIDTH] =
+              odd_buffer_r[0][read_copies[2][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
+        end
+      end
+      SOURCE_ODD_SECOND: begin
+        for (int slice = 0; slice < READ_SLICES; slice++) begin
+          o_wdata[slice*SLICE_WIDTH+:SLICE_WIDTH] =
+              odd_buffer_r[1][read_copies[3][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
+        end
+      end
       default: begin
         o_wdata = map_buffer_r[map_sent_r[MAP_POINTER_WIDTH-1:0]];
         // Write only the low record of an odd last beat
@@ -656,6 +695,15 @@ module ngb_wdma
                            input_strip_r[IMAGE_ODD], write_burst_full, i_config.odd_shift};
 
 `ifndef SYNTHESIS
+  // Check every read pointer copy equals the first
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_check_read_copies
+    for (genvar slice = 1; slice < READ_SLICES; slice++) begin : g_check_slice
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       read_copies[queue][slice] == read_copies[queue][0])
+      else $error("ngb_wdma: read pointer copies of queue %0d disagree", queue);
+    end
+  end
+
   // Count bytes, credits and beats of each image for the checks
   int unsigned   check_bytes_in   [IMAGES];
   int unsigned   check_credits    [IMAGES];
