@@ -11,12 +11,14 @@
 // half-block index of each planned foreground half block. The planner counts
 // the background half blocks between them, and every half block between the
 // issue point and the planner that the queue does not hold is background in the
-// record buffers. A tree pass is used when it is valid and foreground. The proof shows the filter rules of the contract, that the plan and
-// the issue point agree on the foreground bit of every half block, that every
-// used pass names a file whose last assignment was for the tag of the pass's
-// kernel, that each file's count equals the filter's claims, and that a half
-// block's files are released a fixed number of cycles after its last pass. The
-// block map stays free in every read. Verilator reads this file without FORMAL
+// record buffers. A tree pass is used when it is valid and foreground. Quad
+// mode is free for each job. The proof shows the filter rules of the contract,
+// that the plan and the issue point agree on the foreground bit of every half
+// block, that every used pass names a file whose last assignment was for the
+// tag of the pass's kernel and reads the half of its own pass, odd or even,
+// that each file's count equals the filter's claims, and that a half block's
+// files are released a fixed number of cycles after its last pass. The block
+// map stays free in every read. Verilator reads this file without FORMAL
 // and runs the same properties as concurrent assertions, with the real kernel
 // bank on the pool ports.
 module ngb_formal_gabor_tag
@@ -33,6 +35,7 @@ module ngb_formal_gabor_tag
     // Sequencer
     input  logic                                                     i_start,
     input  logic                                                     i_abort,
+    input  logic                                                     i_quad,
     // Frame buffer and block map data
     input  logic        [       FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] i_tile_data,
     input  logic                                                     i_bmap_grant,
@@ -44,15 +47,18 @@ module ngb_formal_gabor_tag
     input  logic        [       POOL_FILES-1:0]                      i_file_valid,
     // Write master
     input  logic                                                     i_credit_return,
+    input  logic                                                     i_odd_credit_return,
     // Seen by the Verilator testbench
     output logic                                                     o_busy,
     output logic                                                     o_bmap_valid,
     output logic        [BLOCK_INDEX_WIDTH-1:0]                      o_bmap_address,
     output logic                                                     o_pixel_valid,
+    output logic                                                     o_odd_valid,
     output logic                                                     o_assign_valid,
     output kernel_tag_t                                              o_assign_tag,
     output logic        [       POOL_FILES-1:0]                      o_release,
-    output logic        [ POOL_INDEX_WIDTH-1:0]                      o_read_file
+    output logic        [ POOL_INDEX_WIDTH-1:0]                      o_read_file,
+    output logic                                                     o_read_odd
 );
 
   localparam int COUNT_WIDTH = 4;
@@ -132,6 +138,7 @@ module ngb_formal_gabor_tag
   endfunction
 
   // Gabor filter
+  job_config_t                            frame_config;
   job_config_t                            job_config;
   logic                                   tile_valid;
   tile_request_t                          tile_request;
@@ -187,14 +194,14 @@ module ngb_formal_gabor_tag
       .o_release            (o_release),
       .i_file_valid         (i_file_valid),
       .o_read_file          (o_read_file),
-      .o_read_odd           (),
+      .o_read_odd           (o_read_odd),
       .o_load_wait          (load_wait),
       .o_pixel_valid        (o_pixel_valid),
       .o_pixel              (pixel),
       .i_credit_return      (i_credit_return),
-      .o_odd_valid          (),
+      .o_odd_valid          (o_odd_valid),
       .o_odd_pixel          (),
-      .i_odd_credit_return  (1'b0),
+      .i_odd_credit_return  (i_odd_credit_return),
       .o_tree_enable        (tree_enable),
       .o_norm_enable        (norm_enable)
   );
@@ -223,10 +230,31 @@ module ngb_formal_gabor_tag
       .i_bmap_valid        (o_bmap_valid),
       .i_bmap_grant        (i_bmap_grant),
       .i_bmap_write        (bmap_request.write),
-      .o_config            (job_config),
+      .o_config            (frame_config),
       .o_tile_valid        (tile_response),
       .o_bmap_read_valid   (bmap_read_valid)
   );
+
+  // Take quad mode while the filter is idle, so that it holds for each job.
+  // The bounded tasks that need no odd pass keep it clear.
+  logic quad_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quad_r <= 1'b0;
+    end else if (!o_busy && !i_start) begin
+`ifdef NGB_FORMAL_NO_QUAD
+      quad_r <= 1'b0;
+`else
+      quad_r <= i_quad;
+`endif
+    end
+  end
+
+  always_comb begin
+    job_config      = frame_config;
+    job_config.quad = quad_r;
+  end
 
   // Copy the plan queue with the position and the tags of each half block
   logic                                       plan_push;
@@ -330,6 +358,20 @@ module ngb_formal_gabor_tag
     end
   end
 
+  // Carry whether each tree pass is odd to the file select. A quad step runs
+  // each kernel as even row r, even row r + 1, odd row r, odd row r + 1.
+  logic                   pass_odd;
+  logic [ISSUE_TO_TREE:1] odd_r;
+
+  assign pass_odd = quad_r && u_gabor.u_issue.pass_index[1];
+
+  always_ff @(posedge i_clk) begin
+    odd_r[1] <= pass_odd;
+    for (int stage = 2; stage <= ISSUE_TO_TREE; stage++) begin
+      odd_r[stage] <= odd_r[stage-1];
+    end
+  end
+
   // Read the pool ports through the contract
   logic        [POOL_FILES-1:0][COUNT_WIDTH-1:0] count;
   kernel_tag_t [POOL_FILES-1:0]                  file_tag;
@@ -345,6 +387,7 @@ module ngb_formal_gabor_tag
   logic                                          read_outside;
   logic                                          read_used;
   logic                                          read_tag_wrong;
+  logic                                          read_half_wrong;
 
   assign read_used = used_r[ISSUE_TO_TREE];
 
@@ -391,6 +434,10 @@ module ngb_formal_gabor_tag
   end
 
   assign read_tag_wrong = read_used && (read_file_tag != tag_r[ISSUE_TO_TREE]);
+
+  // Check a used pass reads the half of the file that the weight stage sums it in
+  assign read_half_wrong = read_used && ((o_read_odd != odd_r[ISSUE_TO_TREE]) ||
+                                         (u_gabor.u_issue.o_blend_pass.odd != odd_r[ISSUE_TO_TREE]));
 
   // Count the kernels below a limit that name a file
   function automatic logic [BLEND_COUNT_WIDTH-1:0] claims(input group_plan_t group,
@@ -700,7 +747,7 @@ module ngb_formal_gabor_tag
   end
 
   // Helper invariants, one bit each, true when one fails
-  localparam int HELPERS = 26;
+  localparam int HELPERS = 27;
 
   logic [    HELPERS-1:0] helper_failures;
   logic [ISSUE_TO_TREE:1] stage_failures;
@@ -753,10 +800,10 @@ module ngb_formal_gabor_tag
     helper_failures[9] = holding && !issue_running;
     helper_failures[10] = holding && (u_gabor.u_issue.pass_r > u_gabor.u_issue.final_pass_r);
     helper_failures[11] = holding && (u_gabor.u_issue.final_pass_r !=
-                                      ((u_gabor.u_issue.info_r.output_valid &&
-                                        u_gabor.u_issue.info_r.foreground) ?
-                                       PASS_WIDTH'({group.kernels, 1'b0} - 1'b1) :
-                                       PASS_WIDTH'(1)));
+                                      (!(u_gabor.u_issue.info_r.output_valid &&
+                                         u_gabor.u_issue.info_r.foreground) ? PASS_WIDTH'(1) :
+                                       quad_r ? PASS_WIDTH'({group.kernels, 2'b00} - 1'b1) :
+                                       PASS_WIDTH'({group.kernels, 1'b0} - 1'b1)));
     helper_failures[12] = holding && (u_gabor.u_issue.info_r.output_valid !=
                                       u_gabor.u_issue.has_output);
     helper_failures[13] = holding && (u_gabor.u_issue.group_end_r !=
@@ -803,6 +850,9 @@ module ngb_formal_gabor_tag
     // The plan has looked up only half blocks of fetched strips
     helper_failures[25] = issue_running && (plan_position.strip >= fetched) &&
         !((plan_position.strip == fetched) && (plan_position.group == '0));
+    // A held step runs its odd passes exactly in a foreground step of a quad job
+    helper_failures[26] = holding &&
+        (u_gabor.u_issue.info_r.quad != (quad_r && u_gabor.u_issue.info_r.foreground));
   end
 
   // A used pass names a loaded pool file of its tag, and a claim keeps it counted
@@ -822,7 +872,9 @@ module ngb_formal_gabor_tag
            (stage_file[stage] >= POOL_INDEX_WIDTH'(POOL_FILES)) ||
            (file_tag[stage_file[stage]] != tag_r[stage]) ||
            !u_contract.loaded_r[stage_file[stage]] ||
-           !(in_group[stage_file[stage]] || released_by[stage][stage_file[stage]]));
+           !(in_group[stage_file[stage]] || released_by[stage][stage_file[stage]]) ||
+           (u_gabor.u_issue.event_r[stage].odd != odd_r[stage]) ||
+           (u_gabor.u_issue.blend_r[stage].pass.odd != odd_r[stage]));
     end
   end
 
@@ -854,6 +906,9 @@ module ngb_formal_gabor_tag
 
   // Prove every used pass names a file last assigned for its kernel's tag
   assert property (@(posedge i_clk) !i_rst_n || !read_tag_wrong);
+
+  // Prove every used pass reads the half of its own pass, odd or even
+  assert property (@(posedge i_clk) !i_rst_n || !read_half_wrong);
 `endif
 
 `ifndef NGB_FORMAL_NO_FOREGROUND
@@ -885,7 +940,7 @@ module ngb_formal_gabor_tag
 
   // Count property failures and the cycles that exercise each property
   `include "ngb_formal_checks.svh"
-  `NGB_FORMAL_CHECK_COUNTER(11)
+  `NGB_FORMAL_CHECK_COUNTER(12)
 
   initial begin
     u_checks.name[0]  = "assign only in a blend job";
@@ -899,6 +954,7 @@ module ngb_formal_gabor_tag
     u_checks.name[8]  = "count equals the filter's claims";
     u_checks.name[9]  = "no count while the filter is idle";
     u_checks.name[10] = "release due cycles after the last pass";
+    u_checks.name[11] = "used pass reads the half of its pass";
   end
 
   // Mark the cycles in which each antecedent holds
@@ -913,6 +969,7 @@ module ngb_formal_gabor_tag
   assign check_triggered[8]  = u_gabor.u_issue.o_busy;
   assign check_triggered[9]  = !u_gabor.u_issue.o_busy;
   assign check_triggered[10] = (o_release != '0) || (claim_end_r[RELEASE_STAGES] != '0);
+  assign check_triggered[11] = read_used && odd_r[ISSUE_TO_TREE];
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !assign_outside_job)
   else begin
@@ -944,6 +1001,14 @@ module ngb_formal_gabor_tag
     u_checks.count_failure(4);
     $display("ngb_formal_gabor_tag: used pass reads file %0d of tag %h, its kernel's tag is %h",
              o_read_file, read_file_tag, tag_r[ISSUE_TO_TREE]);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_half_wrong)
+  else begin
+    u_checks.count_failure(11);
+    $display(
+        "ngb_formal_gabor_tag: used pass of odd flag %b reads half %b, the stage sums it as %b",
+        odd_r[ISSUE_TO_TREE], o_read_odd, u_gabor.u_issue.o_blend_pass.odd);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

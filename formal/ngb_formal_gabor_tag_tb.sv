@@ -5,7 +5,8 @@
 // contract are checked on one system. The block map is random with random
 // bins, so half blocks name one to four kernels and the pool often waits for
 // a load. Block-map grants and write credits come after random delays, and
-// some jobs end with an abort or a reset in mid-traffic.
+// some jobs end with an abort or a reset in mid-traffic. Every other job on
+// average runs in quad mode.
 module ngb_formal_gabor_tag_tb;
   import ngb_pkg::*;
   import ngb_formal_random_pkg::*;
@@ -30,6 +31,12 @@ module ngb_formal_gabor_tag_tb;
   logic        [ POOL_INDEX_WIDTH-1:0]                      assign_file;
   logic        [       POOL_FILES-1:0]                      file_valid;
   logic                                                     credit_return;
+  logic                                                     quad;
+  logic                                                     odd_valid;
+  logic                                                     odd_credit_return;
+  int unsigned                                              odd_bytes;
+  int unsigned                                              odd_credits_due;
+  logic                                                     read_odd;
   logic                                                     busy;
   logic                                                     bmap_valid;
   logic        [BLOCK_INDEX_WIDTH-1:0]                      bmap_address;
@@ -55,27 +62,50 @@ module ngb_formal_gabor_tag_tb;
       .FRAME_WIDTH (FRAME_WIDTH),
       .FRAME_HEIGHT(FRAME_HEIGHT)
   ) u_harness (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_start         (start),
-      .i_abort         (abort),
-      .i_tile_data     (tile_data),
-      .i_bmap_grant    (bmap_grant),
-      .i_bmap_read_data(bmap_read_data),
-      .i_coefficients  (coefficients),
-      .i_assign_ready  (assign_ready),
-      .i_assign_file   (assign_file),
-      .i_file_valid    (file_valid),
-      .i_credit_return (credit_return),
-      .o_busy          (busy),
-      .o_bmap_valid    (bmap_valid),
-      .o_bmap_address  (bmap_address),
-      .o_pixel_valid   (pixel_valid),
-      .o_assign_valid  (assign_valid),
-      .o_assign_tag    (assign_tag),
-      .o_release       (release_files),
-      .o_read_file     (read_file)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_start            (start),
+      .i_abort            (abort),
+      .i_quad             (quad),
+      .i_tile_data        (tile_data),
+      .i_bmap_grant       (bmap_grant),
+      .i_bmap_read_data   (bmap_read_data),
+      .i_coefficients     (coefficients),
+      .i_assign_ready     (assign_ready),
+      .i_assign_file      (assign_file),
+      .i_file_valid       (file_valid),
+      .i_credit_return    (credit_return),
+      .i_odd_credit_return(odd_credit_return),
+      .o_busy             (busy),
+      .o_bmap_valid       (bmap_valid),
+      .o_bmap_address     (bmap_address),
+      .o_pixel_valid      (pixel_valid),
+      .o_odd_valid        (odd_valid),
+      .o_assign_valid     (assign_valid),
+      .o_assign_tag       (assign_tag),
+      .o_release          (release_files),
+      .o_read_file        (read_file),
+      .o_read_odd         (read_odd)
   );
+
+  // Return 8 bytes of odd credit in a random share of the cycles once they have arrived
+  always @(posedge clk) begin
+    bit returning;
+    returning = (odd_credits_due != 0) && (random_below(3) == 0);
+    if (!rst_n || start) begin
+      odd_bytes         <= 0;
+      odd_credits_due   <= 0;
+      odd_credit_return <= 1'b0;
+    end else begin
+      odd_credit_return <= returning;
+      odd_credits_due <= odd_credits_due +
+          ((odd_valid && (odd_bytes % CREDIT_RETURN_BYTES == CREDIT_RETURN_BYTES - 1)) ? 1 : 0) -
+          (returning ? 1 : 0);
+      if (odd_valid) begin
+        odd_bytes <= odd_bytes + 1;
+      end
+    end
+  end
 
   // Kernel bank in blend mode, its kernel SRAM filled before the first job
   ngb_kbank u_kbank (
@@ -84,7 +114,7 @@ module ngb_formal_gabor_tag_tb;
       .i_start              (start),
       .i_abort              (abort),
       .i_blend              (1'b1),
-      .i_quad               (1'b0),
+      .i_quad               (quad),
       .i_load_valid         (load_valid),
       .i_load_address       (load_address),
       .i_load_data          (load_data),
@@ -108,7 +138,7 @@ module ngb_formal_gabor_tag_tb;
       .i_release            (release_files),
       .o_file_valid         (file_valid),
       .i_read_file          (read_file),
-      .i_read_odd           (1'b0),
+      .i_read_odd           (read_odd),
       .o_coefficients       (coefficients)
   );
 
@@ -179,6 +209,7 @@ module ngb_formal_gabor_tag_tb;
     int failed;
     random_seed(SEED);
     load_valid = 1'b0;
+    quad = 1'b0;
     u_traffic.leave_reset();
     $display("gabor_tag harness: filling the kernel SRAM");
     load_kernels();
@@ -193,6 +224,8 @@ module ngb_formal_gabor_tag_tb;
         default: ending = END_NORMAL;
       endcase
       make_records(shape);
+      quad = random_below(2) == 0;
+      if (quad) shape = {shape, ", quad mode"};
       u_traffic.run_job(ending, shape);
     end
     u_harness.u_checks.report(passed, failed);

@@ -36,8 +36,8 @@ bank_read: read_slang -DFORMAL --no-implicit-memories ngb_pkg.sv ngb_formal_sram
 bank_read: prep -top ngb_formal_kbank_tag
 filter_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag
 bare_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE -DNGB_FORMAL_NO_HELPERS -DNGB_FORMAL_NO_FOREGROUND --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag
-cover_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE -DNGB_FORMAL_NO_HELPERS --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag
-lookup_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE -DNGB_FORMAL_NO_HELPERS -DNGB_FORMAL_NO_POOL_RULES --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag
+cover_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE -DNGB_FORMAL_NO_HELPERS -DNGB_FORMAL_NO_QUAD --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag
+lookup_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE -DNGB_FORMAL_NO_HELPERS -DNGB_FORMAL_NO_POOL_RULES -DNGB_FORMAL_NO_QUAD --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag
 gabor_flow: prep -top ngb_formal_gabor_tag
 # Leave the order assertions inside the filter to the order proofs
 gabor_flow: chformal -assert -remove a:src=ngb_gabor.sv:*
