@@ -163,6 +163,16 @@ module ngb_formal_blend
 
   assign o_quad = quad_r;
 
+  // Tree result at the stage. The bounded task of the output timing ties it
+  // to 0, which leaves the products out of the search.
+  logic signed [ACC_WIDTH-1:0] acc;
+
+`ifdef NGB_FORMAL_ZERO_ACC
+  assign acc = '0;
+`else
+  assign acc = i_acc;
+`endif
+
   // Blend weight stage
   blend_pass_t                   pass;
   logic                          pixel_valid;
@@ -183,7 +193,7 @@ module ngb_formal_blend
       .i_quad         (quad_r),
       .i_odd_shift    (i_odd_shift),
       .i_pass         (pass),
-      .i_acc          (i_acc),
+      .i_acc          (acc),
       .o_pixel_valid  (pixel_valid),
       .o_pixel        (pixel),
       .o_pixel_last   (pixel_last),
@@ -663,9 +673,15 @@ module ngb_formal_blend
   end
 
   // Prove the properties. The bounded task of the deliberate test bugs leaves
-  // out the two filtered-byte properties, whose rounding makes each step long.
+  // out the two filtered-byte properties, whose rounding makes each step long,
+  // and the bounded task of the output timing keeps only the timing properties.
   for (genvar term = 0; term < PROPERTIES; term++) begin : g_property
-`ifdef NGB_FORMAL_NO_BYTES
+`ifdef NGB_FORMAL_TIMING_ONLY
+    if (term == OUTPUT_DUE || term == LAST_DUE || term == EMPTY_FLAG || term == ENABLE_FLAG ||
+        term == RESET_CLEARS || term == ODD_DUE) begin : g_searched
+      assert property (@(posedge i_clk) !i_rst_n || !failures[term]);
+    end
+`elsif NGB_FORMAL_NO_BYTES
     if (term != FILTERED_BYTE && term != ODD_FILTERED_BYTE) begin : g_searched
       assert property (@(posedge i_clk) !i_rst_n || !failures[term]);
     end
