@@ -1,16 +1,21 @@
 [tasks]
 prove
+bmc
 
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+bmc: mode bmc
+bmc: depth 18
+bmc: skip 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 # Read arrays as flops, the pool compares every file's count and tag in one cycle
-read_slang -DFORMAL --no-implicit-memories ngb_pkg.sv ngb_formal_sram_sp.sv ngb_kbank.sv ngb_formal_reset.sv ngb_formal_kbank.sv --top ngb_formal_kbank
+prove: read_slang -DFORMAL --no-implicit-memories ngb_pkg.sv ngb_formal_sram_sp.sv ngb_kbank.sv ngb_formal_reset.sv ngb_formal_kbank.sv --top ngb_formal_kbank
+bmc: read_slang -DFORMAL -DNGB_FORMAL_NO_COEFFICIENTS --no-implicit-memories ngb_pkg.sv ngb_formal_sram_sp.sv ngb_kbank.sv ngb_formal_reset.sv ngb_formal_kbank.sv --top ngb_formal_kbank
 prep -top ngb_formal_kbank
 
 [files]

@@ -284,8 +284,12 @@ module ngb_formal_kbank
     end
   end
 
-  // Prove the active coefficients hold between advances in plain mode
+  // Prove the active coefficients hold between advances in plain mode. The
+  // bounded task of the deliberate test bugs leaves it out, so that the file
+  // contents drop out of the search.
+`ifndef NGB_FORMAL_NO_COEFFICIENTS
   assert property (@(posedge i_clk) !i_rst_n || !coefficients_changed);
+`endif
 
   // Prove no write to a file that a step may read, and that every read finds the assigned tag
   assert property (@(posedge i_clk) !i_rst_n || !reader_file_written);

@@ -1,6 +1,7 @@
 [tasks]
 bank bank_read proof
 bank_cover bank_read
+bank_bmc bank_read
 filter filter_read gabor_flow proof
 cover cover_read gabor_flow
 bmc bare_read gabor_flow
@@ -11,6 +12,9 @@ bank: mode prove
 bank: depth 4
 bank_cover: mode cover
 bank_cover: depth 16
+bank_bmc: mode bmc
+bank_bmc: depth 18
+bank_bmc: skip 12
 filter: mode prove
 filter: depth 2
 cover: mode cover
@@ -25,6 +29,7 @@ lookup: skip 48
 [engines]
 bank: smtbmc bitwuzla
 bank_cover: smtbmc bitwuzla
+bank_bmc: smtbmc bitwuzla
 filter: smtbmc bitwuzla
 cover: smtbmc yices
 bmc: smtbmc yices
