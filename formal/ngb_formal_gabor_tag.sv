@@ -235,14 +235,13 @@ module ngb_formal_gabor_tag
       .o_bmap_read_valid   (bmap_read_valid)
   );
 
-  // Take quad mode while the filter is idle, so that it holds for each job.
-  // The bounded tasks that need no odd pass keep it clear.
+  // Take quad mode in reset and while the filter is idle, so that it holds for
+  // each job and the first job may run in quad mode. The bounded tasks that
+  // need no odd pass keep it clear.
   logic quad_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quad_r <= 1'b0;
-    end else if (!o_busy && !i_start) begin
+    if (!i_rst_n || (!o_busy && !i_start)) begin
 `ifdef NGB_FORMAL_NO_QUAD
       quad_r <= 1'b0;
 `else

@@ -21,7 +21,7 @@ cover: mode cover
 cover: depth 58
 bmc: mode bmc
 bmc: depth 58
-bmc: skip 48
+bmc: skip 57
 lookup: mode bmc
 lookup: depth 54
 lookup: skip 48

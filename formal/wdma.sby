@@ -6,9 +6,16 @@ data_odd
 data_quad_even
 data_quad_odd
 data_map
+address_bmc
 
 [options]
-mode prove
+address: mode prove
+write: mode prove
+data_even: mode prove
+data_odd: mode prove
+data_quad_even: mode prove
+data_quad_odd: mode prove
+data_map: mode prove
 address: depth 3
 write: depth 3
 data_even: depth 2
@@ -16,6 +23,8 @@ data_odd: depth 2
 data_quad_even: depth 2
 data_quad_odd: depth 2
 data_map: depth 2
+address_bmc: mode bmc
+address_bmc: depth 6
 
 [engines]
 address: smtbmc bitwuzla
@@ -25,6 +34,7 @@ data_odd: smtbmc bitwuzla
 data_quad_even: smtbmc bitwuzla
 data_quad_odd: smtbmc bitwuzla
 data_map: smtbmc bitwuzla
+address_bmc: smtbmc bitwuzla
 
 [script]
 data_map: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_MAP ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
@@ -34,6 +44,8 @@ data_quad_even: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -
 data_quad_odd: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_IMAGE -DNGB_FORMAL_ODD_IMAGE -DNGB_FORMAL_ODD_ROW ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 address: read_slang -DFORMAL ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 write: read_slang -DFORMAL -DNGB_FORMAL_WRITE ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+# The bounded task of the deliberate test bugs checks the first steps of a job
+address_bmc: read_slang -DFORMAL ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 prep -top ngb_formal_wdma
 
 [files]
