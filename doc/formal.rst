@@ -5,8 +5,9 @@ Five units carry SymbiYosys proofs: the write master ``ngb_wdma``, the kernel
 bank ``ngb_kbank``, the sequencer ``ngb_ctl``, the Gabor filter ``ngb_gabor``
 and its blend weight stage ``ngb_gabor_blend``. The kernel bank and the Gabor
 filter also share a proof split in two halves, one per unit, that shows that
-each blend-mode tree pass reads a coefficient file loaded for its kernel and
-that every claim on a file is released on time. Each proof wraps its unit in
+each blend-mode tree pass reads a coefficient file loaded for its kernel, in
+the half of its own pass, even or odd, and that every claim on a file is
+released on time. Each proof wraps its unit in
 a small harness in ``formal/``. The harness plays the units around it, keeps a
 few helper registers and states every property as a one-expression assertion,
 because Yosys takes neither implications nor sequences. The same harness, read
@@ -84,15 +85,24 @@ average near 25, after the odd sums of quad mode and the planner's background
 counts were added. ``blend_weight`` and ``gabor_tag_cover`` come from a later
 run of the same command on those two names, with a load average near 20,
 after the written-row-sum property was added and the cover task left out the
-helpers. The other rows were not run again then.
-near 9, took 10 s and 136 s. The write-master rows were measured after the
+helpers. The other rows were not run again then. The write-master rows were measured after the
 odd image was added, beside other jobs with a load average near 20.
 ``wdma_address``, ``wdma_write`` and ``wdma_data_map`` come from
 ``FORMAL_TIMEOUT=990 formal/run_formal.sh`` with their names, the first two
 side by side. An earlier run of those two under a heavier load took 404 s and
 410 s, past the default limit of 330 s. The four image data tasks ran two at
-a time as ``sby -f wdma.sby TASK`` under the same 990 s limit, and
-``run_formal.sh`` does not list ``data_quad_even`` and ``data_quad_odd``.
+a time as ``sby -f wdma.sby TASK`` under the same 990 s limit.
+``run_formal.sh`` runs the two quad tasks as ``wdma_data_quad_even`` and
+``wdma_data_quad_odd``. The ``gabor_tag``, ``gabor_tag_cover``, ``kbank`` and
+``blend_weight`` rows were measured again after the half property and a free
+quad mode were added to the filter half of the tag proof, each beside other
+jobs with a load average near 20. ``gabor_tag`` comes from
+``FORMAL_TIMEOUT=1500 nice -n 5 formal/run_formal.sh gabor_tag``,
+``gabor_tag_cover`` from the same command with ``FORMAL_TIMEOUT=1800``, and
+the other two from ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 5
+formal/run_formal.sh kbank blend_weight``. ``gabor_tag_cover`` took 1,201 s,
+past the 990 s limit of ``.ci/run``. The whole ``make formal`` was not run
+again.
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +146,7 @@ a time as ``sby -f wdma.sby TASK`` under the same 990 s limit, and
      - 2
      - 214 s
      - PASS
-   * - ``data_quad_even`` task
+   * - ``wdma_data_quad_even``
      - ``ngb_wdma``
      - a chosen byte of an even row of the odd image is written with the byte
        of the odd lane, and the odd lane's credits never exceed the buffer
@@ -144,7 +154,7 @@ a time as ``sby -f wdma.sby TASK`` under the same 990 s limit, and
      - 2
      - 208 s
      - PASS
-   * - ``data_quad_odd`` task
+   * - ``wdma_data_quad_odd``
      - ``ngb_wdma``
      - the same for a chosen byte of an odd row of the odd image
      - smtbmc bitwuzla
@@ -168,7 +178,7 @@ a time as ``sby -f wdma.sby TASK`` under the same 990 s limit, and
        the even half and, in a quad job, in the odd half
      - smtbmc bitwuzla
      - 4
-     - 46 s
+     - 207 s
      - PASS
    * - ``ctl_mem``
      - ``ngb_ctl``
@@ -202,7 +212,7 @@ a time as ``sby -f wdma.sby TASK`` under the same 990 s limit, and
        control state
      - smtbmc bitwuzla
      - 3
-     - 107 s
+     - 162 s
      - PASS
    * - ``blend_cover``
      - ``ngb_gabor_blend``
@@ -277,20 +287,21 @@ a time as ``sby -f wdma.sby TASK`` under the same 990 s limit, and
      - the filter's pool rules for a bank bound only by the bank's rules, that
        the plan and the issue point agree on the foreground bit of every half
        block, that every foreground tree pass names a counted, loaded file
-       whose last assignment was for its kernel's tag, and that every claim on
-       a file is counted once and released 10 cycles after its half block's
-       last pass
+       whose last assignment was for its kernel's tag and reads the half of
+       its own pass, even or odd, in jobs with and without quad mode, and
+       that every claim on a file is counted once and released 10 cycles
+       after its half block's last pass
      - smtbmc bitwuzla
      - 2
-     - 242 s
+     - 250 s
      - PASS
    * - ``gabor_tag_cover``
      - ``ngb_gabor``
      - a foreground column step with an output and its first pass at the
-       file select (a bounded cover, not a proof)
+       file select, with quad mode clear (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 58
-     - 1,010 s
+     - 1,201 s
      - PASS
 
 Write master
@@ -376,6 +387,12 @@ so that each run stays inside its time limit. An image task proves the queue
 and credit helpers of its own image only. A single task for both images per
 row ran past 990 s without a verdict.
 
+The task ``address_bmc`` of ``formal/wdma.sby``, a bounded search of 6 steps on
+the ``address`` properties and helpers, serves the deliberate test bugs only.
+A planner that takes a wrong base breaks the helper that ties the planners to
+the bases at the start of the job, at step 3, one step past the base case of
+the induction.
+
 Kernel bank
 -----------
 
@@ -457,6 +474,13 @@ was last written under its step's tag, a valid file was last written under its
 own tag in each half its job uses, a running pool load has written its tag
 into each half it began, a load keeps the blend and quad modes it started in,
 a plain load targets file 0 or 1, and a plain job leaves the pool empty.
+
+The task ``bmc`` of ``formal/kbank.sby``, a bounded search of 18 steps that
+checks steps 12 to 17, serves the deliberate test bugs of the odd halves only,
+so that each of them ends on a trace. It leaves out the coefficients-stable
+property, the only one that reads the file contents, so that the 13,500 bits
+of coefficient flops drop out of the model. With them, beside other jobs with a
+load average near 20, one step of the search took more than 5 minutes.
 
 The proof reads ``formal/ngb_formal_sram_sp.sv`` in place of the RAM model. It
 stores nothing and returns a free word on every cycle, because the 800 x 128
@@ -739,6 +763,13 @@ Two abstractions bound what the proof says.
   the specification's bin rule is checked by the unit test ``gabor_blend``
   in simulation only.
 
+The task ``bmc_timing`` of ``formal/blend.sby``, a bounded search of 16 steps,
+serves the deliberate test bug of the odd-byte timing. It checks only the six
+properties of the output timing (one output when due, strip end with its
+output, empty flag, clock enable, reset and flush clear, one odd byte when due)
+and ties the tree result to 0, so that the products, the sums and the weight
+table drop out of the model. The correct stage passes it in 8 s.
+
 The task ``bmc`` of ``formal/blend.sby``, a bounded search of 14 steps, serves
 the deliberate test bugs only, so that each bug ends on a trace rather than a
 failed induction. It leaves out the helper invariants and the two
@@ -749,8 +780,9 @@ Coefficient-file tags
 ---------------------
 
 In blend mode the filter names, for each tree pass, the pool file whose
-coefficients the multipliers take. The tag proof shows that every such file
-was loaded for the kernel of the pass. It is split in two halves that meet at
+coefficients the multipliers take, and the half of that file, even or odd. The
+tag proof shows that every such file was loaded for the kernel of the pass and
+that the pass reads the half of its own kind. It is split in two halves that meet at
 the pool ports, the bank half ``kbank_tag`` and the filter half
 ``gabor_tag``. Both halves read the ports through one module,
 ``ngb_formal_pool_contract``, which keeps three things per file from the
@@ -823,6 +855,12 @@ part of the result.
      - ``gabor_tag``
      - at the file select, the last assignment of the file that a used pass
        names was for the tag that the plan gave the pass's kernel
+   * - used pass reads its half
+     - ``gabor_tag``
+     - at the file select, the half select and the odd flag that the weight
+       stage receives both equal the harness's odd flag of the pass. A pass is
+       odd exactly when bit 1 of its index in the step is set in a quad job, so
+       an even pass reads the even half and an odd pass the odd half
    * - foreground bits agree
      - ``gabor_tag``
      - when a column step with an output issues, the half block that the
@@ -854,7 +892,12 @@ part of the result.
 Together they give the rule of the blending plan. The file that a used pass
 names is counted and loaded, so it has not been written since its valid bit
 was seen, and the load that wrote it was for the tag of its last assignment,
-which is the tag of the pass's kernel. The select is registered, so the
+which is the tag of the pass's kernel. In a quad job an odd pass reads the odd
+half, which the load of that tag wrote too. The two halves each take the quad
+mode of the job at its start, the filter half from the job configuration and
+the bank half from ``i_quad``. The contract does not carry the mode, so that
+both see the same mode rests on the top level, which drives both from
+``MODE.QUAD``, not on a proof. The select is registered, so the
 multipliers take in the next cycle the file's content of the select cycle,
 which that cycle's properties cover. Because the foreground bits agree, the
 used passes are all the passes that the weight stage blends, and each of them
@@ -886,8 +929,9 @@ does not carry it, and assumes, as for ``i_blend``, that ``i_quad`` changes
 only with a start or an abort.
 
 The filter half, ``ngb_formal_gabor_tag``, runs the filter in blend mode with
-the frame size free, as ``gabor_blend`` does, and the pool ports bound only by
-the four bank rules. The plan queue stores files but no tags, so the harness
+the frame size free, as ``gabor_blend`` does, quad mode free for each job and
+taken while the filter is idle, and the pool ports bound only by the four bank
+rules. The odd image's write credits are free, as the even image's are. The plan queue stores files but no tags, so the harness
 keeps the tags beside the filter in a copy of the queue built from
 ``ngb_fifo`` with the plan's push and pop, in a register for the half block at
 the issue point, and in a pipeline that carries each pass's tag to the file
@@ -902,9 +946,12 @@ induction closes at depth 2 through these helper invariants.
   its kernel, and the files of one half block are distinct.
 - Inside a half block the issue point holds its plan, and claims it exactly
   when it is foreground. It claims no half block outside one. A held step
-  keeps its pass count, output flag, release flag and foreground bit.
+  keeps its pass count, ``4K`` passes for a foreground step in a quad job,
+  its output flag, release flag and foreground bit, and runs odd passes
+  exactly when it is a foreground step of a quad job.
 - A used pass in the pipeline names a loaded file of its tag that is claimed
-  by the half block at the issue point or by a release it has met on its way.
+  by the half block at the issue point or by a release it has met on its way,
+  and carries the harness's odd flag in its half select and in its pass.
 - The releases in flight are, stage by stage, those of the half blocks whose
   last pass issued.
 - The queued half blocks follow the half block that the issue point takes
@@ -948,12 +995,17 @@ depth 2 decides it in seconds.
 reads the harness without the helper invariants, which only the proof needs.
 With them, a run beside other jobs with a load average near 25 was still at
 step 56 when the 990 s limit ran out. Without them, a run with a load average
-near 20 ended in 1,010 s, so the task is at the limit of ``.ci/run``. That
-step belongs to the first half block of strip 0, whose vertical and left
+near 20 ended in 1,010 s, and a run after the half property was added, with
+quad mode kept clear and a load average near 20 to 25, in 1,201 s. The task is
+therefore at or past the limit of ``.ci/run``. The step with an output
+belongs to the first half block of strip 0, whose vertical and left
 neighbours lie outside the frame, so it has one kernel. The first step that
 can have two kernels is column 8, whose first pass reaches the select near
 step 73. A cover at that depth ran past 30 s a step beyond step 60 and was not
-completed, so no cover trace shows a step of two or more kernels.
+completed, so no cover trace shows a step of two or more kernels. The task
+keeps quad mode clear, so that its model stays that of a blend job without
+quad mode. The first odd pass of a quad job reaches the select at step 59, past
+the cover depth, so no cover trace shows an odd pass.
 
 ``kbank_tag_cover`` reaches a file claimed seven times at step 10 and an
 answer to an assignment while a file is held at step 15.
@@ -961,8 +1013,16 @@ answer to an assignment while a file is held at step 15.
 The bounded tasks ``bmc`` and ``lookup`` of ``formal/tag.sby`` serve the
 deliberate test bugs only, so that a bug in the first used passes ends on a
 trace. Neither has the helper invariants or the count and release
-properties. ``bmc`` checks the filter rules and the tag property from step 48
-to 58, and ``lookup`` checks the foreground property from step 48 to 54. Each
+properties. ``bmc`` checks the filter rules, the tag property and the half
+property with quad mode free, at step 57 only, the first step at which a used
+pass reaches the file select, as ``gabor_tag_cover`` shows. With quad mode free
+each step from 48 to 57 took one to two minutes beside other jobs with a load
+average near 20, so checking them all took about 14 minutes for each bug.
+``lookup`` checks the foreground property from step 48 to 53 with quad mode
+clear. The task
+``bank_bmc``, a bounded search of the bank half that checks steps 12 to 17,
+serves the odd-half bugs of the bank, as the task ``bmc`` of
+``formal/kbank.sby`` does. Each
 leaves the other's properties out to keep its steps short. In trial runs, the
 count properties made step 48 alone take more than 5 minutes, and with the
 foreground property added to ``bmc`` the neighbour-file bug ran past the
@@ -1026,12 +1086,13 @@ invariants, and that every job ends within 100,000 cycles.
        and window accesses of both kernel sets between them
      - 6
    * - ``gabor_tag``
-     - 8 blend jobs of 64 x 64 on the real kernel bank, its kernel SRAM
-       filled with random words, a block map with random foreground share and
-       bins from four orientations and four frequencies, random grants,
-       credits returned after a random delay, and some aborts and resets in
-       mid-job
-     - 12
+     - 8 blend jobs of 64 x 64 on the real kernel bank, 6 of them with the
+       seed of ``run_sva.sh`` in quad mode, the kernel SRAM filled with
+       random words, a block map with random foreground share and bins from
+       four orientations and four frequencies, random grants, credits of
+       both images returned after a random delay, and some aborts and resets
+       in mid-job
+     - 13
 
 Deliberate test bugs
 --------------------
@@ -1057,16 +1118,18 @@ These are deliberate test bugs, never part of the design.
      - induction fails
    * - a quad load ends after its even half, so the file is valid without
        its odd half
-     - ``kbank``
-     - induction fails
+     - ``kbank.sby`` task ``bmc``
+     - counterexample at step 14, an odd word arrives outside a load
    * - the odd words of a load are written into the neighbouring file
        (``file ^ 1``)
-     - ``kbank``
-     - induction fails
+     - ``kbank.sby`` task ``bmc``
+     - counterexample at step 14, a plain load's odd words reach the active
+       file
    * - the odd half of a file is never written, while a quad load still
        reads its 20 words
-     - ``kbank``
-     - induction fails
+     - ``kbank.sby`` task ``bmc``
+     - counterexample at step 16, a running load has not written its tag
+       into the odd half it began
    * - a request is accepted in the cycle of a start command
      - ``ctl_mem``
      - counterexample
@@ -1083,8 +1146,9 @@ These are deliberate test bugs, never part of the design.
      - ``wdma_write``
      - induction fails
    * - the odd image is planned from ``IMAGE_BASE`` instead of ``ODD_BASE``
-     - ``wdma_address``
-     - induction fails
+     - ``wdma.sby`` task ``address_bmc``
+     - counterexample at step 3, the helper that ties the planners to the
+       bases fails
    * - the data channel sends the second-row odd queue for the first-row one
      - ``wdma.sby`` task ``data_quad_even``
      - induction fails on the right-data property
@@ -1123,9 +1187,8 @@ These are deliberate test bugs, never part of the design.
      - ``blend.sby`` task ``bmc``
      - counterexample at step 10, the row-sum properties fail
    * - an odd byte leaves after every odd term, not only after a row's last
-     - ``blend.sby`` task ``bmc``
-     - no result, the search was still at step 10 when the 900 s limit ran
-       out, so this bug is not caught
+     - ``blend.sby`` task ``bmc_timing``
+     - counterexample at step 12, the odd-byte timing property fails
    * - a tree pass selects the file after its own (``+ 1`` on the file
        select in ``ngb_gabor_issue``)
      - ``tag.sby`` task ``bmc``
@@ -1134,6 +1197,15 @@ These are deliberate test bugs, never part of the design.
    * - a half block issues without waiting for the valid bits of its files
      - ``tag.sby`` task ``bmc``
      - counterexample at step 57, the used pass reads a file not loaded
+   * - the half select is inverted for every pass (``!`` on ``o_read_odd``
+       in ``ngb_gabor_issue``)
+     - ``tag.sby`` task ``bmc``
+     - counterexample at step 57, the used pass reads the other half
+   * - in a quad job every foreground pass reads the other half of its file
+       (``o_read_odd`` inverted for foreground passes when ``i_quad`` is set)
+     - ``tag.sby`` task ``bmc``
+     - counterexample at step 57 in a quad job, the used pass reads the other
+       half
    * - a half block releases its files at its second last column step
      - ``tag.sby`` task ``filter``
      - induction fails, the helper that ties the claim to the half block
@@ -1147,14 +1219,14 @@ These are deliberate test bugs, never part of the design.
      - ``tag.sby`` task ``bank``
      - induction fails, the bank rule on counted files
    * - a quad load ends after its even half
-     - ``tag.sby`` task ``bank``
-     - induction fails
+     - ``tag.sby`` task ``bank_bmc``
+     - counterexample at step 14, as in ``kbank.sby``
    * - the odd words of a load are written into the neighbouring file
-     - ``tag.sby`` task ``bank``
-     - induction fails
+     - ``tag.sby`` task ``bank_bmc``
+     - counterexample at step 14, as in ``kbank.sby``
    * - the odd half of a file is never written
-     - ``tag.sby`` task ``bank``
-     - induction fails
+     - ``tag.sby`` task ``bank_bmc``
+     - counterexample at step 16, as in ``kbank.sby``
    * - the plan reads its own block's record from the other strip's buffer
        (``!i_plan_strip[0]`` in ``ngb_gabor_records``)
      - ``tag.sby`` task ``lookup``
@@ -1172,21 +1244,39 @@ These are deliberate test bugs, never part of the design.
      - ``tag.sby`` task ``filter``
      - induction fails, the release is not on time
 
-The write-master bugs show up only after hundreds of cycles, deeper than the
-base case, so they make the induction fail instead of giving a trace. The two
-pool bugs need a load of 11 cycles, also deeper than the base case. A bounded
-run of 30 steps, made by hand on each copy and not repeated by the script,
-gave a trace for each: the count bug at step 15 and the valid-bit bug at
-step 5. The
-six odd-half bugs need a quad load of 20 words, so they too make the
-induction fail. Bounded runs of each copy, made by hand to depths of 18 to 30
-steps and not repeated by the script, gave a trace for each. The early end of
-a quad load lets an odd word arrive after the load ended (step 14 in both
-proofs), the odd words of a plain load go into the active file (step 14 in
-both), and an odd half that is never written breaks the helper that ties a
-running load to the halves it began (step 16 in both). No trace reaches the
-read of a file with a stale odd half itself, which comes about 10 steps
-later. The Gabor order bugs give traces that fail at steps 17 and 22. Each of them was
+Most write-master bugs show up only after hundreds of cycles, deeper than the
+base case, so they make the induction fail instead of giving a trace. A row
+of the 64 x 64 frame goes out in one burst of 8 beats, which is ready only
+after the 128 bytes of the strip's first 64 columns, so no bounded search
+reaches a write of the odd image in reasonable time. The two odd-image data
+bugs therefore keep their induction failure. Bounded searches of them were
+tried by hand and are not in ``formal/run_mutants.sh``, each beside other jobs
+with a load average near 20. On the tasks ``data_quad_even`` and
+``data_quad_odd`` at 64 x 64, a search of 8 steps found no trace up to step 6
+and was stopped in step 7 after 4 minutes. With the frame narrowed to 16
+columns, below the specification's minimum, so that a row burst is ready after
+32 bytes, a search of 42 steps that checks steps 33 to 41 was still in step 33
+after 48 minutes for each bug and ran out of its 3,000 s limit. The same
+search on the correct design had not finished step 33 either when it was
+stopped after 45 minutes, so that frame width was not shown to be a fair
+setting. The planner bug of the odd base breaks a helper at the start of the
+job, so the task ``address_bmc`` finds its trace in about 30 s. The two pool
+bugs need a load of 11 cycles, also deeper than the base case. A bounded run
+of 30 steps, made by hand on each copy and not repeated by the script, gave a
+trace for each: the count bug at step 15 and the valid-bit bug at step 5.
+
+The six odd-half bugs of the kernel bank need a quad load of 20 words, deeper
+than the base case, so ``formal/run_mutants.sh`` runs them on the bounded
+tasks ``bmc`` of ``formal/kbank.sby`` and ``bank_bmc`` of ``formal/tag.sby``.
+The early end of a quad load lets an odd word arrive after the load ended
+(step 14 in both proofs), the odd words of a plain load go into the active
+file (step 14 in both), and an odd half that is never written breaks the
+helper that ties a running load to the halves it began (step 16 in both).
+Beside other jobs with a load average near 20, each took 1 to 2.5 minutes. No
+trace reaches the read of a file with a stale odd half itself, which comes
+about 10 steps later.
+
+The Gabor order bugs give traces that fail at steps 17 and 22. Each of them was
 also built once by hand into the Verilator run of ``ngb_formal_gabor``, and
 both runs stopped in the first job at an assertion of the filter itself.
 ``formal/run_sva.sh`` does not repeat that. The step-hold bug needs a blend
@@ -1196,13 +1286,28 @@ left and vertical neighbours lie outside the frame, so the first step that
 can have two kernels is column 8, issued near cycle 64. A bounded search of
 68 steps on the order harness with only the step-hold property checked, tried
 by hand, spent more than a minute on each step from step 60 and was stopped
-at step 61, so the bug keeps its induction failure. The four blend-stage bugs run the bounded task ``bmc``, which takes
-about a minute for each bug that fails at step 9 or 10. They were not built
-into the Verilator run.
+at step 61, so the bug keeps its induction failure. Six of the blend-stage
+bugs run the bounded task ``bmc``, which takes about a minute for each bug
+that fails at step 9 or 10. The odd-byte timing bug shows at the first odd
+term of a step of two or more kernels, at step 12. An earlier search on the
+task ``bmc`` was still at step 10 when its 900 s limit ran out, and a search
+with the tree result tied to 0 but every other property of ``bmc`` kept was
+still at step 9 after 8 minutes, beside other jobs with a load average near
+20, and was stopped. The bug therefore runs the task ``bmc_timing``, which
+finds its trace in 10 s. The blend-stage bugs were not built into the
+Verilator run.
 
 The first two tag bugs break the first used pass of a job, which reaches the
 file select at step 57, so the task ``bmc`` of ``formal/tag.sby`` finds their
-traces in about 1.5 minutes each. The early release and the kernel slot bug
+traces. So do the two half bugs, the second of them only in a quad job.
+Beside other jobs with a load average near 20, each of the four took about
+3 minutes. The harness takes the quad mode in reset as well, so that the first
+job may run in quad mode and its first used pass still reaches the select at
+step 57. Before that change, a quad job started one step later, and the search
+of the quad half bug ran past 900 s at step 57 without a result. The half bug
+was also built by hand into the Verilator run of ``gabor_tag``, which then
+failed the half property 39,490 times, on the used passes of its quad jobs.
+``formal/run_sva.sh`` does not repeat that. The early release and the kernel slot bug
 show only at a later column step or at a step of two kernels, beyond 70
 steps, and the two bank bugs need seven assignments or a full load, so these
 four make the induction fail. None of the tag bugs was built into the
@@ -1293,7 +1398,19 @@ Limits
   an abort.
 - The two halves are joined by the argument under Coefficient-file tags, not
   by a tool. Each half is a complete proof of its own properties under its
-  assumptions.
+  assumptions. That the bank half and the filter half see the same quad mode
+  is part of that argument, because the pool contract has no mode input.
+- The half property covers the half select and the odd flag of the weight
+  stage. The tree's add or subtract select and its zero centre come from
+  separate copies of the odd flag, which the proof does not check.
+  ``ngb_gabor_issue`` asserts in simulation that they follow the same flag.
+  The tag proof runs in blend mode only, so the half select of a plain job
+  with ``MODE.QUAD`` set is checked in simulation only.
+- The filter half's bounded tasks that end on a counterexample reach the first
+  used passes of a job only. ``gabor_tag_cover`` and ``lookup`` keep quad mode
+  clear, so no cover trace shows an odd pass at the file select. The
+  Verilator run of ``gabor_tag`` checks the half property on about 20,000 odd
+  passes.
 - In the Verilator run of ``gabor_tag`` no job waited for a coefficient load,
   so the run does not press the pool to a wait.
 - The Verilator run of ``ngb_formal_gabor`` drives plain mode only.

@@ -492,12 +492,20 @@ are not done:
      - The coefficient-file proof of the kernel bank covers both halves, the
        write-once proof covers the odd image in two more tasks, and the
        order and blend proofs run with the quad bit free per job. The filter
-       half of the tag proof does not check that a file read by an odd pass
-       had its odd half loaded, because the pool contract has no quad input.
-       The new deliberate test bugs of the kernel bank and the write master
-       are caught only by a failed induction, and the deliberate bug
-       ``blend_odd_every_term`` of ``formal/run_mutants.sh`` gave no result
-       within 900 s. ``formal/run_mutants.sh`` is not part of ``make formal``.
+       half of the tag proof runs with the quad bit free per job and shows
+       that every used pass reads the half of its own pass, even or odd.
+       That the bank half, which shows the odd half of a held file holds its
+       tag, sees the same quad mode as the filter half is argued, not proved,
+       because the pool contract has no quad input. The half select of a
+       plain job with QUAD set is checked in simulation only. The deliberate
+       test bugs of the kernel bank's odd halves, of the odd image base and
+       of the odd byte timing end on counterexample traces of bounded tasks.
+       The two odd-image data bugs of the write master, odd rows swapped and
+       odd credits returned early, are still caught only by a failed
+       induction, because the first odd burst needs 128 bytes of the lane.
+       Bounded searches of them at 64 x 64 and at 16 columns did not finish,
+       as the Formal proofs document records. ``formal/run_mutants.sh`` is
+       not part of ``make formal``.
    * - Quad jobs checked against the model only for odd bytes
      - The odd image is compared byte for byte with the C model, and the C
        model with an independent NumPy and SciPy reference that builds each
