@@ -7,9 +7,9 @@ and its blend weight stage ``ngb_gabor_blend``. The kernel bank and the Gabor
 filter also share a proof split in two halves, one per unit, that shows that
 each blend-mode tree pass reads a coefficient file loaded for its kernel, in
 the half of its own pass, even or odd, and that every claim on a file is
-released on time. Each proof wraps its unit in
-a small harness in ``formal/``. The harness plays the units around it, keeps a
-few helper registers and states every property as a one-expression assertion,
+released on time. Each proof wraps its unit in a small harness in
+``formal/``. The harness plays the units around it, keeps a few helper
+registers and states every property as a one-expression assertion,
 because Yosys takes neither implications nor sequences. The same harness, read
 without ``FORMAL``, states the same properties as concurrent assertions for
 Verilator, and a short random testbench runs them.
@@ -85,8 +85,9 @@ average near 25, after the odd sums of quad mode and the planner's background
 counts were added. ``blend_weight`` and ``gabor_tag_cover`` come from a later
 run of the same command on those two names, with a load average near 20,
 after the written-row-sum property was added and the cover task left out the
-helpers. The other rows were not run again then. The write-master rows were measured after the
-odd image was added, beside other jobs with a load average near 20.
+helpers. The other rows were not run again then. The write-master rows were
+measured after the odd image was added, beside other jobs with a load average
+near 20.
 ``wdma_address``, ``wdma_write`` and ``wdma_data_map`` come from
 ``FORMAL_TIMEOUT=990 formal/run_formal.sh`` with their names, the first two
 side by side. An earlier run of those two under a heavier load took 404 s and
@@ -101,8 +102,9 @@ jobs with a load average near 20. ``gabor_tag`` comes from
 ``gabor_tag_cover`` from the same command with ``FORMAL_TIMEOUT=1800``, and
 the other two from ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 5
 formal/run_formal.sh kbank blend_weight``. ``gabor_tag_cover`` took 1,201 s,
-past the 990 s limit of ``.ci/run``. The whole ``make formal`` was not run
-again.
+past the 990 s limit of ``.ci/run``. It ran before the harness took quad mode
+in reset as well, a change that leaves quad mode clear in the cover task, and
+was not run again after it. The whole ``make formal`` was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -478,8 +480,8 @@ a plain load targets file 0 or 1, and a plain job leaves the pool empty.
 The task ``bmc`` of ``formal/kbank.sby``, a bounded search of 18 steps that
 checks steps 12 to 17, serves the deliberate test bugs of the odd halves only,
 so that each of them ends on a trace. It leaves out the coefficients-stable
-property, the only one that reads the file contents, so that the 13,500 bits
-of coefficient flops drop out of the model. With them, beside other jobs with a
+property, the only property that reads ``o_coefficients``, so that the 13,500
+bits of coefficient flops drop out of the model. With them, beside other jobs with a
 load average near 20, one step of the search took more than 5 minutes.
 
 The proof reads ``formal/ngb_formal_sram_sp.sv`` in place of the RAM model. It
@@ -767,8 +769,7 @@ The task ``bmc_timing`` of ``formal/blend.sby``, a bounded search of 16 steps,
 serves the deliberate test bug of the odd-byte timing. It checks only the six
 properties of the output timing (one output when due, strip end with its
 output, empty flag, clock enable, reset and flush clear, one odd byte when due)
-and ties the tree result to 0, so that the products, the sums and the weight
-table drop out of the model. The correct stage passes it in 8 s.
+and ties the tree result to 0. The correct stage passes it in 8 s.
 
 The task ``bmc`` of ``formal/blend.sby``, a bounded search of 14 steps, serves
 the deliberate test bugs only, so that each bug ends on a trace rather than a
@@ -782,11 +783,11 @@ Coefficient-file tags
 In blend mode the filter names, for each tree pass, the pool file whose
 coefficients the multipliers take, and the half of that file, even or odd. The
 tag proof shows that every such file was loaded for the kernel of the pass and
-that the pass reads the half of its own kind. It is split in two halves that meet at
-the pool ports, the bank half ``kbank_tag`` and the filter half
+that the pass reads the half of its own kind. It is split in two halves that
+meet at the pool ports, the bank half ``kbank_tag`` and the filter half
 ``gabor_tag``. Both halves read the ports through one module,
-``ngb_formal_pool_contract``, which keeps three things per file from the
-ports alone.
+``ngb_formal_pool_contract``, which keeps three things per file from the ports
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -930,17 +931,17 @@ only with a start or an abort.
 
 The filter half, ``ngb_formal_gabor_tag``, runs the filter in blend mode with
 the frame size free, as ``gabor_blend`` does, quad mode free for each job and
-taken while the filter is idle, and the pool ports bound only by the four bank
-rules. The odd image's write credits are free, as the even image's are. The plan queue stores files but no tags, so the harness
-keeps the tags beside the filter in a copy of the queue built from
-``ngb_fifo`` with the plan's push and pop, in a register for the half block at
-the issue point, and in a pipeline that carries each pass's tag to the file
-select. The queue holds foreground half blocks only, and the planner counts
-the background half blocks in front of each entry and after the last one. The
-queue copy also holds the strip and the half-block index of each planned
-foreground half block. A second pipeline carries the
-files of each half block whose last pass issued to the release port. The
-induction closes at depth 2 through these helper invariants.
+taken in reset and while the filter is idle, and the pool ports bound only by
+the four bank rules. The odd image's write credits are free, as the even
+image's are. The plan queue stores files but no tags, so the harness keeps the
+tags beside the filter in a copy of the queue built from ``ngb_fifo`` with the
+plan's push and pop, in a register for the half block at the issue point, and
+in a pipeline that carries each pass's tag to the file select. The queue holds
+foreground half blocks only, and the planner counts the background half blocks
+in front of each entry and after the last one. The queue copy also holds the
+strip and the half-block index of each planned foreground half block. A second
+pipeline carries the files of each half block whose last pass issued to the
+release port. The induction closes at depth 2 through these helper invariants.
 
 - Every claimed file is a pool file whose last assignment was for the tag of
   its kernel, and the files of one half block are distinct.
@@ -1012,21 +1013,19 @@ answer to an assignment while a file is held at step 15.
 
 The bounded tasks ``bmc`` and ``lookup`` of ``formal/tag.sby`` serve the
 deliberate test bugs only, so that a bug in the first used passes ends on a
-trace. Neither has the helper invariants or the count and release
-properties. ``bmc`` checks the filter rules, the tag property and the half
-property with quad mode free, at step 57 only, the first step at which a used
-pass reaches the file select, as ``gabor_tag_cover`` shows. With quad mode free
-each step from 48 to 57 took one to two minutes beside other jobs with a load
-average near 20, so checking them all took about 14 minutes for each bug.
-``lookup`` checks the foreground property from step 48 to 53 with quad mode
-clear. The task
-``bank_bmc``, a bounded search of the bank half that checks steps 12 to 17,
-serves the odd-half bugs of the bank, as the task ``bmc`` of
-``formal/kbank.sby`` does. Each
+trace. Neither has the helper invariants or the count and release properties.
+``bmc`` checks the filter rules, the tag property and the half property with
+quad mode free, at step 57 only, the first step at which a used pass reaches
+the file select, as ``gabor_tag_cover`` shows. With quad mode free each step
+from 48 to 57 took one to two minutes beside other jobs with a load average
+near 20, so checking them all took about 14 minutes for each bug. ``lookup``
+checks the foreground property from step 48 to 53 with quad mode clear. Each
 leaves the other's properties out to keep its steps short. In trial runs, the
 count properties made step 48 alone take more than 5 minutes, and with the
-foreground property added to ``bmc`` the neighbour-file bug ran past the
-330 s limit at step 55.
+foreground property added to ``bmc`` the neighbour-file bug ran past the 330 s
+limit at step 55. The task ``bank_bmc``, a bounded search of the bank half that
+checks steps 12 to 17, serves the odd-half bugs of the bank, as the task
+``bmc`` of ``formal/kbank.sby`` does.
 
 Verilator runs
 --------------
