@@ -801,7 +801,10 @@ module ngb_formal_wdma
             (32'(u_wdma.stored_words_r[queue]) <= completed_words[queue]) &&
             ((queue_bytes[queue] + BEAT_BYTES - 1) / BEAT_BYTES <= sent_beats[queue] + 32) &&
             (32'(u_wdma.write_pointer_r[queue]) == completed_words[queue] % 32) &&
-            (32'(u_wdma.read_pointer_r[queue]) == sent_beats[queue] % 32) &&
+            (32'(u_wdma.read_copies[queue][0]) == sent_beats[queue] % 32) &&
+            (32'(u_wdma.read_copies[queue][1]) == sent_beats[queue] % 32) &&
+            (32'(u_wdma.read_copies[queue][2]) == sent_beats[queue] % 32) &&
+            (32'(u_wdma.read_copies[queue][3]) == sent_beats[queue] % 32) &&
             (32'(u_wdma.ready_words_r[queue]) + 32'(plan_position[queue]) ==
              completed_words[queue]) &&
             (sent_beats[queue] + queued_beats[queue] == 32'(plan_position[queue]));
