@@ -195,6 +195,12 @@ Features, tests and cover points
        ``collide_abort_end``, unit test ``ctl`` (its ``abort_phases`` case)
      - ``cover_abort.cp_phase`` idle, fill to drain, abort_drain,
        kernel_load
+   * - KLOAD after a 256 x 400 job whose frame holds the kernel set at the
+       default bases, with and without a reset between them (Commands, Read
+       master)
+     - ``kernel_load_after_job``
+     - none, the test checks the read addresses, ``KVALID`` and a bit-exact
+       job after the load
    * - ``KVALID`` and ``KERNEL_BASE`` written during a kernel load or a job
        (Registers)
      - ``collide_kload_registers``, ``window_busy``

@@ -519,7 +519,11 @@ package ngb_tb_pkg;
       end
     endfunction
 
+    // A reset ends any job or load, so no region stays armed across it
     function void reset();
+      disarm_frame();
+      kernel_enable = 1'b0;
+      odd_kernel_enable = 1'b0;
       bursts.delete();
       stray_pending = 1'b0;
       stray_valid = 1'b0;
@@ -538,6 +542,19 @@ package ngb_tb_pkg;
       vif.rid = '0;
     endfunction
 
+    function void disarm_frame();
+      frame_bytes = 0;
+      frame_read.delete();
+    endfunction
+
+    // Drop a frame region that overlaps the kernel set at base. A job and a load never run
+    // together, so such a region is left from an earlier job, and its check would take the
+    // kernel reads.
+    function void disarm_frame_over(bit [31:0] base);
+      if (frame_bytes > 0 && base < frame_base + frame_bytes && frame_base < base + KERNEL_BYTES)
+        disarm_frame();
+    endfunction
+
     function void set_frame(bit [31:0] base, int unsigned width, int unsigned height);
       frame_base = base;
       frame_width = width;
@@ -550,6 +567,7 @@ package ngb_tb_pkg;
     endfunction
 
     function void set_kernels(bit [31:0] base);
+      disarm_frame_over(base);
       kernel_base   = base;
       kernel_enable = 1'b1;
       kernel_next   = base;
@@ -560,6 +578,7 @@ package ngb_tb_pkg;
     endfunction
 
     function void set_odd_kernels(bit [31:0] base);
+      disarm_frame_over(base);
       odd_kernel_base   = base;
       odd_kernel_enable = 1'b1;
       odd_kernel_next   = base;

@@ -49,6 +49,7 @@ package ngb_tb_tests_pkg;
         "config_errors": test_config_errors();
         "kernel_load": test_kernel_load();
         "kernel_load_error": test_kernel_load_error();
+        "kernel_load_after_job": test_kernel_load_after_job();
         "fill_read_error": test_fill_read_error();
         "abort_phases": test_abort_phases();
         "reset_mid_job": test_reset_mid_job();
@@ -474,6 +475,31 @@ package ngb_tb_tests_pkg;
       log.note("START must now fail with KERNELS");
       env.reader.error_ranges.delete();
       config_case(job, 1'b0, CAUSE_KERNELS, "START after the failed load");
+    endtask
+
+    // KLOAD at the default bases after a 256 x 400 job, whose frame holds the kernel set, with
+    // and without a reset between them
+    task automatic test_kernel_load_after_job();
+      ngb_case  frame_case = env.load_case("mixed_256x400");
+      ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
+      if (job.kernel_base < job.frame_base ||
+          job.kernel_base + KERNEL_BYTES > job.frame_base + job.width * job.height)
+        log.fail($sformatf(
+                 "kernel set at 0x%08h is not inside the frame at 0x%08h, the test checks nothing",
+                 job.kernel_base,
+                 job.frame_base
+                 ));
+      env.bring_up(job);
+      env.backpressure(0);
+      env.job_on_case(frame_case, job, "job before the kernel load");
+
+      log.note("KLOAD over the frame of the last job");
+      env.load_kernels(job, env.board.kernels);
+      env.job_on_case(frame_case, job, "job after the kernel load");
+
+      log.note("reset, then KLOAD over the frame of the last job");
+      env.reset(8);
+      env.load_kernels(job, env.board.kernels);
     endtask
 
     //-------------------------------------------------------------------------

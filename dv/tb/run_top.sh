@@ -62,9 +62,9 @@ tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
-mem_tests=(regs_reset shadow config_errors kernel_load kernel_load_error fill_read_error
-  abort_phases reset_mid_job random_init start_busy qchannel job_64x64 job_80x80 job_256x400
-  corners edges kernel_reload write_slverr write_decerr abort_writes budget_256x400
+mem_tests=(regs_reset shadow config_errors kernel_load kernel_load_error kernel_load_after_job
+  fill_read_error abort_phases reset_mid_job random_init start_busy qchannel job_64x64 job_80x80
+  job_256x400 corners edges kernel_reload write_slverr write_decerr abort_writes budget_256x400
   gating_partial gating_split pass3_shapes pass3_abort pass3_reset protocol_early_fill
   protocol_missing_fill protocol_stray_fill protocol_early_kload protocol_missing_kload
   protocol_stray_kload reset_ports)
