@@ -2379,9 +2379,73 @@ package ngb_tb_collide_tests_pkg;
         log.fail($sformatf("%s: Q-channel did not return to run", what));
     endtask
 
-    // Write START or KLOAD while a request is decided, over a range of offsets. The request is
-    // decided at the edge where o_qacceptn or o_qdeny changes, and the command is accepted at
-    // the edge of its APB transfer.
+    // Write a command to CTRL while a Q-channel request falls offset cycles after its setup,
+    // check that the earlier of the two wins, and release the request. The request is decided
+    // at the edge where o_qacceptn or o_qdeny changes, and the command is accepted at the edge
+    // of its APB transfer. The note begins with head and names the command as object and name.
+    task automatic race_request(input bit [31:0] command, input string name, input string object,
+                                input string head, input int offset, output bit refused,
+                                output bit same_edge);
+      bit [31:0] rdata;
+      int unsigned transfer_edge;
+      int unsigned answer_edge = 0;
+      int delta;
+      bit q_accepted = 1'b0;
+      bit q_denied = 1'b0;
+      string answer;
+      // Command transfer 6 edges after the fork, request lowered offset cycles after it
+      fork
+        env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, log.cycle + 6, 1'b0, rdata, refused,
+                          transfer_edge);
+        begin
+          repeat (offset) @(negedge vif.clk);
+          vif.qreqn = 1'b0;
+        end
+        for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
+          @(negedge vif.clk);
+          #READ_TIME;
+          q_accepted = !vif.qacceptn;
+          q_denied   = vif.qdeny;
+          if (q_accepted || q_denied) answer_edge = log.cycle - 1;
+        end
+      join
+      delta  = int'(answer_edge) - int'(transfer_edge);
+      answer = "unanswered";
+      if (q_accepted) answer = "accepted";
+      if (q_denied) answer = "denied";
+      log.note($sformatf(
+               "%s decided %0d edges from %s, %s %s, request %s",
+               head,
+               delta,
+               object,
+               name,
+               refused ? string'("refused") : string'("accepted"),
+               answer
+               ));
+      if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
+      if (q_accepted && q_denied)
+        log.fail($sformatf("offset %0d: QACCEPTn low and QDENY high at once", offset));
+      same_edge = delta == 0;
+      if (delta < 0 && (!q_accepted || !refused))
+        log.fail($sformatf(
+                 "offset %0d: request decided %0d edges before the %s, expected it accepted and the %s refused",
+                 offset,
+                 -delta,
+                 name,
+                 name
+                 ));
+      if (delta >= 0 && (!q_denied || refused))
+        log.fail($sformatf(
+                 "offset %0d: request decided %0d edges after the %s, expected it denied and the %s accepted",
+                 offset,
+                 delta,
+                 name,
+                 name
+                 ));
+      q_release($sformatf("offset %0d", offset));
+    endtask
+
+    // Write START or KLOAD while a request is decided, over a range of offsets
     task automatic command_against_request(bit [31:0] command, ngb_case frame_case, ngb_job_t job);
       string name = command == CMD_KLOAD ? "KLOAD" : "START";
       bit same_seen = 1'b0;
@@ -2389,71 +2453,17 @@ package ngb_tb_collide_tests_pkg;
       if (command == CMD_START) void'(env.board.predict(frame_case, job));
       for (int offset = 0; offset < 9; offset++) begin
         bit refused;
-        bit [31:0] rdata;
-        int unsigned target;
-        int unsigned transfer_edge;
-        int unsigned answer_edge = 0;
-        int delta;
-        bit q_accepted = 1'b0;
-        bit q_denied = 1'b0;
-        string answer;
+        bit same_edge;
         if (command == CMD_KLOAD) begin
           env.reader.set_kernels(job.kernel_base);
         end else begin
           env.arm_job(frame_case, job);
           env.write_job(job);
         end
-        // Command transfer 6 edges after the fork, request lowered offset cycles after it
-        target = log.cycle + 6;
-        fork
-          env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, target, 1'b0, rdata, refused,
-                            transfer_edge);
-          begin
-            repeat (offset) @(negedge vif.clk);
-            vif.qreqn = 1'b0;
-          end
-          for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
-            @(negedge vif.clk);
-            #READ_TIME;
-            q_accepted = !vif.qacceptn;
-            q_denied   = vif.qdeny;
-            if (q_accepted || q_denied) answer_edge = log.cycle - 1;
-          end
-        join
-        delta  = int'(answer_edge) - int'(transfer_edge);
-        answer = "unanswered";
-        if (q_accepted) answer = "accepted";
-        if (q_denied) answer = "denied";
-        log.note($sformatf(
-                 "request lowered %0d cycles after the fork: decided %0d edges from the %s transfer, %s %s, request %s",
-                 offset,
-                 delta,
-                 name,
-                 name,
-                 refused ? string'("refused") : string'("accepted"),
-                 answer
-                 ));
-        if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
-        if (q_accepted && q_denied)
-          log.fail($sformatf("offset %0d: QACCEPTn low and QDENY high at once", offset));
-        if (delta == 0) same_seen = 1'b1;
-        if (delta < 0 && (!q_accepted || !refused))
-          log.fail($sformatf(
-                   "offset %0d: request decided %0d edges before the %s, expected it accepted and the %s refused",
-                   offset,
-                   -delta,
-                   name,
-                   name
-                   ));
-        if (delta >= 0 && (!q_denied || refused))
-          log.fail($sformatf(
-                   "offset %0d: request decided %0d edges after the %s, expected it denied and the %s accepted",
-                   offset,
-                   delta,
-                   name,
-                   name
-                   ));
-        q_release($sformatf("offset %0d", offset));
+        race_request(command, name, $sformatf("the %s transfer", name), $sformatf(
+                     "request lowered %0d cycles after the fork:", offset), offset, refused,
+                     same_edge);
+        if (same_edge) same_seen = 1'b1;
         if (!refused && command == CMD_KLOAD) begin
           env.wait_idle(40000, "kernel load started against a request");
           env.expect_read(REG_IRQ_STATUS, IRQ_KLOAD_DONE, "kernel load started against a request");

@@ -652,64 +652,6 @@ package ngb_tb_quad_regs_tests_pkg;
     //-------------------------------------------------------------------------
     // Q-channel request on the cycle a quad job starts
     //-------------------------------------------------------------------------
-    // Write a command to CTRL while a Q-channel request falls offset cycles after its setup,
-    // check that the earlier of the two wins, and release the request. The log names the
-    // command as name and object, and what it starts as work.
-    task automatic race_request(input bit [31:0] command, input string name, input string object,
-                                input string work, input int offset, output bit refused,
-                                output bit same_edge);
-      bit [31:0] rdata;
-      int unsigned transfer_edge;
-      int unsigned answer_edge = 0;
-      int delta;
-      bit q_accepted = 1'b0;
-      bit q_denied = 1'b0;
-      fork
-        env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, log.cycle + 6, 1'b0, rdata, refused,
-                          transfer_edge);
-        begin
-          repeat (offset) @(negedge vif.clk);
-          vif.qreqn = 1'b0;
-        end
-        for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
-          @(negedge vif.clk);
-          #READ_TIME;
-          q_accepted = !vif.qacceptn;
-          q_denied   = vif.qdeny;
-          if (q_accepted || q_denied) answer_edge = log.cycle - 1;
-        end
-      join
-      delta = int'(answer_edge) - int'(transfer_edge);
-      log.note($sformatf(
-               "offset %0d: request decided %0d edges from %s, %s %s, request %s",
-               offset,
-               delta,
-               object,
-               name,
-               refused ? string'("refused") : string'("accepted"),
-               q_accepted ? string'("accepted") : q_denied ? string'("denied") :
-                   string'("unanswered")
-               ));
-      if (!q_accepted && !q_denied) log.fail($sformatf("offset %0d: request unanswered", offset));
-      same_edge = delta == 0;
-      if (delta < 0 && (!q_accepted || !refused))
-        log.fail($sformatf(
-                 "offset %0d: request decided before %s, expected it accepted and %s refused",
-                 offset,
-                 object,
-                 object
-                 ));
-      if (delta >= 0 && (!q_denied || refused))
-        log.fail($sformatf(
-                 "offset %0d: request decided %0d edges after %s, expected it denied and the %s run",
-                 offset,
-                 delta,
-                 object,
-                 work
-                 ));
-      q_release($sformatf("offset %0d", offset));
-    endtask
-
     task automatic test_qchannel_start();
       ngb_case frame_case;
       ngb_job_t job;
@@ -722,7 +664,8 @@ package ngb_tb_quad_regs_tests_pkg;
         bit same_edge;
         prepare_quad_job(frame_case, job, quad);
         env.write(REG_IRQ_ENABLE, 32'hF);
-        race_request(CMD_START, "START", "the START", "job", offset, refused, same_edge);
+        race_request(CMD_START, "START", "the START", $sformatf("offset %0d: request", offset),
+                     offset, refused, same_edge);
         if (same_edge) same_seen = 1'b1;
         if (!refused) begin
           env.wait_idle(env.job_bound(job), "quad job started against a request");
@@ -1264,7 +1207,8 @@ package ngb_tb_quad_regs_tests_pkg;
         bit refused;
         bit same_edge;
         env.reader.set_kernels(quad.odd_kernel_base);
-        race_request(CMD_KLOAD_ODD, "KLOAD_ODD", "KLOAD_ODD", "load", offset, refused, same_edge);
+        race_request(CMD_KLOAD_ODD, "KLOAD_ODD", "KLOAD_ODD", $sformatf(
+                     "offset %0d: request", offset), offset, refused, same_edge);
         if (same_edge) same_seen = 1'b1;
         if (!refused) begin
           env.wait_idle(40000, "KLOAD_ODD started against a request");
