@@ -28,11 +28,10 @@ static int canonical(int q, int i) {
   return field >= 512 ? field - 1024 : field;
 }
 
-/* Kernel coefficient at offset (dr, dc) under transform t */
-int ref_kernel_tap(int q, int t, int dr, int dc) {
+/* Window tap read for offset (dr, dc) under transform t, before the mirror */
+int ref_tap_source(int t, int dr, int dc) {
   int sr;
   int sc;
-  int s;
   switch (t & 7) {
     case 0: sr = dr; sc = dc; break;
     case 1: sr = dc; sc = dr; break;
@@ -43,7 +42,12 @@ int ref_kernel_tap(int q, int t, int dr, int dc) {
     case 6: sr = -dc; sc = dr; break;
     default: sr = dr; sc = -dc; break;
   }
-  s = REF_TAPS * (sr + REF_RADIUS) + (sc + REF_RADIUS);
+  return REF_TAPS * (sr + REF_RADIUS) + (sc + REF_RADIUS);
+}
+
+/* Kernel coefficient at offset (dr, dc) under transform t */
+int ref_kernel_tap(int q, int t, int dr, int dc) {
+  int s = ref_tap_source(t, dr, dc);
   if (s > REF_LAST) {
     s = 2 * REF_LAST - s;
   }

@@ -14,6 +14,7 @@ extern "C" {
 
 void ref_set_kernel_lane(int word, int lane, int value);
 int ref_get_kernel_lane(int word, int lane);
+int ref_tap_source(int t, int dr, int dc);
 int ref_kernel_tap(int q, int t, int dr, int dc);
 int ref_coefficient(int q, int t, int i);
 

@@ -89,21 +89,8 @@ static int odd_canonical(int q, int i) {
 
 /* Odd kernel coefficient at offset (dr, dc) under transform t, with the bin sign */
 static int odd_tap(int q, int t, int dr, int dc) {
-  int sr;
-  int sc;
-  int s;
+  int s = ref_tap_source(t, dr, dc);
   int value;
-  switch (t & 7) {
-    case 0: sr = dr; sc = dc; break;
-    case 1: sr = dc; sc = dr; break;
-    case 2: sr = dc; sc = -dr; break;
-    case 3: sr = -dr; sc = dc; break;
-    case 4: sr = -dr; sc = -dc; break;
-    case 5: sr = -dc; sc = -dr; break;
-    case 6: sr = -dc; sc = dr; break;
-    default: sr = dr; sc = -dc; break;
-  }
-  s = REF_TAPS * (sr + REF_RADIUS) + (sc + REF_RADIUS);
   if (s == REF_LAST) {
     value = 0;
   } else if (s > REF_LAST) {
