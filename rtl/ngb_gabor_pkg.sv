@@ -132,18 +132,25 @@ package ngb_gabor_pkg;
     logic strip_last;
   } step_event_t;
 
-  // Round, shift, add offset and saturate. A shift of 0 adds no rounding bit.
-  function automatic logic [PIXEL_WIDTH-1:0] output_byte(
+  // Round and shift. A shift of 0 adds no rounding bit.
+  function automatic logic signed [OUTPUT_ROUND_WIDTH-1:0] round_shift(
       input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
-      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount, input logic [PIXEL_WIDTH-1:0] offset);
+      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount);
     logic signed [OUTPUT_ROUND_WIDTH-1:0] rounded;
-    logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
-    logic        [       PIXEL_WIDTH-1:0] result;
     rounded = value;
     if (amount != '0) begin
       rounded = rounded + (OUTPUT_ROUND_WIDTH'(1) <<< (amount - 1'b1));
     end
-    shifted = (rounded >>> amount) + $signed(OUTPUT_ROUND_WIDTH'(offset));
+    return rounded >>> amount;
+  endfunction
+
+  // Round, shift, add offset and saturate
+  function automatic logic [PIXEL_WIDTH-1:0] output_byte(
+      input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
+      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount, input logic [PIXEL_WIDTH-1:0] offset);
+    logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
+    logic        [       PIXEL_WIDTH-1:0] result;
+    shifted = round_shift(value, amount) + $signed(OUTPUT_ROUND_WIDTH'(offset));
     if (shifted < 0) begin
       result = '0;
     end else if (shifted > OUTPUT_ROUND_WIDTH'(PIXEL_MAX)) begin
@@ -154,19 +161,13 @@ package ngb_gabor_pkg;
     return result;
   endfunction
 
-  // Round, shift and saturate to a two's complement byte, with the rounding
-  // of output_byte and no offset
+  // Round, shift and saturate to a two's complement byte, without offset
   function automatic logic [PIXEL_WIDTH-1:0] odd_byte(
       input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
       input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount);
-    logic signed [OUTPUT_ROUND_WIDTH-1:0] rounded;
     logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
     logic        [       PIXEL_WIDTH-1:0] result;
-    rounded = value;
-    if (amount != '0) begin
-      rounded = rounded + (OUTPUT_ROUND_WIDTH'(1) <<< (amount - 1'b1));
-    end
-    shifted = rounded >>> amount;
+    shifted = round_shift(value, amount);
     if (shifted < OUTPUT_ROUND_WIDTH'(ODD_MIN)) begin
       result = PIXEL_WIDTH'(ODD_MIN);
     end else if (shifted > OUTPUT_ROUND_WIDTH'(ODD_MAX)) begin
