@@ -54,7 +54,15 @@ module ngb_gabor_issue
   localparam int LEAD_STEPS = KERNEL_RADIUS;
   localparam int FIRST_OUTPUT_STEP = 2 * KERNEL_RADIUS;
   localparam int CREDIT_CHECK_WIDTH = CREDIT_WIDTH + 2;
-  localparam int PASS_WIDTH = BLEND_INDEX_WIDTH + 2;
+  // Fields of a pass index. The row bit selects row r + 1 and the kernel sits
+  // above it. In quad mode the odd bit comes between them, because the odd
+  // passes of a kernel follow its even passes.
+  localparam int PASS_ROW_BIT = 0;
+  localparam int PASS_ODD_BIT = 1;
+  localparam int PLAIN_KERNEL_LOW = 1;
+  localparam int QUAD_KERNEL_LOW = 2;
+  localparam int ODD_PASSES = QUAD_PASSES - PLAIN_PASSES;
+  localparam int PASS_WIDTH = QUAD_KERNEL_LOW + BLEND_INDEX_WIDTH;
   localparam int ISSUE_TO_RELEASE = ISSUE_TO_TREE + 2;
 
   typedef enum logic [1:0] {
@@ -62,6 +70,12 @@ module ngb_gabor_issue
     ISSUE_RUN,
     ISSUE_DRAIN
   } issue_state_e;
+
+  // Find the last pass of a step that runs each kernel in the given passes
+  function automatic logic [PASS_WIDTH-1:0] final_pass_of(
+      input logic [BLEND_COUNT_WIDTH-1:0] kernels, input logic [PASS_WIDTH-1:0] passes);
+    return PASS_WIDTH'(kernels) * passes - 1'b1;
+  endfunction
 
   // Tree pass of a blended step with its coefficient file
   typedef struct packed {
@@ -111,6 +125,8 @@ module ngb_gabor_issue
   logic                                   need_kernel;
   logic                                   step_last;
   logic                                   strip_last;
+  logic                                   even_space;
+  logic                                   odd_space;
   logic                                   credits_ok;
   logic                                   quad_step;
 
@@ -230,9 +246,9 @@ module ngb_gabor_issue
   // Hold a foreground step two cycles per kernel, or four in quad mode
   always_comb begin
     if (blend_step && quad_step) begin
-      step_final_pass = PASS_WIDTH'({step_group.kernels, 2'b00} - 1'b1);
+      step_final_pass = final_pass_of(step_group.kernels, PASS_WIDTH'(QUAD_PASSES));
     end else if (blend_step) begin
-      step_final_pass = {step_group.kernels, 1'b0} - 1'b1;
+      step_final_pass = final_pass_of(step_group.kernels, PASS_WIDTH'(PLAIN_PASSES));
     end else if (quad_step) begin
       step_final_pass = PASS_WIDTH'(QUAD_PASSES - 1);
     end else begin
@@ -242,8 +258,9 @@ module ngb_gabor_issue
 
   // Issue a step when records, credits, kernel and files allow. The odd
   // counter counts in quad mode only.
-  assign credits_ok = !has_output || ((credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP)) &&
-                                      (!i_quad || (odd_credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP))));
+  assign even_space = (credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP));
+  assign odd_space = !i_quad || (odd_credits_r >= CREDIT_WIDTH'(BYTES_PER_STEP));
+  assign credits_ok = !has_output || (even_space && odd_space);
   assign go = (state_r == ISSUE_RUN) && !holding && i_strip_ready && credits_ok &&
       (!need_kernel || (kernel_pending_r && i_next_loaded)) && group_ok;
   assign o_group_take = go && group_first;
@@ -382,12 +399,12 @@ module ngb_gabor_issue
       slot_now.valid         = column_step && needed;
     end else if (holding) begin
       event_now.valid = 1'b1;
-      event_now.second = pass_r[0];
-      event_now.odd = info_r.quad && pass_r[1];
+      event_now.second = pass_r[PASS_ROW_BIT];
+      event_now.odd = info_r.quad && pass_r[PASS_ODD_BIT];
       event_now.output_valid = info_r.output_valid;
       event_now.foreground = info_r.foreground;
       event_now.strip_last   = info_r.strip_last &&
-          (final_pass || (info_r.quad && (pass_r == final_pass_r - PASS_WIDTH'(2))));
+          (final_pass || (info_r.quad && (pass_r == final_pass_r - PASS_WIDTH'(ODD_PASSES))));
       slot_now.valid = info_r.take_column && (pass_r == PASS_WIDTH'(1));
       slot_now.half = 1'b1;
     end
@@ -397,8 +414,9 @@ module ngb_gabor_issue
   // step runs each kernel as even row r, even row r + 1, odd row r, odd row r + 1.
   assign pass_index = go ? '0 : pass_r;
   assign pass_quad = go ? quad_step : info_r.quad;
-  assign pass_odd = pass_quad && pass_index[1];
-  assign pass_kernel = pass_quad ? pass_index[PASS_WIDTH-1:2] : pass_index[PASS_WIDTH-2:1];
+  assign pass_odd = pass_quad && pass_index[PASS_ODD_BIT];
+  assign pass_kernel = pass_quad ? pass_index[QUAD_KERNEL_LOW+:BLEND_INDEX_WIDTH] :
+      pass_index[PLAIN_KERNEL_LOW+:BLEND_INDEX_WIDTH];
   assign pass_group = go ? step_group : group_r;
 
   always_comb begin
@@ -407,12 +425,12 @@ module ngb_gabor_issue
     blend_now.pass.foreground = event_now.foreground;
     blend_now.pass.odd = pass_odd;
     blend_now.pass.negate = pass_odd && pass_group.negate[pass_kernel];
-    blend_now.pass.second = pass_index[0];
+    blend_now.pass.second = pass_index[PASS_ROW_BIT];
     blend_now.pass.first = (pass_kernel == '0);
     blend_now.pass.final_term = !event_now.foreground ||
         (BLEND_COUNT_WIDTH'(pass_kernel) == pass_group.kernels - 1'b1);
     blend_now.pass.last = event_now.strip_last;
-    blend_now.pass.row = {strip_r[BLOCK_SHIFT-2:0], pass_index[0]};
+    blend_now.pass.row = {strip_r[BLOCK_SHIFT-2:0], pass_index[PASS_ROW_BIT]};
     blend_now.pass.column = go ? output_column[BLOCK_SHIFT-1:0] : column_in_block_r;
     blend_now.pass.blocks = event_now.foreground ? pass_group.blocks[pass_kernel] : '1;
     blend_now.pass.valid = i_blend && event_now.valid && event_now.output_valid;
@@ -607,7 +625,8 @@ module ngb_gabor_issue
 
   // Check the odd half is read only by the odd passes of a foreground step
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   event_now.odd |-> holding && info_r.quad && info_r.foreground && pass_r[1])
+                   event_now.odd |->
+                   holding && info_r.quad && info_r.foreground && pass_r[PASS_ODD_BIT])
   else $error("ngb_gabor_issue: odd pass outside the odd half of a quad step");
 
   // Check the state and the pass count in range
