@@ -106,6 +106,17 @@ package ngb_gabor_pkg;
     logic [GAIN_WIDTH-1:0]  gain;
   } block_scale_t;
 
+  // Transforms of the kernel bin table. Transforms 4 to 7 are never chosen, so
+  // a bin is found from the low bits of the transform.
+  localparam int TABLE_TRANSFORM_WIDTH = 2;
+
+  typedef enum logic [TABLE_TRANSFORM_WIDTH-1:0] {
+    TRANSFORM_IDENTITY  = 2'd0,
+    TRANSFORM_TRANSPOSE = 2'd1,
+    TRANSFORM_ROTATE    = 2'd2,
+    TRANSFORM_FLIP_ROWS = 2'd3
+  } table_transform_e;
+
   // Kernel choice of one block
   typedef struct packed {
     logic                          foreground;
