@@ -54,11 +54,11 @@ module ngb_gabor_plan
     logic [ORIENT_BIN_WIDTH-1:0] canonical;
     logic [ORIENT_BIN_WIDTH-1:0] bin;
     canonical = ORIENT_BIN_WIDTH'(tag.kernel[KERNEL_INDEX_WIDTH-1:FREQ_BIN_WIDTH]);
-    case (tag.transform[1:0])
-      2'd0: bin = canonical;
-      2'd1: bin = ORIENT_BIN_WIDTH'(SIGN_LIMIT) - canonical;
-      2'd2: bin = ORIENT_BIN_WIDTH'(SIGN_LIMIT) + canonical;
-      default: bin = '0 - canonical;
+    case (table_transform_e'(tag.transform[TABLE_TRANSFORM_WIDTH-1:0]))
+      TRANSFORM_IDENTITY: bin = canonical;
+      TRANSFORM_TRANSPOSE: bin = ORIENT_BIN_WIDTH'(SIGN_LIMIT) - canonical;
+      TRANSFORM_ROTATE: bin = ORIENT_BIN_WIDTH'(SIGN_LIMIT) + canonical;
+      TRANSFORM_FLIP_ROWS: bin = '0 - canonical;
     endcase
     return bin;
   endfunction
