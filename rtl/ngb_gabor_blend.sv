@@ -397,7 +397,7 @@ module ngb_gabor_blend
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   i_quad |-> (lane_gap_r >= 0) && (lane_gap_r <= 2))
+                   i_quad |-> (lane_gap_r >= 0) && (lane_gap_r <= LANE_GAP_WIDTH'(BYTES_PER_STEP)))
   else $error("ngb_gabor_blend: even lane %0d bytes ahead of the odd lane", lane_gap_r);
 `endif
 
