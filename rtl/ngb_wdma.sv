@@ -66,8 +66,12 @@ module ngb_wdma
   localparam int QUEUE_POINTER_WIDTH = $clog2(QUEUE_WORDS);
   localparam int QUEUE_COUNT_WIDTH = QUEUE_POINTER_WIDTH + 1;
   localparam int QUEUE_INDEX_WIDTH = $clog2(QUEUES);
+  localparam int ROW_INDEX_WIDTH = $clog2(ROWS);
+  localparam int IMAGE_INDEX_WIDTH = $clog2(IMAGES);
   localparam int IMAGE_EVEN = 0;
   localparam int IMAGE_ODD = 1;
+  localparam int ROW_FIRST = 0;
+  localparam int ROW_SECOND = 1;
   // Map records, two to a beat
   localparam int MAP_POINTER_WIDTH = $clog2(MAP_BUFFER_BEATS);
   localparam int RECORD_BYTES = RECORD_WIDTH / 8;
@@ -84,7 +88,12 @@ module ngb_wdma
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
   typedef logic [QUEUE_POINTER_WIDTH-1:0] queue_pointer_t;
   typedef logic [QUEUE_COUNT_WIDTH-1:0] queue_count_t;
-  typedef logic [QUEUE_INDEX_WIDTH-1:0] queue_index_t;
+
+  // Queue number, the image above the row
+  typedef struct packed {
+    logic [IMAGE_INDEX_WIDTH-1:0] image;
+    logic [ROW_INDEX_WIDTH-1:0]   row;
+  } queue_index_t;
 
   // Burst sources, the four row queues by image and row, then the map
   typedef enum logic [2:0] {
@@ -105,23 +114,23 @@ module ngb_wdma
   logic                                    busy_r;
   logic                                    stopping_r;
   // Image buffers and input position of each image
-  logic           [    AXI_DATA_WIDTH-1:0] image_buffer_r       [            ROWS] [QUEUE_WORDS];
-  logic           [    AXI_DATA_WIDTH-1:0] odd_buffer_r         [            ROWS] [QUEUE_WORDS];
-  logic           [         COL_WIDTH-1:0] input_col_r          [          IMAGES];
+  logic           [    AXI_DATA_WIDTH-1:0] image_buffer_r    [            ROWS] [QUEUE_WORDS];
+  logic           [    AXI_DATA_WIDTH-1:0] odd_buffer_r      [            ROWS] [QUEUE_WORDS];
+  logic           [         COL_WIDTH-1:0] input_col_r       [          IMAGES];
   logic           [            IMAGES-1:0] input_row_r;
-  logic           [         ROW_WIDTH-1:0] input_strip_r        [          IMAGES];
-  queue_pointer_t                          write_pointer_r      [          QUEUES];
-  queue_pointer_t                          read_pointer_r       [          QUEUES];
-  queue_count_t                            ready_words_r        [          QUEUES];
-  queue_count_t                            stored_words_r       [          QUEUES];
+  logic           [         ROW_WIDTH-1:0] input_strip_r     [          IMAGES];
+  queue_pointer_t                          write_pointer_r   [          QUEUES];
+  queue_pointer_t                          read_pointer_r    [          QUEUES];
+  queue_count_t                            ready_words_r     [          QUEUES];
+  queue_count_t                            stored_words_r    [          QUEUES];
   // Image burst planners
-  logic           [    AXI_ADDR_WIDTH-1:0] plan_address_r       [          QUEUES];
-  beats_t                                  plan_beats_left_r    [          QUEUES];
-  logic           [         ROW_WIDTH-1:0] plan_rows_left_r     [          QUEUES];
+  logic           [    AXI_ADDR_WIDTH-1:0] plan_address_r    [          QUEUES];
+  beats_t                                  plan_beats_left_r [          QUEUES];
+  logic           [         ROW_WIDTH-1:0] plan_rows_left_r  [          QUEUES];
   logic           [            QUEUES-1:0] plan_done_r;
   logic                                    odd_turn_r;
   // Map buffer, reads and planner
-  logic           [    AXI_DATA_WIDTH-1:0] map_buffer_r         [MAP_BUFFER_BEATS];
+  logic           [    AXI_DATA_WIDTH-1:0] map_buffer_r      [MAP_BUFFER_BEATS];
   logic                                    map_active_r;
   logic                                    map_plan_done_r;
   logic           [RECORD_COUNT_WIDTH-1:0] map_records_r;
@@ -137,16 +146,13 @@ module ngb_wdma
   logic           [     AXI_LEN_WIDTH-1:0] awlen_r;
   logic           [  BURST_BEAT_WIDTH-1:0] write_beat_r;
   // Credits and error
-  logic signed    [      CREDIT_WIDTH-1:0] beat_balance_r;
-  logic           [      CREDIT_WIDTH-1:0] credit_pending_r;
-  logic signed    [      CREDIT_WIDTH-1:0] odd_beat_balance_r;
-  logic           [      CREDIT_WIDTH-1:0] odd_credit_pending_r;
+  logic           [            IMAGES-1:0] credit_return;
   logic                                    error_valid_r;
   error_report_t                           error_r;
 
   // Combinational signals
   beats_t                                  row_beats;
-  beats_t                                  image_burst_beats    [          QUEUES];
+  beats_t                                  image_burst_beats [          QUEUES];
   logic           [            QUEUES-1:0] image_ready;
   beats_t                                  map_burst_beats;
   logic                                    map_ready;
@@ -162,7 +168,7 @@ module ngb_wdma
   logic                                    stop_now;
   logic           [            IMAGES-1:0] byte_take;
   logic           [            QUEUES-1:0] word_complete;
-  queue_pointer_t                          input_word           [          IMAGES];
+  queue_pointer_t                          input_word        [          IMAGES];
   logic                                    write_beat;
   burst_t                                  write_burst;
   logic                                    write_pending;
@@ -182,8 +188,6 @@ module ngb_wdma
   logic           [ OUTSTANDING_WIDTH-1:0] write_burst_count;
   logic                                    write_burst_empty;
   logic                                    write_burst_full;
-  logic                                    credit_add;
-  logic                                    odd_credit_add;
   logic                                    quiet;
 
   // Limit a burst by the 4 KB page and the burst size
@@ -200,6 +204,11 @@ module ngb_wdma
       beats = buffer_beats;
     end
     return beats;
+  endfunction
+
+  // Number the queue of an image row
+  function automatic int queue_of(input int image, input int row);
+    return ROWS * image + row;
   endfunction
 
   assign row_beats = beats_t'(i_config.width[SIZE_WIDTH-1:BEAT_SHIFT]);
@@ -231,13 +240,16 @@ module ngb_wdma
   end
 
   // Pick the next burst, the two images in turn and the first row of each ahead
-  assign ready_in_turn = odd_turn_r ? {image_ready[1:0], image_ready[3:2]} : image_ready;
+  assign ready_in_turn = odd_turn_r ? {image_ready[ROWS-1:0], image_ready[QUEUES-1:ROWS]} :
+      image_ready;
 
   always_comb begin
     select_queue = '0;
     for (int rank = QUEUES - 1; rank >= 0; rank--) begin
       if (ready_in_turn[rank]) begin
-        select_queue = queue_index_t'(rank) ^ {odd_turn_r, 1'b0};
+        // Undo the swap of the images on the odd image's turn
+        select_queue       = queue_index_t'(QUEUE_INDEX_WIDTH'(rank));
+        select_queue.image = select_queue.image ^ odd_turn_r;
       end
     end
     select_valid   = 1'b1;
@@ -264,7 +276,7 @@ module ngb_wdma
     if (!i_rst_n || !busy_r) begin
       odd_turn_r <= 1'b0;
     end else if (issue && select_source != SOURCE_MAP) begin
-      odd_turn_r <= !select_queue[1];
+      odd_turn_r <= (select_queue.image == IMAGE_INDEX_WIDTH'(IMAGE_EVEN));
     end
   end
 
@@ -306,8 +318,7 @@ module ngb_wdma
   assign write_pending = !write_burst_empty;
 
   // Sequence the job
-  assign quiet = outstanding_empty && (credit_pending_r == '0) && (odd_credit_pending_r == '0) &&
-      (map_request_r == map_receive_r);
+  assign quiet = outstanding_empty && (credit_return == '0) && (map_request_r == map_receive_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -570,61 +581,45 @@ module ngb_wdma
   assign o_wvalid = write_pending;
   assign o_wlast  = (write_beat_r == write_burst.last_beat);
 
-  // Return two credits for every pair of first and second row beats sent
-  always_comb begin
-    credit_add = 1'b0;
-    if (image_beat_sent[0] && beat_balance_r < 0) begin
-      credit_add = 1'b1;
-    end
-    if (image_beat_sent[1] && beat_balance_r > 0) begin
-      credit_add = 1'b1;
-    end
-  end
+  // Return two credits of an image for every pair of first and second row beats sent
+  for (genvar image = 0; image < IMAGES; image++) begin : g_credit
+    localparam int FIRST_QUEUE = queue_of(image, ROW_FIRST);
+    localparam int SECOND_QUEUE = queue_of(image, ROW_SECOND);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !busy_r) begin
-      beat_balance_r   <= '0;
-      credit_pending_r <= '0;
-    end else begin
-      if (image_beat_sent[0]) begin
-        beat_balance_r <= beat_balance_r + 1'b1;
-      end else if (image_beat_sent[1]) begin
-        beat_balance_r <= beat_balance_r - 1'b1;
+    logic signed [CREDIT_WIDTH-1:0] beat_balance_r;
+    logic        [CREDIT_WIDTH-1:0] credit_pending_r;
+    logic                           credit_add;
+
+    always_comb begin
+      credit_add = 1'b0;
+      if (image_beat_sent[FIRST_QUEUE] && beat_balance_r < 0) begin
+        credit_add = 1'b1;
       end
-      credit_pending_r <= credit_pending_r - CREDIT_WIDTH'(credit_pending_r != '0) +
-          (credit_add ? CREDIT_WIDTH'(CREDITS_PER_PAIR) : '0);
-    end
-  end
-
-  assign o_credit_return = (credit_pending_r != '0);
-
-  // Return odd image credits the same way
-  always_comb begin
-    odd_credit_add = 1'b0;
-    if (image_beat_sent[2] && odd_beat_balance_r < 0) begin
-      odd_credit_add = 1'b1;
-    end
-    if (image_beat_sent[3] && odd_beat_balance_r > 0) begin
-      odd_credit_add = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !busy_r) begin
-      odd_beat_balance_r   <= '0;
-      odd_credit_pending_r <= '0;
-    end else begin
-      if (image_beat_sent[2]) begin
-        odd_beat_balance_r <= odd_beat_balance_r + 1'b1;
-      end else if (image_beat_sent[3]) begin
-        odd_beat_balance_r <= odd_beat_balance_r - 1'b1;
+      if (image_beat_sent[SECOND_QUEUE] && beat_balance_r > 0) begin
+        credit_add = 1'b1;
       end
-      odd_credit_pending_r <= odd_credit_pending_r - CREDIT_WIDTH'(odd_credit_pending_r != '0) +
-          (odd_credit_add ? CREDIT_WIDTH'(CREDITS_PER_PAIR) : '0);
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !busy_r) begin
+        beat_balance_r   <= '0;
+        credit_pending_r <= '0;
+      end else begin
+        if (image_beat_sent[FIRST_QUEUE]) begin
+          beat_balance_r <= beat_balance_r + 1'b1;
+        end else if (image_beat_sent[SECOND_QUEUE]) begin
+          beat_balance_r <= beat_balance_r - 1'b1;
+        end
+        credit_pending_r <= credit_pending_r - CREDIT_WIDTH'(credit_pending_r != '0) +
+            (credit_add ? CREDIT_WIDTH'(CREDITS_PER_PAIR) : '0);
+      end
+    end
+
+    assign credit_return[image] = (credit_pending_r != '0);
   end
 
-  assign o_odd_credit_return = (odd_credit_pending_r != '0);
+  assign o_credit_return     = credit_return[IMAGE_EVEN];
+  assign o_odd_credit_return = credit_return[IMAGE_ODD];
 
   // Report every failing burst
   always_ff @(posedge i_clk) begin
@@ -660,12 +655,8 @@ module ngb_wdma
   int unsigned   check_bytes_in   [IMAGES];
   int unsigned   check_credits    [IMAGES];
   int unsigned   check_image_beats[IMAGES];
-  logic          credit_return    [IMAGES];
   logic          page_crossed;
   bmap_request_t bmap_request_q;
-
-  assign credit_return[IMAGE_EVEN] = o_credit_return;
-  assign credit_return[IMAGE_ODD]  = o_odd_credit_return;
 
   always_ff @(posedge i_clk) begin
     for (int image = 0; image < IMAGES; image++) begin
@@ -762,14 +753,18 @@ module ngb_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (busy_r && !i_config.quad) |->
                    (!i_odd_valid && plan_done_r[QUEUES-1:ROWS] == '1 &&
-                    stored_words_r[2] == '0 && stored_words_r[3] == '0))
+                    stored_words_r[queue_of(
+      IMAGE_ODD, ROW_FIRST
+  )] == '0 && stored_words_r[queue_of(
+      IMAGE_ODD, ROW_SECOND
+  )] == '0))
   else $error("ngb_wdma: odd image traffic without quad mode");
 
   // Check no odd credit owed or returned without quad mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (busy_r && !i_config.quad) |->
-                   (odd_beat_balance_r == '0 && odd_credit_pending_r == '0 &&
-                    !o_odd_credit_return))
+                   (g_credit[IMAGE_ODD].beat_balance_r == '0 &&
+                    g_credit[IMAGE_ODD].credit_pending_r == '0 && !o_odd_credit_return))
   else $error("ngb_wdma: odd image credit without quad mode");
 
   // Check the images take turns, so a ready burst of one image never waits for two of the other
@@ -782,17 +777,18 @@ module ngb_wdma
       check_last_odd_r   <= 1'b0;
     end else if (issue && select_source != SOURCE_MAP) begin
       check_last_valid_r <= 1'b1;
-      check_last_odd_r   <= select_queue[1];
+      check_last_odd_r   <= select_queue.image;
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue && select_source != SOURCE_MAP && check_last_valid_r &&
-                   (select_queue[1] == check_last_odd_r) |->
+                   (select_queue.image == check_last_odd_r) |->
                    ((check_last_odd_r ? image_ready[ROWS-1:0] : image_ready[QUEUES-1:ROWS]) == '0))
   else
     $error(
-        "ngb_wdma: image %0d issued twice while the other image had a ready burst", select_queue[1]
+        "ngb_wdma: image %0d issued twice while the other image had a ready burst",
+        select_queue.image
     );
 
   // Check a record lands on a free map slot
