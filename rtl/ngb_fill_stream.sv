@@ -169,7 +169,8 @@ module ngb_fill_stream
 
   // Inputs not used by the stream capture
   logic unused_inputs;
-  assign unused_inputs = ^{i_kload_start, i_kload_odd, i_kernel_base, i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base, i_config.variance_threshold,
+  assign unused_inputs = ^{i_kload_start, i_kload_odd, i_kernel_base, i_config.blend, i_config.quad,
+                           i_config.odd_shift, i_config.odd_base, i_config.variance_threshold,
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.frame_base,
