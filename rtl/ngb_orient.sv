@@ -667,7 +667,8 @@ module ngb_orient
 
   // Inputs used by other units, the sign of a magnitude and the angle below the bin
   logic unused_inputs;
-  assign unused_inputs = ^{i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base, i_config.width[3:0], i_config.height[3:0], i_config.variance_threshold,
+  assign unused_inputs = ^{i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base,
+                           i_config.width[3:0], i_config.height[3:0], i_config.variance_threshold,
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.frame_base,
