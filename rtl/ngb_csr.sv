@@ -101,7 +101,7 @@ module ngb_csr
       ODD_FIRST_WORD * WINDOW_LANES);
 
   // Register values and fields
-  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4E47_4231;
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4E47_4232;
   localparam int COMMAND_WIDTH = 4;
   localparam logic [COMMAND_WIDTH-1:0] COMMAND_START = 4'b0001;
   localparam logic [COMMAND_WIDTH-1:0] COMMAND_ABORT = 4'b0010;
