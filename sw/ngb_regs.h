@@ -37,8 +37,8 @@ typedef uint32_t ngb_reg_t;
 /* APB byte address width, both kernel windows included */
 #define NGB_APB_ADDR_WIDTH    15
 
-/* Identification value */
-#define NGB_ID_VALUE          0x4E474231u
+/* Identification value, "NGB2", the low byte the revision */
+#define NGB_ID_VALUE          0x4E474232u
 
 /* CTRL commands, write exactly one */
 #define NGB_CTRL_START        (1u << 0)
