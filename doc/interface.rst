@@ -427,7 +427,7 @@ Commands for the edges).
    * - 0x000
      - ``ID``
      - RO
-     - 0x4E474231
+     - 0x4E474232
      - identification
    * - 0x004
      - ``CTRL``
@@ -581,6 +581,9 @@ An access to an address from 0x4000 to 0x7FFF outside the odd kernel window
 state and in every state of the block, and a write there changes nothing.
 Below 0x4000 the rule for unmapped addresses above holds, so 0x3900 to 0x3FFC
 read as 0 and ignore writes.
+
+The low byte of ``ID`` counts the revision of the block as an ASCII digit,
+and revision 2 ("NGB2") and later have ``MODE.QUAD``.
 
 ``STATUS.BUSY`` is high while a job runs and ``STATUS.KLOAD_BUSY`` while a
 kernel load of either set runs, from the edge that accepts the command. A
