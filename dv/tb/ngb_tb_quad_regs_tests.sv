@@ -99,15 +99,14 @@ package ngb_tb_quad_regs_tests_pkg;
     //-------------------------------------------------------------------------
     // Helpers
     //-------------------------------------------------------------------------
-    // Read the odd kernel set, or use the even set when the case folder has none
+    // Read the odd kernel set
     task automatic load_odd_set();
       string path = {env.case_directory, "/kernels_odd.hex"};
       bit [63:0] words[$];
       int file = $fopen(path, "r");
       if (file == 0) begin
-        log.note($sformatf("%s not found, the odd kernels are a copy of the even set", path));
-        odd_kernels = env.board.kernels;
-        return;
+        log.fail($sformatf("%s not found, the odd kernel set is needed", path));
+        env.finish();
       end
       $fclose(file);
       if (!read_hex_words(log, path, words)) env.finish();
