@@ -640,7 +640,7 @@ module ngb_formal_wdma
        sources_legal && (quad ||
        (u_wdma.ready_words_r[2] == '0 && u_wdma.ready_words_r[3] == '0 &&
         u_wdma.stored_words_r[2] == '0 && u_wdma.stored_words_r[3] == '0 &&
-        u_wdma.odd_credit_pending_r == '0 && u_wdma.odd_beat_balance_r == '0)));
+        u_wdma.g_credit[1].credit_pending_r == '0 && u_wdma.g_credit[1].beat_balance_r == '0)));
 
   // The burst that holds the chosen beat is still queued for the data channel
   burst_count_t       target_distance;
@@ -815,15 +815,15 @@ module ngb_formal_wdma
 
   // Credits held by each lane, owed by the write master and freed by sent beat pairs
   assign image_credit_consistent[0] = !u_wdma.busy_r ?
-      (u_wdma.credit_pending_r == '0 && !lane_credit_overflow[0]) : (
-      (32'(credit_r[0]) + 2 * filter_columns[0] + 8 * 32'(u_wdma.credit_pending_r) ==
+      (u_wdma.g_credit[0].credit_pending_r == '0 && !lane_credit_overflow[0]) : (
+      (32'(credit_r[0]) + 2 * filter_columns[0] + 8 * 32'(u_wdma.g_credit[0].credit_pending_r) ==
        IMAGE_BUFFER_BYTES + 16 * fewer_sent[0]) &&
-      (32'(u_wdma.beat_balance_r) == sent_beats[0] - sent_beats[1]));
+      (32'(u_wdma.g_credit[0].beat_balance_r) == sent_beats[0] - sent_beats[1]));
   assign image_credit_consistent[1] = !u_wdma.busy_r ?
-      (u_wdma.odd_credit_pending_r == '0 && !lane_credit_overflow[1]) : (
-      (32'(credit_r[1]) + 2 * filter_columns[1] + 8 * 32'(u_wdma.odd_credit_pending_r) ==
+      (u_wdma.g_credit[1].credit_pending_r == '0 && !lane_credit_overflow[1]) : (
+      (32'(credit_r[1]) + 2 * filter_columns[1] + 8 * 32'(u_wdma.g_credit[1].credit_pending_r) ==
        IMAGE_BUFFER_BYTES + 16 * fewer_sent[1]) &&
-      (32'(u_wdma.odd_beat_balance_r) == sent_beats[2] - sent_beats[3]));
+      (32'(u_wdma.g_credit[1].beat_balance_r) == sent_beats[2] - sent_beats[3]));
   assign buffer_consistent = image_buffer_consistent == 2'b11;
   assign credit_consistent = image_credit_consistent == 2'b11;
 

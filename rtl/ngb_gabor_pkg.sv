@@ -106,6 +106,17 @@ package ngb_gabor_pkg;
     logic [GAIN_WIDTH-1:0]  gain;
   } block_scale_t;
 
+  // Transforms of the kernel bin table. Transforms 4 to 7 are never chosen, so
+  // a bin is found from the low bits of the transform.
+  localparam int TABLE_TRANSFORM_WIDTH = 2;
+
+  typedef enum logic [TABLE_TRANSFORM_WIDTH-1:0] {
+    TRANSFORM_IDENTITY  = 2'd0,
+    TRANSFORM_TRANSPOSE = 2'd1,
+    TRANSFORM_ROTATE    = 2'd2,
+    TRANSFORM_FLIP_ROWS = 2'd3
+  } table_transform_e;
+
   // Kernel choice of one block
   typedef struct packed {
     logic                          foreground;
@@ -132,18 +143,25 @@ package ngb_gabor_pkg;
     logic strip_last;
   } step_event_t;
 
-  // Round, shift, add offset and saturate. A shift of 0 adds no rounding bit.
-  function automatic logic [PIXEL_WIDTH-1:0] output_byte(
+  // Round and shift. A shift of 0 adds no rounding bit.
+  function automatic logic signed [OUTPUT_ROUND_WIDTH-1:0] round_shift(
       input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
-      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount, input logic [PIXEL_WIDTH-1:0] offset);
+      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount);
     logic signed [OUTPUT_ROUND_WIDTH-1:0] rounded;
-    logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
-    logic        [       PIXEL_WIDTH-1:0] result;
     rounded = value;
     if (amount != '0) begin
       rounded = rounded + (OUTPUT_ROUND_WIDTH'(1) <<< (amount - 1'b1));
     end
-    shifted = (rounded >>> amount) + $signed(OUTPUT_ROUND_WIDTH'(offset));
+    return rounded >>> amount;
+  endfunction
+
+  // Round, shift, add offset and saturate
+  function automatic logic [PIXEL_WIDTH-1:0] output_byte(
+      input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
+      input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount, input logic [PIXEL_WIDTH-1:0] offset);
+    logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
+    logic        [       PIXEL_WIDTH-1:0] result;
+    shifted = round_shift(value, amount) + $signed(OUTPUT_ROUND_WIDTH'(offset));
     if (shifted < 0) begin
       result = '0;
     end else if (shifted > OUTPUT_ROUND_WIDTH'(PIXEL_MAX)) begin
@@ -154,19 +172,13 @@ package ngb_gabor_pkg;
     return result;
   endfunction
 
-  // Round, shift and saturate to a two's complement byte, with the rounding
-  // of output_byte and no offset
+  // Round, shift and saturate to a two's complement byte, without offset
   function automatic logic [PIXEL_WIDTH-1:0] odd_byte(
       input logic signed [OUTPUT_ROUND_WIDTH-1:0] value,
       input logic [OUTPUT_AMOUNT_WIDTH-1:0] amount);
-    logic signed [OUTPUT_ROUND_WIDTH-1:0] rounded;
     logic signed [OUTPUT_ROUND_WIDTH-1:0] shifted;
     logic        [       PIXEL_WIDTH-1:0] result;
-    rounded = value;
-    if (amount != '0) begin
-      rounded = rounded + (OUTPUT_ROUND_WIDTH'(1) <<< (amount - 1'b1));
-    end
-    shifted = rounded >>> amount;
+    shifted = round_shift(value, amount);
     if (shifted < OUTPUT_ROUND_WIDTH'(ODD_MIN)) begin
       result = PIXEL_WIDTH'(ODD_MIN);
     end else if (shifted > OUTPUT_ROUND_WIDTH'(ODD_MAX)) begin
