@@ -572,6 +572,21 @@ are not done:
        Bounded searches of them at 64 x 64 and at 16 columns did not finish,
        as the Formal proofs document records. ``formal/run_mutants.sh`` is
        not part of ``make formal``.
+   * - Fanout of the half select
+     - The filter's issue point drives the kernel bank's half select
+       (``o_read_odd``) from one flop, which selects every one of the 1,130
+       coefficient bits, and the file select now picks among 2,250 bits
+       instead of 1,130. The row and add/subtract selects of the tree have
+       kept copies, these two have none. ``make synth`` times the net with
+       its whole fanout and no buffers, and neither build's worst path
+       (+4.090 ns and +1.080 ns) runs through it, but the kernel bank's layout
+       drives that port from a buffer and cannot show the net.
+   * - Regions of the testbench's read model
+     - The AXI read model of the top-level testbench clears its frame and
+       kernel regions at reset, and drops a frame region that a new kernel
+       set overlaps. A frame region that does not overlap stays armed across
+       jobs, and a kernel region stays armed until reset, so a stray read
+       into either would pass as a read of that region.
    * - Quad jobs checked against the model only for odd bytes
      - The odd image is compared byte for byte with the C model, and the C
        model with an independent NumPy and SciPy reference that builds each
