@@ -11,9 +11,9 @@ Not every unit has a finished layout at 64 MHz yet. `doc/known_issues.rst`
 lists these misses with the other known weaknesses, and no known issue
 corrupts data or hangs the block. A quad mode that also writes the odd
 (sine-phase) Gabor response as a second image is in the RTL, the model and
-the tests, but its layouts and full synthesis are not done, so it is not yet
-part of the block that this README describes (Quad mode in
-`doc/known_issues.rst`).
+the tests, and `make synth` of both builds includes it, but the layouts of
+the units it changed are not finished, so it is not yet part of the block
+that this README describes (Quad mode in `doc/known_issues.rst`).
 
 ```
             APB4 ──► ngb_csr ◄──► ngb_ctl (sequencer, abort, clock enables, Q-channel)
