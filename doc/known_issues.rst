@@ -521,17 +521,16 @@ are not done:
 
    * - Item
      - What happens
-   * - Layouts and full synthesis
+   * - Layouts
      - ``ngb_kbank``, ``ngb_gabor``, ``ngb_wdma`` and ``ngb_csr`` changed for
-       quad mode and have not been laid out again, so their layout figures in
-       ``syn/README.rst`` are of the RTL before quad mode. ``make synth`` of
-       both builds was not run again. Of the changed units only three were
-       synthesized alone, before placement at the slow corner:
-       ``ngb_kbank`` with +1.560 ns, 122,601 cells and 14,931 flops
-       (``make synth-ngb_kbank``), ``ngb_wdma`` with +5.990 ns, 49,921
-       cells and 9,367 flops (``make synth-ngb_wdma``) and the full-size
-       ``ngb_gabor`` with +2.000 ns, 225,284 cells and 9,265 flops
-       (``make synth-ngb_gabor``).
+       quad mode, so their layout figures in ``syn/README.rst`` are of the RTL
+       before quad mode. ``make synth`` of both builds with quad mode met
+       64 MHz before placement (+2.490 ns and +1.080 ns). Layouts of
+       ``ngb_gabor`` (8 tree pairs) and ``ngb_wdma`` on the quad-mode RTL ran
+       side by side with 3 cores each and had not finished when the time
+       available ran out, see ``syn/README.rst``. ``ngb_kbank`` and
+       ``ngb_csr`` were not laid out on the quad-mode RTL, because two
+       layouts at a time were already running.
    * - Area of the kernel bank
      - The odd halves of the six coefficient files and their select grew
        ``ngb_kbank`` from 40,029 to 122,601 cells in ``make synth-ngb_kbank``.
@@ -579,7 +578,7 @@ are not done:
        instead of 1,130. The row and add/subtract selects of the tree have
        kept copies, these two have none. ``make synth`` times the net with
        its whole fanout and no buffers, and neither build's worst path
-       (+4.090 ns and +1.080 ns) runs through it, but the kernel bank's layout
+       (+2.490 ns and +1.080 ns) runs through it, but the kernel bank's layout
        drives that port from a buffer and cannot show the net.
    * - Regions of the testbench's read model
      - The AXI read model of the top-level testbench clears its frame and
