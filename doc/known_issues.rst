@@ -525,12 +525,14 @@ are not done:
      - ``ngb_kbank``, ``ngb_gabor``, ``ngb_wdma`` and ``ngb_csr`` changed for
        quad mode, so their layout figures in ``syn/README.rst`` are of the RTL
        before quad mode. ``make synth`` of both builds with quad mode met
-       64 MHz before placement (+2.490 ns and +1.080 ns). Layouts of
-       ``ngb_gabor`` (8 tree pairs) and ``ngb_wdma`` on the quad-mode RTL ran
-       side by side with 3 cores each and had not finished when the time
-       available ran out, see ``syn/README.rst``. ``ngb_kbank`` and
-       ``ngb_csr`` were not laid out on the quad-mode RTL, because two
-       layouts at a time were already running.
+       64 MHz before placement (+2.490 ns and +1.080 ns). The layout of
+       ``ngb_wdma`` with quad mode met 64 MHz at both corners (+3.089 ns
+       setup, +0.189 ns hold, ``make pnr-ngb_wdma``), on its RTL before the
+       read pointer copies. The layout of ``ngb_gabor`` with 8 tree pairs
+       ran beside it and was in its third detailed route, after two rounds of
+       antenna repair, when the time available ran out. ``ngb_kbank`` and
+       ``ngb_csr`` were not laid out with quad mode, because two layouts at a
+       time were already running. See ``syn/README.rst``.
    * - Area of the kernel bank
      - The odd halves of the six coefficient files and their select grew
        ``ngb_kbank`` from 40,029 to 122,601 cells in ``make synth-ngb_kbank``.

@@ -146,7 +146,7 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (3,083 lines) and 100.0% (1,279 branches) | `make coverage` |
 | Cover points of the test plan | every point | 300 covered, 15 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 48 killed (47 in the run above, row 11 after its fix), 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` (+0.604 ns) and `ngb_gabor` with 8 of its 112 tree pairs (+0.940 ns), the layouts of `ngb_kbank`, `ngb_gabor`, `ngb_wdma` and `ngb_csr` being of their RTL before quad mode. The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. `ngb_freq_fill` has no finished layout. Both are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` (+0.604 ns) and `ngb_gabor` with 8 of its 112 tree pairs (+0.940 ns), the layouts of `ngb_kbank`, `ngb_gabor` and `ngb_csr` being of their RTL before quad mode. `ngb_wdma` also met with quad mode (+3.089 ns setup, +0.189 ns hold). The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. `ngb_freq_fill` has no finished layout. Both are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner, with quad mode | none, layout carries the slack target | +2.490 ns (`ngb_top_mem`), +1.080 ns (`ngb_top_stream`), sources of `cf3de7e` | `make synth` |
 | Cells and flops, SRAM macros excluded, same sources | none | 579,533 and 49,058 (`ngb_top_mem`), 577,608 and 48,593 (`ngb_top_stream`), against 438,784 and 37,545, 435,845 and 37,115 before quad mode | `make synth` |
 | Setup slack of the full-size Gabor filter alone before placement, slow corner, with quad mode | none | +2.000 ns, 225,284 cells and 9,265 flops (before quad mode +2.080 ns, 224,700 and 9,037) | `make synth-ngb_gabor` |
