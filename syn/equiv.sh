@@ -1,18 +1,5 @@
 #!/usr/bin/env bash
-# Unit equivalence against a commit
-#
-# Usage: syn/equiv.sh [--pairs FILE] COMMIT UNIT [NAME VALUE ...]
-#
-# Reads the RTL of UNIT at COMMIT and in the working tree into Yosys the way
-# the flow reads a unit top (syn/config.mk), with the given top parameters,
-# and proves the two flattened netlists equivalent with equiv_make,
-# equiv_simple and equiv_induct. Signals are matched by name. A pairs file
-# adds matches, one "GOLD_SIGNAL GATE_SIGNAL" line each, for flops that were
-# renamed or copied. SRAM macros and clock gate cells are cut out, so their
-# pins become ports. The induction shows that the two sides never diverge from
-# a state in which every matched flop agrees, as after a reset. EQUIV_SECONDS
-# limits each Yosys run (default 1800). Exits with 0 only when every match is
-# proved.
+# Prove a unit equivalent to its RTL at a commit
 
 set -euo pipefail
 
@@ -23,9 +10,12 @@ if [[ ${1:-} == --pairs ]]; then
 fi
 if (($# < 2)) || (($# % 2 != 0)); then
   echo "usage: syn/equiv.sh [--pairs FILE] COMMIT UNIT [NAME VALUE ...]" >&2
+  echo "  proves UNIT with the top parameters NAME VALUE equivalent at COMMIT and in" >&2
+  echo "  the working tree, a pairs file matching renamed flops as GOLD GATE lines" >&2
   exit 2
 fi
-commit=$(git rev-parse --verify --quiet "$1^{commit}") || {
+root=$(cd "$(dirname "$0")/.." && pwd)
+commit=$(git -C "$root" rev-parse --verify --quiet "$1^{commit}") || {
   echo "equiv: no commit $1" >&2
   exit 2
 }
@@ -37,7 +27,6 @@ while (($# > 0)); do
   shift 2
 done
 
-root=$(git rev-parse --show-toplevel)
 work=$root/build/equiv/$unit
 seconds=${EQUIV_SECONDS:-1800}
 libs=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref
@@ -92,6 +81,8 @@ EOF
 }
 
 # Take the sources of the commit without touching the working tree
+# The induction proves that the sides never diverge once every matched flop
+# agrees, which a reset gives for the flops that have one.
 rm -rf "$work"
 mkdir -p "$work/base"
 git -C "$root" archive "$commit" rtl syn | tar -x -C "$work/base"
