@@ -27,9 +27,10 @@ Weaknesses
    * - Reach of the random blend tests
      - The text below describes the random blend tests before the planner's
        lead counted foreground half blocks only. Since then no blend job
-       waits (LOAD_WAITS no longer reached). The drawn rounds of ``random_blend`` and ``random_blend_stream``
-       reach a neighbour pair whose kernels differ in transform only and a
-       blend job with ``LOAD_WAITS`` above 0 only now and then. The
+       can wait (LOAD_WAITS no longer reached). The drawn rounds of
+       ``random_blend`` and ``random_blend_stream`` reach a neighbour pair
+       whose kernels differ in transform only and a blend job with
+       ``LOAD_WAITS`` above 0 only now and then. The
        orientation smoothing turns most such pairs into a middle bin, and in
        the jobs examined the pool waited only where a half block right after
        a background gap needed three coefficient files that it did not hold.
@@ -216,90 +217,71 @@ Blend mode
        of two kernels near cycle 64, beyond a bounded search that finishes in
        reasonable time.
    * - LOAD_WAITS no longer reached
-     - The planner now looks two foreground half blocks ahead, and background
-       half blocks do not use up its lead. Blend jobs on ``mixed_256x400`` and
-       ``split_256x400``, which waited 24 cycles before, now count
-       ``LOAD_WAITS`` 0, and so did about 65 quad and plain blend frames
-       drawn to make the pool or the loader wait (random bins, checkerboards,
-       gaps, staircases), with and without write backpressure.
+     - No block map makes a blend job wait for a coefficient load, with
+       ``MODE.QUAD`` set or clear, so ``LOAD_WAITS`` stays 0 in every job.
+       The reason is the planner's lead, which counts foreground half blocks
+       only. The reasoning below follows the RTL of ``ngb_gabor_plan``,
+       ``ngb_gabor_issue`` and ``ngb_kbank``. It is not a formal proof, and
+       the unit test ``gabor_waits`` checks it on the real filter and kernel
+       bank.
 
-       A second probe tried the cases that the first one left out. It ran
-       each frame in the memory build as a blend job with QUAD clear, as a
-       blend job with QUAD set and, for all but one frame, as a plain quad
-       job, with a probe test and frames that are not kept in the suite. Its
-       122 frames were the following.
+       The planner claims the files of a foreground half block once the issue
+       point has taken the foreground half block two before it and the
+       planner has claimed every file of the one before. Loads run one at a
+       time, and a load with the start of the next takes 12 cycles, or 22
+       with QUAD set. A foreground half block of ``K`` kernels holds the
+       issue point for ``16K`` cycles (``32K`` with QUAD set), a background
+       block for 32 and a strip change for 28. Each kernel of a half block
+       therefore covers more than its own load, and only the new kernels of
+       the half block being planned must fit into the time of the two half
+       blocks before it. A half block that follows a foreground half block
+       of its strip needs at most two kernels that the other lacks, because
+       the left half of a block uses the same four blocks as the right half
+       before it and the right half shares its own and its vertical block
+       with the left half. Three new kernels need a background block in front
+       of the half block, and the half block at the left edge of a strip has
+       at most two kernels. The least time is therefore two one-kernel half
+       blocks in a row followed by a half block with two kernels that the
+       pool does not hold. From the take of the first, the files of the third
+       are valid after 27 cycles and needed after 32, or valid after 47 and
+       needed after 64 with QUAD set. All six files are claimed only while
+       the claiming half blocks have many kernels or background between
+       them, and both give the loads more time. Write backpressure stops the
+       issue point alone, and a cycle that waits for write space is not
+       counted anyway. The first foreground half block of a job comes after
+       the normalization of block row 0 or after whole strips of background,
+       and the planner waits for neither.
 
-       - A 2 x 2 block foreground patch in each corner of a 256 x 64 frame, a
-         2 x 3 patch in its top-left corner and a 2 x 2 patch in the top-left
-         corner of a 64 x 64 frame, the rest background, so that the first
-         foreground half block of the job follows the least pre-pass work.
-       - Frames 64 pixels wide, the narrowest that the specification allows,
-         64 to 400 rows high, with new kernels at the strip wraps.
-       - Runs of half blocks of one kernel ahead of a half block that needs
-         two new kernels, and 7 frames picked out of 120 in which the first
-         half block after a background gap three blocks high needs three
-         kernels that the half blocks just before it do not use.
-       - 80 frames of random kernels with background gaps, 64 to 256 pixels
-         wide (2 of them came out all background), 12 frames picked out of
-         150 for the most half blocks that find all six files claimed, and 5
-         frames of random kernels up to 256 x 400.
+       ``make unit-gabor_waits`` runs 186 blend jobs per seed: the tightest
+       case above at three offsets in a 256 x 96 frame and once in 64 x 64,
+       half blocks that need three new kernels after gaps of one to three
+       blocks, a 2 x 2 block patch in each corner of a 256 x 64 frame and a
+       full 64 x 64 frame, with QUAD clear and with QUAD set, and 80 random
+       maps in each mode, 64 to 256 by 64 to 128 pixels with 20% to 100%
+       foreground and 2 to 128 distinct kernels. It records, for every
+       foreground half block, the cycles between the rise of its last file's
+       valid bit and its take by the issue point. A control job in each mode
+       reads the kernel window in 48 of every 64 cycles, which slows the
+       loader, and must count waits. With seeds 1 to 5, the 920 jobs other
+       than the control jobs counted no wait and no stall for write space.
+       The least margin was 5 cycles with QUAD clear and 17 with QUAD set,
+       exactly the figures above, reached by the maps built for that case
+       and by 7 of the 800 random maps, and never less.
+       Earlier top-level probes on about 187 frames, with and without write
+       backpressure, also counted 0.
 
-       The probe also shut the write channel and released it at 832 points,
-       425 of which made pass 3 longer. It shut the channel for
-       1,500 edges at 193 points 53 edges apart over pass 3 of a 64 x 64
-       blend job, for 2,500 edges at 205 points 97 edges apart over the same
-       job with QUAD set, and for 1,200 edges at 434 points 3 edges apart
-       around the time at which a 96 x 64 blend job reaches a half block that
-       needs two new kernels after two half blocks of one kernel. The ports
-       do not show the column at which a strip stops, so it is not known
-       whether a stop fell on the first step of that half block.
-
-       Every one of the 373 jobs with the write channel ready and of the 832
-       runs with it shut counted ``LOAD_WAITS`` 0. On each of the 119 frames
-       with foreground and a plain quad job, pass 3 of both blend jobs took
-       exactly the strip formula of the specification plus the pre-pass and
-       tail cycles of the plain quad job plus 2. The issue point therefore
-       did not wait for anything, not even at the first foreground half
-       block of a job. Ten of these frames hold the tightest case that the
-       reasoning below finds.
-
-       The reasoning below follows the design description. It explains why a
-       wait does not arise after the first foreground half block of a job,
-       and it is not a proof. A load takes 11 cycles, or 21 with QUAD set,
-       and a foreground half block of ``K`` kernels holds the issue point
-       for ``16K`` cycles, or ``32K``. The planner claims the kernels of a
-       half block when the issue point takes the plan of the foreground half
-       block two before it, so its loads have at least 32 cycles (64 with
-       QUAD set). A half block right after another foreground half block
-       needs at most two kernels that the other lacks, which is 22 cycles of
-       loads (42). The left half of a block uses the same four blocks as the
-       right half before it, and the right half shares its own and its
-       vertical block with the left half. Three new kernels are possible
-       only after a background block, which adds at least 32 cycles, and the
-       half block at the left edge of a strip has at most two kernels and
-       follows the 28 cycles of lead-out and lead-in. Nor does the pool take
-       the margin away. When the two half blocks ahead are adjacent and of
-       one kernel each, which gives the least time, the half blocks that
-       still claim files hold at most four kernels, so both new kernels find
-       a free file at once. Write backpressure only stops the issue point
-       while the planner and the loader go on. The smallest margin is
-       therefore 10 cycles with QUAD clear and 22 with QUAD set, less the
-       latency of a claim and of a valid bit, and the ten tight frames show
-       that this latency fits. A schedule written from the design
-       description (not kept) found no smaller margin over 4,000 random
-       block maps. The design description does not give the timing of the
-       first half block of a job closely enough for this reasoning to cover
-       it.
-
-       No frame is known on which a blend job still waits, so the tests that
-       need a wait fail with their checks unrun and are listed in
-       ``dv/tb/known_issues.txt``: ``collide_load_waits``,
-       ``collide_load_waits_backpressure``, ``collide_load_waits_write_space``,
+       Because no job waits, no frame can bring back the six top-level tests
+       that need a wait. They stay in the suite, fail with their checks of
+       the counter unrun and are listed in ``dv/tb/known_issues.txt``:
+       ``collide_load_waits``, ``collide_load_waits_backpressure``,
+       ``collide_load_waits_write_space``,
        ``stream_collide_load_waits_backpressure``, ``random_blend`` and
        ``random_blend_stream``. The last two still run all their bit-exact
        checks and fail only on the missing wait. The rules of ``LOAD_WAITS``
-       are therefore not checked at the top level any more, and the cover
-       point of a wait is waived with this reason.
+       (its count, its reads during a job and its clearing at START) are
+       therefore not checked at the top level, and the cover point of a wait
+       is waived with this reason. At the unit level only the control job of
+       ``gabor_waits`` shows the filter's wait signal rising.
    * - Four kernels before a background block
      - A column step just before a background block names that block as its
        horizontal term, which takes the own kernel, so such a step has at
@@ -354,23 +336,24 @@ Blend mode
        ends on another edge or takes a W beat on another edge. The frame
        read and the sensor stream are always ready in every blend collision
        test. One run of ``collide_load_waits_write_space``, in the memory
-       build, places a wait for write space on the cycles of one wait for a
-       coefficient file, the first of its frame. It finds that column by
+       build, placed a wait for write space on the cycles of one wait for a
+       coefficient file, the first of its frame. It found that column by
        the adder-tree enable count, which the specification does not tie to
        the issue of columns, and its first aim is fitted to the present
-       design. In that run the file is loaded by the time the write space
-       returns, so no test shows a wait for a coefficient file that goes on
-       after a wait for write space on the same column ends. Only
-       ``mixed_256x400``, ``split_256x400``, ``mixed_rows_256x112`` and the
-       112 x 64 frame cut from it are known to wait for a coefficient file,
-       and blend jobs on 12 other frames smaller than 256 x 400 counted no
-       wait. So the ``collide_load_waits`` tests each see 24 waits in 4 runs
-       of at most 6 edges. The ports cannot show on which edge
-       ``LOAD_WAITS`` counts a cycle, so the tests check that reads on
-       successive edges never fall and grow by at most one. A kernel window
-       access takes wait states, so the stream build places its reload 10
-       edges before and 1 edge after the end of a job and does not sweep the
-       edges between.
+       design. In that run the file was loaded by the time the write space
+       returned, so no test showed a wait for a coefficient file that goes on
+       after a wait for write space on the same column ends. Before the
+       planner's lead counted foreground half blocks only, ``mixed_256x400``,
+       ``split_256x400``, ``mixed_rows_256x112`` and the 112 x 64 frame cut
+       from it waited for a coefficient file, and blend jobs on 12 other
+       frames smaller than 256 x 400 counted no wait. So the
+       ``collide_load_waits`` tests each saw 24 waits in 4 runs of at most 6
+       edges. Now none of them waits (LOAD_WAITS no longer reached). The ports
+       cannot show on which edge ``LOAD_WAITS`` counts a cycle, so the tests
+       check that reads on successive edges never fall and grow by at most
+       one. A kernel window access takes wait states, so the stream build
+       places its reload 10 edges before and 1 edge after the end of a job and
+       does not sweep the edges between.
 
 Timing and layout
 -----------------
