@@ -367,8 +367,8 @@ module tb_gabor_waits;
 
   // Two one-kernel half blocks, then a half block that needs two kernels not in the pool.
   // Even block rows run X X Y along each three columns, odd rows background, background, Z,
-  // with every X, Y and Z its own kernel, so the pool has dropped Y and Z since the
-  // previous strip took them. The offset moves the pattern along the row.
+  // with every X, Y and Z its own kernel. In a frame 256 wide the pool has dropped Y and Z
+  // since the previous strip took them. The offset moves the pattern along the row.
   function automatic void tight_map(job_t job, int offset);
     clear_map();
     for (int row = 0; row < job.height / BLOCK_SIZE; row++) begin
@@ -388,8 +388,8 @@ module tb_gabor_waits;
     end
   endfunction
 
-  // A half block right after a background gap that needs three new kernels, its
-  // own, its vertical and its diagonal block, after two one-kernel half blocks
+  // A half block right after a background gap of the given number of blocks. From a gap
+  // of two blocks on it needs three new kernels, its own, its vertical and its diagonal.
   function automatic void gap_map(job_t job, int gap_blocks);
     clear_map();
     for (int row = 0; row < job.height / BLOCK_SIZE; row++) begin
