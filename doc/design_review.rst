@@ -286,6 +286,8 @@ its design work. These cases held for the plan and were fixed in it.
        clear may only drop.
      - ``top/quad_lead`` (``LOAD_WAITS`` 0 with QUAD set and
        clear), ``unit/gabor_blend`` (loads after a background run),
+       ``unit/gabor_waits`` (slack of every foreground half block to its
+       files, tight, gap and random maps, QUAD set and clear),
        ``top/blend_budget_256x400``, ``top/blend_budget_whorl``
    * - A write buffer kept at 4,096 bits and split into four queues of one
        burst each. At column 128 all four are full, their bursts leave one

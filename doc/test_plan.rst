@@ -290,7 +290,9 @@ Features, tests and cover points
      - ``cover_lanes.cp_stall``
    * - Quad-mode pass 3 cycles, ``LOAD_WAITS`` after a background run
        (Counters)
-     - ``quad_budget_256x400``, ``quad_budget_whorl``, ``quad_lead``
+     - ``quad_budget_256x400``, ``quad_budget_whorl``, ``quad_lead``, and
+       the unit test ``gabor_waits`` (slack of each foreground half block to
+       its coefficient files)
      - none, the tests compare the counters with the formula
    * - ``MODE``, ``ODD_BASE`` and ``ODD_SHIFT`` reset values, read-back and
        shadowing, the KERNELS and ALIGN checks with QUAD set and clear
