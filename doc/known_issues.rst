@@ -595,3 +595,20 @@ are not done:
        check odd bytes only by the rules that a background block gives 0 and
        a shift of 26 gives 0 everywhere, and place the odd image right after
        the enhanced image.
+   * - Bin of a blend term taken from its kernel tag
+     - The records unit turns each block's orientation bin into a kernel and
+       transform, and the planner turns the tag back into a bin to find the
+       sign of the term's odd kernel. The two directions are separate copies
+       of the bin table in ``ngb_gabor_records.sv`` and ``ngb_gabor_plan.sv``,
+       and no assertion ties them together. A change to one of them alone
+       changes the sign of odd terms without firing an assertion. Only the
+       bit-exact blend quad tests and the weight-stage unit test, which keeps
+       its own table, would show it.
+   * - Half select not checked in the kernel bank
+     - The kernel bank gives the odd half of the named file whenever
+       ``i_read_odd`` is high. It checks that every valid file of a quad job
+       holds both halves, but not that ``i_read_odd`` comes only in a quad
+       job. In a job with QUAD clear the odd halves can be left from an
+       earlier job. The filter's issue point asserts that it never names the
+       odd half with QUAD clear, so the check covers the filter's side of the
+       port only.
