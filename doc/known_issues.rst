@@ -612,3 +612,12 @@ are not done:
        earlier job. The filter's issue point asserts that it never names the
        odd half with QUAD clear, so the check covers the filter's side of the
        port only.
+   * - Seeds of the random quad tests
+     - The suite runs ``random_quad`` and ``random_quad_stream`` with seeds 1
+       and 2 only. Seeds 3 to 12 of ``random_quad`` and 3 to 8 of
+       ``random_quad_stream`` were run once (``dv/tb/run_top.sh -j 2
+       random_quad@N random_quad_stream@N``), 136 jobs of which 59 were quad
+       jobs, and all passed. Seed 5 of 17 directed quad tests (``SEED=5
+       dv/tb/run_top.sh``, among them ``quad_abort``, ``quad_reset``,
+       ``quad_modes``, ``quad_kload_commands`` and ``stream_quad_window``)
+       passed too. None of these runs is part of ``make test``.
