@@ -601,9 +601,17 @@ are not done:
        sign of the term's odd kernel. The two directions are separate copies
        of the bin table in ``ngb_gabor_records.sv`` and ``ngb_gabor_plan.sv``,
        and no assertion ties them together. A change to one of them alone
-       changes the sign of odd terms without firing an assertion. Only the
+       changes the sign of odd terms without firing an assertion. The
        bit-exact blend quad tests and the weight-stage unit test, which keeps
-       its own table, would show it.
+       its own table, would show it. ``dv/run_unit.sh gabor_plan`` checks the
+       planner's signs and merges against the specification's table for every
+       pair of own and neighbour bins at each neighbour place (768 cases),
+       2,500 random sets and 40 background half blocks. Two deliberate test
+       bugs, each applied to a copy of the planner, made it fail: the sign
+       limit moved by one (217 mismatches) and the bin of transform 1 taken
+       as ``8 + o`` (502 mismatches).
+       It is not yet listed in ``UNIT_TESTS``, so ``make test`` does not run
+       it.
    * - Half select not checked in the kernel bank
      - The kernel bank gives the odd half of the named file whenever
        ``i_read_odd`` is high. It checks that every valid file of a quad job
