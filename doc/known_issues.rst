@@ -578,3 +578,37 @@ are not done:
        check odd bytes only by the rules that a background block gives 0 and
        a shift of 26 gives 0 everywhere, and place the odd image right after
        the enhanced image.
+   * - Bin of a blend term taken from its kernel tag
+     - The records unit turns each block's orientation bin into a kernel and
+       transform, and the planner turns the tag back into a bin to find the
+       sign of the term's odd kernel. The two directions are separate copies
+       of the bin table in ``ngb_gabor_records.sv`` and ``ngb_gabor_plan.sv``,
+       and no assertion ties them together. A change to one of them alone
+       changes the sign of odd terms without firing an assertion. The
+       bit-exact blend quad tests and the weight-stage unit test, which keeps
+       its own table, would show it. ``dv/run_unit.sh gabor_plan`` checks the
+       planner's signs and merges against the specification's table for every
+       pair of own and neighbour bins at each neighbour place (768 cases),
+       2,500 random sets and 40 background half blocks. Two deliberate test
+       bugs, each applied to a copy of the planner, made it fail: the sign
+       limit moved by one (217 mismatches) and the bin of transform 1 taken
+       as ``8 + o`` (502 mismatches).
+       It is not yet listed in ``UNIT_TESTS``, so ``make test`` does not run
+       it.
+   * - Half select not checked in the kernel bank
+     - The kernel bank gives the odd half of the named file whenever
+       ``i_read_odd`` is high. It checks that every valid file of a quad job
+       holds both halves, but not that ``i_read_odd`` comes only in a quad
+       job. In a job with QUAD clear the odd halves can be left from an
+       earlier job. The filter's issue point asserts that it never names the
+       odd half with QUAD clear, so the check covers the filter's side of the
+       port only.
+   * - Seeds of the random quad tests
+     - The suite runs ``random_quad`` and ``random_quad_stream`` with seeds 1
+       and 2 only. Seeds 3 to 12 of ``random_quad`` and 3 to 8 of
+       ``random_quad_stream`` were run once (``dv/tb/run_top.sh -j 2
+       random_quad@N random_quad_stream@N``), 136 jobs of which 59 were quad
+       jobs, and all passed. Seed 5 of 17 directed quad tests (``SEED=5
+       dv/tb/run_top.sh``, among them ``quad_abort``, ``quad_reset``,
+       ``quad_modes``, ``quad_kload_commands`` and ``stream_quad_window``)
+       passed too. None of these runs is part of ``make test``.
