@@ -18,6 +18,7 @@ UNIT_TESTS += kbank
 UNIT_TESTS += gabor
 UNIT_TESTS += gabor_blend
 UNIT_TESTS += gabor_waits
+UNIT_TESTS += gabor_plan
 UNIT_TESTS += fill_axi
 UNIT_TESTS += fill_stream
 UNIT_TESTS += wdma

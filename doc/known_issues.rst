@@ -592,9 +592,7 @@ are not done:
        2,500 random sets and 40 background half blocks. Two deliberate test
        bugs, each applied to a copy of the planner, made it fail: the sign
        limit moved by one (217 mismatches) and the bin of transform 1 taken
-       as ``8 + o`` (502 mismatches).
-       It is not yet listed in ``UNIT_TESTS``, so ``make test`` does not run
-       it.
+       as ``8 + o`` (502 mismatches). ``make test`` runs it.
    * - Half select not checked in the kernel bank
      - The kernel bank gives the odd half of the named file whenever
        ``i_read_odd`` is high. It checks that every valid file of a quad job
