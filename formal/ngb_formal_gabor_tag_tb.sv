@@ -34,8 +34,6 @@ module ngb_formal_gabor_tag_tb;
   logic                                                     quad;
   logic                                                     odd_valid;
   logic                                                     odd_credit_return;
-  int unsigned                                              odd_bytes;
-  int unsigned                                              odd_credits_due;
   logic                                                     read_odd;
   logic                                                     busy;
   logic                                                     bmap_valid;
@@ -88,24 +86,14 @@ module ngb_formal_gabor_tag_tb;
       .o_read_odd         (read_odd)
   );
 
-  // Return 8 bytes of odd credit in a random share of the cycles once they have arrived
-  always @(posedge clk) begin
-    bit returning;
-    returning = (odd_credits_due != 0) && (random_below(3) == 0);
-    if (!rst_n || start) begin
-      odd_bytes         <= 0;
-      odd_credits_due   <= 0;
-      odd_credit_return <= 1'b0;
-    end else begin
-      odd_credit_return <= returning;
-      odd_credits_due <= odd_credits_due +
-          ((odd_valid && (odd_bytes % CREDIT_RETURN_BYTES == CREDIT_RETURN_BYTES - 1)) ? 1 : 0) -
-          (returning ? 1 : 0);
-      if (odd_valid) begin
-        odd_bytes <= odd_bytes + 1;
-      end
-    end
-  end
+  // Return odd credits after a random delay
+  ngb_formal_gabor_odd_credit u_odd_credit (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_start            (start),
+      .i_odd_valid        (odd_valid),
+      .o_odd_credit_return(odd_credit_return)
+  );
 
   // Kernel bank in blend mode, its kernel SRAM filled before the first job
   ngb_kbank u_kbank (
