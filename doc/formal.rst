@@ -1040,7 +1040,11 @@ rules and helper invariants, and the Gabor filter run checks its helper
 invariants and that every job ends within 60,000 cycles. The filter half of
 the tag proof runs with the real kernel bank on its pool ports, so its run
 checks both halves of the pool contract on one system, with the helper
-invariants, and that every job ends within 100,000 cycles.
+invariants, and that every job ends within 100,000 cycles. The testbenches of
+these two Gabor harnesses share their surroundings. ``ngb_formal_gabor_traffic``
+plays the frame buffer, the block map and the write master's even lane and runs
+the jobs, and ``ngb_formal_gabor_odd_credit`` returns the odd lane's credits
+after a random delay.
 
 .. list-table::
    :header-rows: 1
@@ -1072,10 +1076,10 @@ invariants, and that every job ends within 100,000 cycles.
        mid-step
      - 17
    * - ``gabor``
-     - 16 jobs of 64 x 64 in plain mode with an all-foreground,
-       all-background or mixed block map, random grants, a kernel bank that
-       loads in a random time, credits returned after a random delay, and
-       some aborts and resets in mid-job
+     - 16 jobs of 64 x 64 in plain mode, 8 of them in quad mode, with an
+       all-foreground, all-background or mixed block map, random grants, a
+       kernel bank that loads in a random time, credits of both images
+       returned after a random delay, and some aborts and resets in mid-job
      - 8
    * - ``kbank_tag``
      - 12 jobs, alternately plain with kernel requests and advances and blend
