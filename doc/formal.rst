@@ -395,6 +395,37 @@ A planner that takes a wrong base breaks the helper that ties the planners to
 the bases at the start of the job, at step 3, one step past the base case of
 the induction.
 
+The tasks ``quad_data_bmc`` and ``quad_credit_bmc``, bounded searches of 22
+and 26 steps with the abc bmc3 engine, serve the two odd-image data bugs only.
+They narrow the environment so that a write of the odd image comes early. The
+job runs in quad mode, the filter sends odd bytes only, in every cycle its
+credits allow, the slave takes every address and beat at once and sends no
+response, and the chosen byte lies in the odd image. The odd base stays free,
+so the search may place a 4 KB page boundary inside the first row of a row
+queue. The planner then cuts that row into a first burst of one beat, which is
+ready after 16 bytes of the lane instead of 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Checks
+   * - ``quad_data_bmc``
+     - the right-data property for the chosen byte of the odd image
+   * - ``quad_credit_bmc``
+     - the odd lane's credits never exceed the buffer, and the credits the
+       lane holds plus the odd bytes that the write master holds never pass
+       the 512 bytes of the odd buffer
+
+The second property of ``quad_credit_bmc`` is stated in this task only. The
+unbounded proofs imply it through the credit helper, which is an equality. Each
+task checks one side only, so that the logic of the other side drops out of
+its model. Both read arrays as flops, so that the replay of a trace takes
+seconds instead of minutes, and ``quad_data_bmc`` fills out-of-range shifts
+with zeros, because the AIGER model of abc takes no x bits. The correct
+design passes both, in 81 s and 24 s by hand with ``sby -f wdma.sby TASK``,
+beside other jobs with a load average near 16.
+
 Kernel bank
 -----------
 
@@ -1154,11 +1185,13 @@ These are deliberate test bugs, never part of the design.
        bases fails
    * - the data channel sends the second-row odd queue for the first-row one
      - ``wdma.sby`` task ``data_quad_even``
-     - induction fails on the right-data property
+     - induction fails on the right-data property. By hand, the task
+       ``quad_data_bmc`` gives a counterexample at step 19
    * - the odd image returns credits for a second-row beat without a first-row
        beat ahead
      - ``wdma.sby`` task ``data_quad_odd``
-     - induction fails
+     - induction fails. By hand, the task ``quad_credit_bmc`` gives a
+       counterexample at step 23, the held-credit property fails
    * - a strip starts while the block row of its last row is still being
        normalized (``>`` becomes ``>=`` in ``ngb_gabor``)
      - ``gabor.sby`` task ``bare``
@@ -1250,19 +1283,24 @@ These are deliberate test bugs, never part of the design.
 Most write-master bugs show up only after hundreds of cycles, deeper than the
 base case, so they make the induction fail instead of giving a trace. A row
 of the 64 x 64 frame goes out in one burst of 8 beats, which is ready only
-after the 128 bytes of the strip's first 64 columns, so no bounded search
-reaches a write of the odd image in reasonable time. The two odd-image data
-bugs therefore keep their induction failure. Bounded searches of them were
-tried by hand and are not in ``formal/run_mutants.sh``, each beside other jobs
-with a load average near 20. On the tasks ``data_quad_even`` and
-``data_quad_odd`` at 64 x 64, a search of 8 steps found no trace up to step 6
-and was stopped in step 7 after 4 minutes. With the frame narrowed to 16
-columns, below the specification's minimum, so that a row burst is ready after
-32 bytes, a search of 42 steps that checks steps 33 to 41 was still in step 33
-after 48 minutes for each bug and ran out of its 3,000 s limit. The same
-search on the correct design had not finished step 33 either when it was
-stopped after 45 minutes, so that frame width was not shown to be a fair
-setting. The planner bug of the odd base breaks a helper at the start of the
+after the 128 bytes of the strip's first 64 columns. Earlier bounded searches
+of the two odd-image data bugs on the tasks ``data_quad_even`` and
+``data_quad_odd`` therefore did not reach a write of the odd image. At 64 x 64
+a search of 8 steps was stopped in step 7 after 4 minutes. With the frame
+narrowed to 16 columns, below the specification's minimum, a search of 42
+steps was still in step 33 after 48 minutes for each bug, and the same search
+on the correct design had not finished step 33 after 45 minutes. The tasks
+``quad_data_bmc`` and ``quad_credit_bmc`` reach the first odd burst at about
+step 18 through a page boundary inside the first row, and give a trace for
+each bug, run by hand with ``sby -f wdma.sby TASK`` on each copy beside other
+jobs with a load average near 16. With the first-row odd queue read from the
+second-row buffer, the search places the odd base 8 bytes below a page
+boundary, and the right-data property fails at step 19 (57 s in all, 7 s of
+them in abc). With the odd credits returned early, it places the odd base 72
+bytes below a page boundary, so that a second-row burst of one beat goes
+first, and the held-credit property fails at step 23 (22 s in all).
+``formal/run_mutants.sh`` still runs the two bugs on ``data_quad_even`` and
+``data_quad_odd``, where the induction fails. The planner bug of the odd base breaks a helper at the start of the
 job, so the task ``address_bmc`` finds its trace in about 30 s. The two pool
 bugs need a load of 11 cycles, also deeper than the base case. A bounded run
 of 30 steps, made by hand on each copy and not repeated by the script, gave a
@@ -1336,6 +1374,10 @@ Limits
   would fail that assertion although it is legal.
 - The helper invariants assume that the bursts of one image row are issued in
   address order, which the specification leaves free.
+- The tasks ``quad_data_bmc`` and ``quad_credit_bmc`` narrow the environment
+  to odd bytes only, a slave that is always ready and no responses, and search
+  26 steps at most. That the correct design passes them shows only that they
+  are fair for the two odd-image bugs, not a property of the design.
 - The harness does not check ``o_wlast`` against the burst length. The
   proofs show that the beat carrying the chosen byte lies inside its burst,
   and the write-master assertions that Verilator runs check the last-beat

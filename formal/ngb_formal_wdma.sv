@@ -891,6 +891,52 @@ module ngb_formal_wdma
   assume property (@(posedge i_clk) buffers_apart);
   assume property (@(posedge i_clk) !i_rst_n || record_stable);
 
+`ifdef NGB_FORMAL_QUAD_BMC
+  // Reach the first burst of the odd image within a few steps. The filter sends odd bytes only,
+  // in every cycle it may, and the slave takes every address and beat at once. A bounded search
+  // can then place the odd image so that a 4 KB page splits its first row after one beat, which
+  // is buffered after 16 bytes of the lane instead of 128.
+  assume property (@(posedge i_clk) quad && chosen_in_odd);
+  assume property (@(posedge i_clk) !i_pixel_valid && !i_map_start && !i_abort && !i_bvalid);
+  assume property (@(posedge i_clk) i_awready && i_wready);
+  assume property (@(posedge i_clk) i_odd_valid ==
+                   (job_r && !aborted_r && pixel_count_r[1] != PIXEL_COUNT_WIDTH'(IMAGE_BYTES) &&
+                    (pixel_odd_r[1] || credit_r[1] >= CREDIT_COUNT_WIDTH'(CREDITS_PER_COLUMN))));
+
+  // Count the odd bytes the write master holds, taken less those of odd-image beats sent
+  logic [CREDIT_COUNT_WIDTH:0] odd_held_r;
+  logic                        odd_beat_sent;
+  logic                        odd_credit_beyond_space;
+
+  assign odd_beat_sent = w_transfer &&
+      (u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.read_pointer_r][BEAT_INDEX_WIDTH+:3] ==
+       3'd2 ||
+       u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.read_pointer_r][BEAT_INDEX_WIDTH+:3] ==
+       3'd3);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      odd_held_r <= '0;
+    end else begin
+      odd_held_r <= odd_held_r + (CREDIT_COUNT_WIDTH + 1)'(i_odd_valid) -
+          (odd_beat_sent ? (CREDIT_COUNT_WIDTH + 1)'(BEAT_BYTES) : '0);
+    end
+  end
+
+  // The odd lane never holds more credit than the buffer has free space
+  assign odd_credit_beyond_space =
+      (CREDIT_COUNT_WIDTH + 1)'(credit_r[1]) + odd_held_r >
+      (CREDIT_COUNT_WIDTH + 1)'(IMAGE_BUFFER_BYTES);
+
+`ifdef NGB_FORMAL_QUAD_DATA
+  // Check the odd image's data only, so that the credit logic drops out of the search
+  assert property (@(posedge i_clk) !i_rst_n || !written_wrong);
+`else
+  // Check the odd lane's credits only, so that the buffers drop out of the search
+  assert property (@(posedge i_clk) !i_rst_n || !lane_credit_overflow[1]);
+  assert property (@(posedge i_clk) !i_rst_n || !odd_credit_beyond_space);
+`endif
+`else
   // Prove each address burst stays inside and covers the chosen beat at most once
   assert property (@(posedge i_clk) !i_rst_n || !covered_twice);
   assert property (@(posedge i_clk) !i_rst_n || !aw_outside);
@@ -948,6 +994,7 @@ module ngb_formal_wdma
   assert property (@(posedge i_clk) !i_rst_n || !written_wrong);
   assert property (@(posedge i_clk) !i_rst_n || map_consistent);
   assert property (@(posedge i_clk) !i_rst_n || chosen_map_consistent);
+`endif
 `endif
 `else
   // The one-expression forms serve the proof only

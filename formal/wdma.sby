@@ -7,6 +7,8 @@ data_quad_even
 data_quad_odd
 data_map
 address_bmc
+quad_data_bmc
+quad_credit_bmc
 
 [options]
 address: mode prove
@@ -25,6 +27,10 @@ data_quad_odd: depth 2
 data_map: depth 2
 address_bmc: mode bmc
 address_bmc: depth 6
+quad_data_bmc: mode bmc
+quad_data_bmc: depth 22
+quad_credit_bmc: mode bmc
+quad_credit_bmc: depth 26
 
 [engines]
 address: smtbmc bitwuzla
@@ -35,6 +41,8 @@ data_quad_even: smtbmc bitwuzla
 data_quad_odd: smtbmc bitwuzla
 data_map: smtbmc bitwuzla
 address_bmc: smtbmc bitwuzla
+quad_data_bmc: abc bmc3
+quad_credit_bmc: abc bmc3
 
 [script]
 data_map: read_slang -DFORMAL -DNGB_FORMAL_WRITE -DNGB_FORMAL_DATA_MAP ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
@@ -46,7 +54,13 @@ address: read_slang -DFORMAL ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset
 write: read_slang -DFORMAL -DNGB_FORMAL_WRITE ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 # The bounded task of the deliberate test bugs checks the first steps of a job
 address_bmc: read_slang -DFORMAL ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+# The bounded tasks of the odd-image test bugs reach the first odd bursts. They read arrays as
+# flops, so that the replay of a trace takes seconds instead of minutes.
+quad_data_bmc: read_slang -DFORMAL -DNGB_FORMAL_QUAD_BMC -DNGB_FORMAL_QUAD_DATA --no-implicit-memories ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
+quad_credit_bmc: read_slang -DFORMAL -DNGB_FORMAL_QUAD_BMC --no-implicit-memories ngb_pkg.sv ngb_fifo.sv ngb_wdma.sv ngb_formal_reset.sv ngb_formal_wdma.sv --top ngb_formal_wdma
 prep -top ngb_formal_wdma
+# Fill out-of-range shifts with zeros, because the AIGER model of abc takes no x bits
+quad_data_bmc: chtype -map $shiftx $shift
 
 [files]
 ../rtl/ngb_pkg.sv
