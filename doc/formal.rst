@@ -101,10 +101,14 @@ jobs with a load average near 20. ``gabor_tag`` comes from
 ``FORMAL_TIMEOUT=1500 nice -n 5 formal/run_formal.sh gabor_tag``,
 ``gabor_tag_cover`` from the same command with ``FORMAL_TIMEOUT=1800``, and
 the other two from ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 5
-formal/run_formal.sh kbank blend_weight``. ``gabor_tag_cover`` took 1,201 s,
-past the 990 s limit of ``.ci/run``. It ran before the harness took quad mode
-in reset as well, a change that leaves quad mode clear in the cover task, and
-was not run again after it. The whole ``make formal`` was not run again.
+formal/run_formal.sh kbank blend_weight``. The seven Gabor filter rows,
+``gabor_order`` to ``gabor_tag_cover``, come from a later run of
+``FORMAL_JOBS=2 FORMAL_TIMEOUT=1800 nice -n 5 formal/run_formal.sh`` on those
+names, beside other jobs with a load average near 15 to 19, after the harness
+testbenches shared their odd credit model. ``gabor_tag_cover`` took 801 s,
+inside the 990 s limit of ``.ci/run`` but past the default limit of 330 s. An
+earlier run of it, before the harness took quad mode in reset as well, took
+1,201 s. The whole ``make formal`` was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -233,14 +237,14 @@ was not run again after it. The whole ``make formal`` was not run again.
        frame size. Each column step holds the issue point two cycles
      - smtbmc yices
      - 4
-     - 2 s
+     - 10 s
      - PASS
    * - ``gabor_order_pdr``
      - ``ngb_gabor``
      - the same properties with another engine
      - abc pdr
      - none, PDR finds its own invariant
-     - 65 s
+     - 293 s
      - PASS
    * - ``gabor_cover``
      - ``ngb_gabor``
@@ -248,7 +252,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        back beside them (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 40
-     - 24 s
+     - 92 s
      - PASS
    * - ``gabor_blend``
      - ``ngb_gabor``
@@ -256,7 +260,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        issue point two cycles per kernel of its half block
      - smtbmc yices
      - 4
-     - 13 s
+     - 15 s
      - PASS
    * - ``gabor_blend_cover``
      - ``ngb_gabor``
@@ -264,7 +268,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        block given a file (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 40
-     - 29 s
+     - 180 s
      - PASS
    * - ``kbank_tag``
      - ``ngb_kbank``
@@ -295,7 +299,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        after its half block's last pass
      - smtbmc bitwuzla
      - 2
-     - 250 s
+     - 282 s
      - PASS
    * - ``gabor_tag_cover``
      - ``ngb_gabor``
@@ -303,7 +307,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        file select, with quad mode clear (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 58
-     - 1,201 s
+     - 801 s
      - PASS
 
 Write master
@@ -1028,8 +1032,10 @@ reads the harness without the helper invariants, which only the proof needs.
 With them, a run beside other jobs with a load average near 25 was still at
 step 56 when the 990 s limit ran out. Without them, a run with a load average
 near 20 ended in 1,010 s, and a run after the half property was added, with
-quad mode kept clear and a load average near 20 to 25, in 1,201 s. The task is
-therefore at or past the limit of ``.ci/run``. The step with an output
+quad mode kept clear and a load average near 20 to 25, in 1,201 s. The latest
+run, after the harness took quad mode in reset as well, with a load average
+near 15 to 19, ended in 801 s. The task therefore runs close to or past the
+limit of ``.ci/run``. The step with an output
 belongs to the first half block of strip 0, whose vertical and left
 neighbours lie outside the frame, so it has one kernel. The first step that
 can have two kernels is column 8, whose first pass reaches the select near
