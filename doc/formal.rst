@@ -421,14 +421,15 @@ ready after 16 bytes of the lane instead of 128.
        lane holds plus the odd bytes that the write master holds never pass
        the 512 bytes of the odd buffer
 
-The second property of ``quad_credit_bmc`` is stated in this task only. The
-unbounded proofs imply it through the credit helper, which is an equality. Each
-task checks one side only, so that the logic of the other side drops out of
-its model. Both read arrays as flops, so that the replay of a trace takes
-seconds instead of minutes, and ``quad_data_bmc`` fills out-of-range shifts
-with zeros, because the AIGER model of abc takes no x bits. The correct
-design passes both, in 81 s and 24 s by hand with ``sby -f wdma.sby TASK``,
-beside other jobs with a load average near 16.
+The second property of ``quad_credit_bmc`` is stated in this task only. It
+follows from the credit and queue helpers of the unbounded proofs, by
+reasoning and not by a tool. Each task checks one side only, so that the
+logic of the other side drops out of its model. Both read arrays as flops, so
+that the replay of a trace takes seconds instead of minutes, and
+``quad_data_bmc`` fills out-of-range shifts with zeros, because the AIGER
+model of abc takes no x bits. The correct design passes both, in 81 s and
+24 s by hand with ``sby -f wdma.sby TASK``, beside other jobs with a load
+average near 16.
 
 Kernel bank
 -----------
@@ -1306,11 +1307,13 @@ them in abc). With the odd credits returned early, it places the odd base 72
 bytes below a page boundary, so that a second-row burst of one beat goes
 first, and the held-credit property fails at step 23 (22 s in all).
 ``formal/run_mutants.sh`` still runs the two bugs on ``data_quad_even`` and
-``data_quad_odd``, where the induction fails. The planner bug of the odd base breaks a helper at the start of the
-job, so the task ``address_bmc`` finds its trace in about 30 s. The two pool
-bugs need a load of 11 cycles, also deeper than the base case. A bounded run
-of 30 steps, made by hand on each copy and not repeated by the script, gave a
-trace for each: the count bug at step 15 and the valid-bit bug at step 5.
+``data_quad_odd``, where the induction fails.
+
+The planner bug of the odd base breaks a helper at the start of the job, so
+the task ``address_bmc`` finds its trace in about 30 s. The two pool bugs need
+a load of 11 cycles, also deeper than the base case. A bounded run of 30
+steps, made by hand on each copy and not repeated by the script, gave a trace
+for each: the count bug at step 15 and the valid-bit bug at step 5.
 
 The six odd-half bugs of the kernel bank need a quad load of 20 words, deeper
 than the base case, so ``formal/run_mutants.sh`` runs them on the bounded
