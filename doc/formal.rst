@@ -101,10 +101,14 @@ jobs with a load average near 20. ``gabor_tag`` comes from
 ``FORMAL_TIMEOUT=1500 nice -n 5 formal/run_formal.sh gabor_tag``,
 ``gabor_tag_cover`` from the same command with ``FORMAL_TIMEOUT=1800``, and
 the other two from ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 5
-formal/run_formal.sh kbank blend_weight``. ``gabor_tag_cover`` took 1,201 s,
-past the 990 s limit of ``.ci/run``. It ran before the harness took quad mode
-in reset as well, a change that leaves quad mode clear in the cover task, and
-was not run again after it. The whole ``make formal`` was not run again.
+formal/run_formal.sh kbank blend_weight``. The seven Gabor filter rows,
+``gabor_order`` to ``gabor_tag_cover``, come from a later run of
+``FORMAL_JOBS=2 FORMAL_TIMEOUT=1800 nice -n 5 formal/run_formal.sh`` on those
+names, beside other jobs with a load average near 15 to 19, after the harness
+testbenches shared their odd credit model. ``gabor_tag_cover`` took 801 s,
+inside the 990 s limit of ``.ci/run`` but past the default limit of 330 s. An
+earlier run of it, before the harness took quad mode in reset as well, took
+1,201 s. The whole ``make formal`` was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -233,14 +237,14 @@ was not run again after it. The whole ``make formal`` was not run again.
        frame size. Each column step holds the issue point two cycles
      - smtbmc yices
      - 4
-     - 2 s
+     - 10 s
      - PASS
    * - ``gabor_order_pdr``
      - ``ngb_gabor``
      - the same properties with another engine
      - abc pdr
      - none, PDR finds its own invariant
-     - 65 s
+     - 293 s
      - PASS
    * - ``gabor_cover``
      - ``ngb_gabor``
@@ -248,7 +252,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        back beside them (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 40
-     - 24 s
+     - 92 s
      - PASS
    * - ``gabor_blend``
      - ``ngb_gabor``
@@ -256,7 +260,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        issue point two cycles per kernel of its half block
      - smtbmc yices
      - 4
-     - 13 s
+     - 15 s
      - PASS
    * - ``gabor_blend_cover``
      - ``ngb_gabor``
@@ -264,7 +268,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        block given a file (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 40
-     - 29 s
+     - 180 s
      - PASS
    * - ``kbank_tag``
      - ``ngb_kbank``
@@ -295,7 +299,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        after its half block's last pass
      - smtbmc bitwuzla
      - 2
-     - 250 s
+     - 282 s
      - PASS
    * - ``gabor_tag_cover``
      - ``ngb_gabor``
@@ -303,7 +307,7 @@ was not run again after it. The whole ``make formal`` was not run again.
        file select, with quad mode clear (a bounded cover, not a proof)
      - smtbmc yices
      - cover depth 58
-     - 1,201 s
+     - 801 s
      - PASS
 
 Write master
@@ -394,6 +398,38 @@ the ``address`` properties and helpers, serves the deliberate test bugs only.
 A planner that takes a wrong base breaks the helper that ties the planners to
 the bases at the start of the job, at step 3, one step past the base case of
 the induction.
+
+The tasks ``quad_data_bmc`` and ``quad_credit_bmc``, bounded searches of 22
+and 26 steps with the abc bmc3 engine, serve the two odd-image data bugs only.
+They narrow the environment so that a write of the odd image comes early. The
+job runs in quad mode, the filter sends odd bytes only, in every cycle its
+credits allow, the slave takes every address and beat at once and sends no
+response, and the chosen byte lies in the odd image. The odd base stays free,
+so the search may place a 4 KB page boundary inside the first row of a row
+queue. The planner then cuts that row into a first burst of one beat, which is
+ready after 16 bytes of the lane instead of 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Checks
+   * - ``quad_data_bmc``
+     - the right-data property for the chosen byte of the odd image
+   * - ``quad_credit_bmc``
+     - the odd lane's credits never exceed the buffer, and the credits the
+       lane holds plus the odd bytes that the write master holds never pass
+       the 512 bytes of the odd buffer
+
+The second property of ``quad_credit_bmc`` is stated in this task only. It
+follows from the credit and queue helpers of the unbounded proofs, by
+reasoning and not by a tool. Each task checks one side only, so that the
+logic of the other side drops out of its model. Both read arrays as flops, so
+that the replay of a trace takes seconds instead of minutes, and
+``quad_data_bmc`` fills out-of-range shifts with zeros, because the AIGER
+model of abc takes no x bits. The correct design passes both, in 81 s and
+24 s by hand with ``sby -f wdma.sby TASK``, beside other jobs with a load
+average near 16.
 
 Kernel bank
 -----------
@@ -997,8 +1033,10 @@ reads the harness without the helper invariants, which only the proof needs.
 With them, a run beside other jobs with a load average near 25 was still at
 step 56 when the 990 s limit ran out. Without them, a run with a load average
 near 20 ended in 1,010 s, and a run after the half property was added, with
-quad mode kept clear and a load average near 20 to 25, in 1,201 s. The task is
-therefore at or past the limit of ``.ci/run``. The step with an output
+quad mode kept clear and a load average near 20 to 25, in 1,201 s. The latest
+run, after the harness took quad mode in reset as well, with a load average
+near 15 to 19, ended in 801 s. The task therefore runs close to or past the
+limit of ``.ci/run``. The step with an output
 belongs to the first half block of strip 0, whose vertical and left
 neighbours lie outside the frame, so it has one kernel. The first step that
 can have two kernels is column 8, whose first pass reaches the select near
@@ -1040,7 +1078,11 @@ rules and helper invariants, and the Gabor filter run checks its helper
 invariants and that every job ends within 60,000 cycles. The filter half of
 the tag proof runs with the real kernel bank on its pool ports, so its run
 checks both halves of the pool contract on one system, with the helper
-invariants, and that every job ends within 100,000 cycles.
+invariants, and that every job ends within 100,000 cycles. The testbenches of
+these two Gabor harnesses share their surroundings. ``ngb_formal_gabor_traffic``
+plays the frame buffer, the block map and the write master's even lane and runs
+the jobs, and ``ngb_formal_gabor_odd_credit`` returns the odd lane's credits
+after a random delay.
 
 .. list-table::
    :header-rows: 1
@@ -1072,10 +1114,10 @@ invariants, and that every job ends within 100,000 cycles.
        mid-step
      - 17
    * - ``gabor``
-     - 16 jobs of 64 x 64 in plain mode with an all-foreground,
-       all-background or mixed block map, random grants, a kernel bank that
-       loads in a random time, credits returned after a random delay, and
-       some aborts and resets in mid-job
+     - 16 jobs of 64 x 64 in plain mode, 8 of them in quad mode, with an
+       all-foreground, all-background or mixed block map, random grants, a
+       kernel bank that loads in a random time, credits of both images
+       returned after a random delay, and some aborts and resets in mid-job
      - 8
    * - ``kbank_tag``
      - 12 jobs, alternately plain with kernel requests and advances and blend
@@ -1150,11 +1192,13 @@ These are deliberate test bugs, never part of the design.
        bases fails
    * - the data channel sends the second-row odd queue for the first-row one
      - ``wdma.sby`` task ``data_quad_even``
-     - induction fails on the right-data property
+     - induction fails on the right-data property. By hand, the task
+       ``quad_data_bmc`` gives a counterexample at step 19
    * - the odd image returns credits for a second-row beat without a first-row
        beat ahead
      - ``wdma.sby`` task ``data_quad_odd``
-     - induction fails
+     - induction fails. By hand, the task ``quad_credit_bmc`` gives a
+       counterexample at step 23, the held-credit property fails
    * - a strip starts while the block row of its last row is still being
        normalized (``>`` becomes ``>=`` in ``ngb_gabor``)
      - ``gabor.sby`` task ``bare``
@@ -1246,23 +1290,30 @@ These are deliberate test bugs, never part of the design.
 Most write-master bugs show up only after hundreds of cycles, deeper than the
 base case, so they make the induction fail instead of giving a trace. A row
 of the 64 x 64 frame goes out in one burst of 8 beats, which is ready only
-after the 128 bytes of the strip's first 64 columns, so no bounded search
-reaches a write of the odd image in reasonable time. The two odd-image data
-bugs therefore keep their induction failure. Bounded searches of them were
-tried by hand and are not in ``formal/run_mutants.sh``, each beside other jobs
-with a load average near 20. On the tasks ``data_quad_even`` and
-``data_quad_odd`` at 64 x 64, a search of 8 steps found no trace up to step 6
-and was stopped in step 7 after 4 minutes. With the frame narrowed to 16
-columns, below the specification's minimum, so that a row burst is ready after
-32 bytes, a search of 42 steps that checks steps 33 to 41 was still in step 33
-after 48 minutes for each bug and ran out of its 3,000 s limit. The same
-search on the correct design had not finished step 33 either when it was
-stopped after 45 minutes, so that frame width was not shown to be a fair
-setting. The planner bug of the odd base breaks a helper at the start of the
-job, so the task ``address_bmc`` finds its trace in about 30 s. The two pool
-bugs need a load of 11 cycles, also deeper than the base case. A bounded run
-of 30 steps, made by hand on each copy and not repeated by the script, gave a
-trace for each: the count bug at step 15 and the valid-bit bug at step 5.
+after the 128 bytes of the strip's first 64 columns. Earlier bounded searches
+of the two odd-image data bugs on the tasks ``data_quad_even`` and
+``data_quad_odd`` therefore did not reach a write of the odd image. At 64 x 64
+a search of 8 steps was stopped in step 7 after 4 minutes. With the frame
+narrowed to 16 columns, below the specification's minimum, a search of 42
+steps was still in step 33 after 48 minutes for each bug, and the same search
+on the correct design had not finished step 33 after 45 minutes. The tasks
+``quad_data_bmc`` and ``quad_credit_bmc`` reach the first odd burst at about
+step 18 through a page boundary inside the first row, and give a trace for
+each bug, run by hand with ``sby -f wdma.sby TASK`` on each copy beside other
+jobs with a load average near 16. With the first-row odd queue read from the
+second-row buffer, the search places the odd base 8 bytes below a page
+boundary, and the right-data property fails at step 19 (57 s in all, 7 s of
+them in abc). With the odd credits returned early, it places the odd base 72
+bytes below a page boundary, so that a second-row burst of one beat goes
+first, and the held-credit property fails at step 23 (22 s in all).
+``formal/run_mutants.sh`` still runs the two bugs on ``data_quad_even`` and
+``data_quad_odd``, where the induction fails.
+
+The planner bug of the odd base breaks a helper at the start of the job, so
+the task ``address_bmc`` finds its trace in about 30 s. The two pool bugs need
+a load of 11 cycles, also deeper than the base case. A bounded run of 30
+steps, made by hand on each copy and not repeated by the script, gave a trace
+for each: the count bug at step 15 and the valid-bit bug at step 5.
 
 The six odd-half bugs of the kernel bank need a quad load of 20 words, deeper
 than the base case, so ``formal/run_mutants.sh`` runs them on the bounded
@@ -1332,6 +1383,10 @@ Limits
   would fail that assertion although it is legal.
 - The helper invariants assume that the bursts of one image row are issued in
   address order, which the specification leaves free.
+- The tasks ``quad_data_bmc`` and ``quad_credit_bmc`` narrow the environment
+  to odd bytes only, a slave that is always ready and no responses, and search
+  26 steps at most. That the correct design passes them shows only that they
+  are fair for the two odd-image bugs, not a property of the design.
 - The harness does not check ``o_wlast`` against the burst length. The
   proofs show that the beat carrying the chosen byte lies inside its burst,
   and the write-master assertions that Verilator runs check the last-beat
