@@ -177,6 +177,7 @@ module ngb_wdma
   logic                                    write_pending;
   logic                                    write_burst_done;
   logic           [            QUEUES-1:0] image_beat_sent;
+  logic           [    AXI_DATA_WIDTH-1:0] queue_head        [          QUEUES];
   logic                                    map_beat_sent;
   logic                                    map_beat_complete;
   logic                                    map_last_record;
@@ -580,32 +581,23 @@ module ngb_wdma
     end
   end
 
+  // Read the head word of each row queue, each slice by its own pointer copy
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue_head
+    localparam queue_index_t HEAD_QUEUE = queue_index_t'(QUEUE_INDEX_WIDTH'(queue));
+
+    for (genvar slice = 0; slice < READ_SLICES; slice++) begin : g_head_slice
+      assign queue_head[queue][slice*SLICE_WIDTH+:SLICE_WIDTH] =
+          (HEAD_QUEUE.image == IMAGE_INDEX_WIDTH'(IMAGE_ODD)) ?
+          odd_buffer_r[HEAD_QUEUE.row][read_copies[queue][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH] :
+          image_buffer_r[HEAD_QUEUE.row][read_copies[queue][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
+    end
+  end
+
   always_comb begin
     o_wstrb = '1;
     case (write_burst.source)
-      SOURCE_EVEN_FIRST: begin
-        for (int slice = 0; slice < READ_SLICES; slice++) begin
-          o_wdata[slice*SLICE_WIDTH+:SLICE_WIDTH] =
-              image_buffer_r[0][read_copies[0][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
-        end
-      end
-      SOURCE_EVEN_SECOND: begin
-        for (int slice = 0; slice < READ_SLICES; slice++) begin
-          o_wdata[slice*SLICE_WIDTH+:SLICE_WIDTH] =
-              image_buffer_r[1][read_copies[1][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
-        end
-      end
-      SOURCE_ODD_FIRST: begin
-        for (int slice = 0; slice < READ_SLICES; slice++) begin
-          o_wdata[slice*SLICE_WIDTH+:SLICE_WIDTH] =
-              odd_buffer_r[0][read_copies[2][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
-        end
-      end
-      SOURCE_ODD_SECOND: begin
-        for (int slice = 0; slice < READ_SLICES; slice++) begin
-          o_wdata[slice*SLICE_WIDTH+:SLICE_WIDTH] =
-              odd_buffer_r[1][read_copies[3][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];
-        end
+      SOURCE_EVEN_FIRST, SOURCE_EVEN_SECOND, SOURCE_ODD_FIRST, SOURCE_ODD_SECOND: begin
+        o_wdata = queue_head[QUEUE_INDEX_WIDTH'(write_burst.source)];
       end
       default: begin
         o_wdata = map_buffer_r[map_sent_r[MAP_POINTER_WIDTH-1:0]];
