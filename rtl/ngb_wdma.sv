@@ -492,14 +492,7 @@ module ngb_wdma
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      map_active_r      <= 1'b0;
-      map_plan_done_r   <= 1'b0;
-      map_request_r     <= '0;
-      map_receive_r     <= '0;
-      map_sent_r        <= '0;
-      map_ready_beats_r <= '0;
-    end else if (!busy_r) begin
+    if (!i_rst_n || !busy_r) begin
       map_active_r      <= 1'b0;
       map_plan_done_r   <= 1'b0;
       map_request_r     <= '0;
