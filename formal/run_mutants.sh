@@ -22,7 +22,7 @@ mutants=(
   "wdma_done_before_map|wdma.sby|write|ngb_wdma.sv|(plan_done_r == '1 \&\& map_plan_done_r)|(plan_done_r == '1)"
   "wdma_early_last_beat|wdma.sby|write|ngb_wdma.sv|BURST_BEAT_WIDTH'(select_beats - 1'b1)}),|BURST_BEAT_WIDTH'(select_beats - 2'd2)}),"
   "wdma_odd_at_image_base|wdma.sby|address_bmc|ngb_wdma.sv|(queue / ROWS == IMAGE_ODD) ? i_config.odd_base :|(queue / ROWS == IMAGE_ODD) ? i_config.image_base :"
-  "wdma_odd_rows_swapped|wdma.sby|data_quad_even|ngb_wdma.sv|odd_buffer_r[0][read_copies[2][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];|odd_buffer_r[1][read_copies[3][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH];"
+  "wdma_odd_rows_swapped|wdma.sby|data_quad_even|ngb_wdma.sv|odd_buffer_r[HEAD_QUEUE.row][read_copies[queue][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH] :|odd_buffer_r[ROW_SECOND][read_copies[queue_of(IMAGE_ODD, ROW_SECOND)][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH] :"
   "wdma_odd_credit_early|wdma.sby|data_quad_odd|ngb_wdma.sv|if (image_beat_sent[SECOND_QUEUE] \&\& beat_balance_r > 0) begin|if (image_beat_sent[SECOND_QUEUE] \&\& ((image == IMAGE_ODD) ? beat_balance_r >= 0 : beat_balance_r > 0)) begin"
   "blend_sum_kept|blend.sby|bmc|ngb_gabor_blend.sv|assign sum = product_pass_r.first ? product_r : accumulator_r[product_pass_r.second] + product_r;|assign sum = accumulator_r[product_pass_r.second] + product_r;"
   "blend_fill_early|blend.sby|bmc|ngb_gabor_blend.sv|pixel_r <= sum_pass_r.foreground ? pixel_filtered : i_fill_value;|pixel_r <= product_pass_r.foreground ? pixel_filtered : i_fill_value;"
