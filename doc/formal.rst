@@ -18,7 +18,9 @@ All proofs are unbounded. They use k-induction in SymbiYosys prove mode with
 the smtbmc engine, and the Gabor filter's order is proved a second time with
 the abc pdr engine. The Gabor filter is proved in plain mode and in blend mode.
 The Gabor, blend and tag harnesses also have cover tasks, bounded searches
-from reset that must reach each of their cover points. A proof that neither passes
+from reset that must reach each of their cover points. Two bounded tasks of the
+write master search a narrowed environment for the deliberate test bugs of
+its odd image and must find no trace on the design. A proof that neither passes
 nor fails within its time limit counts as a failure.
 
 Running the proofs
@@ -108,7 +110,11 @@ names, beside other jobs with a load average near 15 to 19, after the harness
 testbenches shared their odd credit model. ``gabor_tag_cover`` took 801 s,
 inside the 990 s limit of ``.ci/run`` but past the default limit of 330 s. An
 earlier run of it, before the harness took quad mode in reset as well, took
-1,201 s. The whole ``make formal`` was not run again.
+1,201 s. The whole ``make formal`` was not run again. The rows
+``wdma_quad_data_bmc`` and ``wdma_quad_credit_bmc`` come from
+``FORMAL_TIMEOUT=990 formal/run_formal.sh`` with their names, side by side,
+beside two layouts and other jobs, after the write master's output mux was
+folded.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +179,22 @@ earlier run of it, before the harness took quad mode in reset as well, took
      - smtbmc bitwuzla
      - 2
      - 207 s
+     - PASS
+   * - ``wdma_quad_data_bmc``
+     - ``ngb_wdma``
+     - no trace of 22 steps, in the narrowed environment of the task, breaks
+       the right-data property of a chosen byte of the odd image
+     - abc bmc3
+     - none, bounded
+     - 43 s
+     - PASS
+   * - ``wdma_quad_credit_bmc``
+     - ``ngb_wdma``
+     - no trace of 26 steps, in the same environment, lets the odd lane's
+       credits and the odd bytes held pass the odd buffer
+     - abc bmc3
+     - none, bounded
+     - 15 s
      - PASS
    * - ``kbank``
      - ``ngb_kbank``
@@ -429,7 +451,8 @@ that the replay of a trace takes seconds instead of minutes, and
 ``quad_data_bmc`` fills out-of-range shifts with zeros, because the AIGER
 model of abc takes no x bits. The correct design passes both, in 81 s and
 24 s by hand with ``sby -f wdma.sby TASK``, beside other jobs with a load
-average near 16.
+average near 16, and ``run_formal.sh`` runs both, so ``make formal`` checks
+that the correct design passes them.
 
 Kernel bank
 -----------
@@ -1191,14 +1214,12 @@ These are deliberate test bugs, never part of the design.
      - counterexample at step 3, the helper that ties the planners to the
        bases fails
    * - the data channel sends the second-row odd queue for the first-row one
-     - ``wdma.sby`` task ``data_quad_even``
-     - induction fails on the right-data property. By hand, the task
-       ``quad_data_bmc`` gives a counterexample at step 19
+     - ``wdma.sby`` task ``quad_data_bmc``
+     - counterexample at step 19, the right-data property fails
    * - the odd image returns credits for a second-row beat without a first-row
        beat ahead
-     - ``wdma.sby`` task ``data_quad_odd``
-     - induction fails. By hand, the task ``quad_credit_bmc`` gives a
-       counterexample at step 23, the held-credit property fails
+     - ``wdma.sby`` task ``quad_credit_bmc``
+     - counterexample at step 23, the held-credit property fails
    * - a strip starts while the block row of its last row is still being
        normalized (``>`` becomes ``>=`` in ``ngb_gabor``)
      - ``gabor.sby`` task ``bare``
@@ -1306,8 +1327,8 @@ boundary, and the right-data property fails at step 19 (57 s in all, 7 s of
 them in abc). With the odd credits returned early, it places the odd base 72
 bytes below a page boundary, so that a second-row burst of one beat goes
 first, and the held-credit property fails at step 23 (22 s in all).
-``formal/run_mutants.sh`` still runs the two bugs on ``data_quad_even`` and
-``data_quad_odd``, where the induction fails.
+``formal/run_mutants.sh`` runs the two bugs on these tasks, and a run of
+both on the write master with the folded output mux gave both traces.
 
 The planner bug of the odd base breaks a helper at the start of the job, so
 the task ``address_bmc`` finds its trace in about 30 s. The two pool bugs need

@@ -551,12 +551,12 @@ are not done:
        test bugs of the kernel bank's odd halves, of the odd image base and
        of the odd byte timing end on counterexample traces of bounded tasks.
        The two odd-image data bugs of the write master, odd rows swapped and
-       odd credits returned early, are caught in ``formal/run_mutants.sh``
-       only by a failed induction. The bounded tasks ``quad_data_bmc`` and
-       ``quad_credit_bmc`` of ``formal/wdma.sby`` give a counterexample trace
-       for each at step 19 and step 23, through a page boundary inside the
-       first odd row, in runs by hand that the script does not repeat yet.
-       ``formal/run_mutants.sh`` is not part of ``make formal``.
+       odd credits returned early, end on counterexample traces of the
+       bounded tasks ``quad_data_bmc`` and ``quad_credit_bmc`` of
+       ``formal/wdma.sby``, at step 19 and step 23, through a page boundary
+       inside the first odd row. These tasks narrow the environment, so they
+       show that each bug has a trace and prove nothing about the design on
+       their own. ``formal/run_mutants.sh`` is not part of ``make formal``.
    * - Fanout of the half select
      - The filter's issue point drives the kernel bank's half select
        (``o_read_odd``) from one flop, which selects every one of the 1,130
