@@ -117,6 +117,53 @@ package ngb_gabor_pkg;
     TRANSFORM_FLIP_ROWS = 2'd3
   } table_transform_e;
 
+  // Orientation bins of the kernel bin table
+  localparam int ORIENT_BINS = 2 ** ORIENT_BIN_WIDTH;
+  localparam int ORIENT_COUNT_WIDTH = ORIENT_BIN_WIDTH + 1;
+  localparam int ORIENT_QUARTER = ORIENT_BINS / 4;
+  localparam int ORIENT_HALF = ORIENT_BINS / 2;
+  localparam int ORIENT_THREE_QUARTERS = 3 * ORIENT_BINS / 4;
+  localparam int CANONICAL_WIDTH = KERNEL_INDEX_WIDTH - FREQ_BIN_WIDTH;
+
+  // Choose canonical kernel and transform of a bin
+  function automatic kernel_tag_t kernel_of_bin(input logic [ORIENT_BIN_WIDTH-1:0] bin,
+                                                input logic [FREQ_BIN_WIDTH-1:0] frequency);
+    logic             [CANONICAL_WIDTH-1:0] canonical;
+    table_transform_e                       transform;
+    kernel_tag_t                            tag;
+    if (bin <= ORIENT_BIN_WIDTH'(ORIENT_QUARTER)) begin
+      canonical = CANONICAL_WIDTH'(bin);
+      transform = TRANSFORM_IDENTITY;
+    end else if (bin <= ORIENT_BIN_WIDTH'(ORIENT_HALF)) begin
+      canonical = CANONICAL_WIDTH'(ORIENT_BIN_WIDTH'(ORIENT_HALF) - bin);
+      transform = TRANSFORM_TRANSPOSE;
+    end else if (bin <= ORIENT_BIN_WIDTH'(ORIENT_THREE_QUARTERS)) begin
+      canonical = CANONICAL_WIDTH'(bin - ORIENT_BIN_WIDTH'(ORIENT_HALF));
+      transform = TRANSFORM_ROTATE;
+    end else begin
+      canonical = CANONICAL_WIDTH'(ORIENT_COUNT_WIDTH'(ORIENT_BINS) - ORIENT_COUNT_WIDTH'(bin));
+      transform = TRANSFORM_FLIP_ROWS;
+    end
+    tag.kernel = {canonical, frequency};
+    tag.transform = TRANSFORM_WIDTH'(transform);
+    return tag;
+  endfunction
+
+  // Find the bin of a canonical kernel and transform, the inverse of the table above
+  function automatic logic [ORIENT_BIN_WIDTH-1:0] bin_of_kernel(input kernel_tag_t tag);
+    logic [ORIENT_BIN_WIDTH-1:0] canonical;
+    logic [ORIENT_BIN_WIDTH-1:0] bin;
+    canonical = ORIENT_BIN_WIDTH'(tag.kernel[KERNEL_INDEX_WIDTH-1:FREQ_BIN_WIDTH]);
+    case (table_transform_e'(tag.transform[TABLE_TRANSFORM_WIDTH-1:0]))
+      TRANSFORM_IDENTITY: bin = canonical;
+      TRANSFORM_TRANSPOSE: bin = ORIENT_BIN_WIDTH'(ORIENT_HALF) - canonical;
+      TRANSFORM_ROTATE: bin = ORIENT_BIN_WIDTH'(ORIENT_HALF) + canonical;
+      TRANSFORM_FLIP_ROWS:
+      bin = ORIENT_BIN_WIDTH'(ORIENT_COUNT_WIDTH'(ORIENT_BINS) - ORIENT_COUNT_WIDTH'(canonical));
+    endcase
+    return bin;
+  endfunction
+
   // Kernel choice of one block
   typedef struct packed {
     logic                          foreground;

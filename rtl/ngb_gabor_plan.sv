@@ -34,7 +34,6 @@ module ngb_gabor_plan
 
   localparam int GROUP_WIDTH = BLOCK_COL_WIDTH + 1;
   localparam int FIFO_COUNT_WIDTH = $clog2(PLAN_GROUPS + 1);
-  localparam int ORIENT_BINS = 2 ** ORIENT_BIN_WIDTH;
   localparam int BIN_DIFFERENCE_WIDTH = ORIENT_BIN_WIDTH + 1;
   localparam int SIGN_LIMIT = ORIENT_BINS / 2;
   // Background half blocks queued ahead of a plan, two strips of them at most
@@ -48,20 +47,6 @@ module ngb_gabor_plan
   } queue_entry_t;
 
   localparam int ENTRY_BITS = $bits(queue_entry_t);
-
-  // Find the orientation bin of a kernel tag
-  function automatic logic [ORIENT_BIN_WIDTH-1:0] bin_of(input kernel_tag_t tag);
-    logic [ORIENT_BIN_WIDTH-1:0] canonical;
-    logic [ORIENT_BIN_WIDTH-1:0] bin;
-    canonical = ORIENT_BIN_WIDTH'(tag.kernel[KERNEL_INDEX_WIDTH-1:FREQ_BIN_WIDTH]);
-    case (table_transform_e'(tag.transform[TABLE_TRANSFORM_WIDTH-1:0]))
-      TRANSFORM_IDENTITY: bin = canonical;
-      TRANSFORM_TRANSPOSE: bin = ORIENT_BIN_WIDTH'(SIGN_LIMIT) - canonical;
-      TRANSFORM_ROTATE: bin = ORIENT_BIN_WIDTH'(SIGN_LIMIT) + canonical;
-      TRANSFORM_FLIP_ROWS: bin = '0 - canonical;
-    endcase
-    return bin;
-  endfunction
 
   // Negate a term whose bin lies more than 8 bins from the own bin
   function automatic logic sign_flips(input logic [ORIENT_BIN_WIDTH-1:0] bin,
@@ -156,7 +141,7 @@ module ngb_gabor_plan
   // Compare each block's bin with the own bin, equal for a missing neighbour
   always_comb begin
     for (int block = 0; block < BLEND_BLOCKS; block++) begin
-      block_negate[block] = sign_flips(bin_of(tags[block]), bin_of(tags[BLEND_OWN]));
+      block_negate[block] = sign_flips(bin_of_kernel(tags[block]), bin_of_kernel(tags[BLEND_OWN]));
     end
   end
 
@@ -412,6 +397,15 @@ module ngb_gabor_plan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_blend |-> !push && !push_background && !o_assign_valid && !o_group_valid)
   else $error("ngb_gabor_plan: planning in plain mode");
+
+  // Check the bin table takes every bin back to itself
+  for (genvar bin = 0; bin < ORIENT_BINS; bin++) begin : g_check_bin
+    if (bin_of_kernel(
+            kernel_of_bin(ORIENT_BIN_WIDTH'(bin), '0)
+        ) != ORIENT_BIN_WIDTH'(bin)) begin : g_bin_mismatch
+      $fatal(1, "ngb_gabor_plan: bin %0d does not come back from its kernel", bin);
+    end
+  end
 `endif
 
 endmodule

@@ -41,12 +41,6 @@ module ngb_gabor_records
 );
 
   localparam int BUFFERS = 2;
-  localparam int ORIENT_BINS = 2 ** ORIENT_BIN_WIDTH;
-  localparam int ORIENT_COUNT_WIDTH = ORIENT_BIN_WIDTH + 1;
-  localparam int ORIENT_QUARTER = ORIENT_BINS / 4;
-  localparam int ORIENT_HALF = ORIENT_BINS / 2;
-  localparam int ORIENT_THREE_QUARTERS = 3 * ORIENT_BINS / 4;
-  localparam int CANONICAL_WIDTH = KERNEL_INDEX_WIDTH - FREQ_BIN_WIDTH;
 
   typedef enum logic [1:0] {
     FETCH_IDLE,
@@ -54,28 +48,16 @@ module ngb_gabor_records
     FETCH_WAIT
   } fetch_state_e;
 
-  // Choose canonical kernel and transform of a record
+  // Choose the kernel of a record from the bin table
   function automatic block_kernel_t kernel_of(input logic foreground,
                                               input logic [ORIENT_BIN_WIDTH-1:0] orientation,
                                               input logic [FREQ_BIN_WIDTH-1:0] frequency);
+    kernel_tag_t   tag;
     block_kernel_t choice;
+    tag = kernel_of_bin(orientation, frequency);
     choice.foreground = foreground;
-    if (orientation <= ORIENT_BIN_WIDTH'(ORIENT_QUARTER)) begin
-      choice.kernel    = {CANONICAL_WIDTH'(orientation), frequency};
-      choice.transform = TRANSFORM_WIDTH'(0);
-    end else if (orientation <= ORIENT_BIN_WIDTH'(ORIENT_HALF)) begin
-      choice.kernel = {CANONICAL_WIDTH'(ORIENT_BIN_WIDTH'(ORIENT_HALF) - orientation), frequency};
-      choice.transform = TRANSFORM_WIDTH'(1);
-    end else if (orientation <= ORIENT_BIN_WIDTH'(ORIENT_THREE_QUARTERS)) begin
-      choice.kernel = {CANONICAL_WIDTH'(orientation - ORIENT_BIN_WIDTH'(ORIENT_HALF)), frequency};
-      choice.transform = TRANSFORM_WIDTH'(2);
-    end else begin
-      choice.kernel = {
-        CANONICAL_WIDTH'(ORIENT_COUNT_WIDTH'(ORIENT_BINS) - ORIENT_COUNT_WIDTH'(orientation)),
-        frequency
-      };
-      choice.transform = TRANSFORM_WIDTH'(3);
-    end
+    choice.kernel = tag.kernel;
+    choice.transform = tag.transform;
     return choice;
   endfunction
 
