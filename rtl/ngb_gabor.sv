@@ -107,8 +107,8 @@ module ngb_gabor
   logic shift;
   logic tree_valid;
   logic tree_foreground;
-  logic [SECOND_COPIES-1:0] tree_second;
-  logic [SECOND_COPIES-1:0] tree_odd;
+  logic [SELECT_COPIES-1:0] tree_second;
+  logic [SELECT_COPIES-1:0] tree_odd;
   logic tree_last;
   logic pipeline_empty;
   logic signed [FBUF_BANKS-1:0][NORM_WIDTH-1:0] column;

@@ -44,8 +44,8 @@ module ngb_gabor_issue
     output logic                                                      o_shift,
     output logic                                                      o_tree_valid,
     output logic                                                      o_tree_foreground,
-    output logic          [   SECOND_COPIES-1:0]                      o_tree_second,
-    output logic          [   SECOND_COPIES-1:0]                      o_tree_odd,
+    output logic          [   SELECT_COPIES-1:0]                      o_tree_second,
+    output logic          [   SELECT_COPIES-1:0]                      o_tree_odd,
     output logic                                                      o_tree_last,
     output logic                                                      o_advance,
     output blend_pass_t                                               o_blend_pass
@@ -511,7 +511,7 @@ module ngb_gabor_issue
   // flop each per group of tree terms. A single flop would drive every pre-add
   // mux of the tree. The keep attribute stops synthesis from merging the
   // identical copies back.
-  for (genvar copy = 0; copy < SECOND_COPIES; copy++) begin : g_second
+  for (genvar copy = 0; copy < SELECT_COPIES; copy++) begin : g_select
     logic second_copy_r;
     logic odd_copy_r;
 
@@ -615,12 +615,12 @@ module ngb_gabor_issue
 
   // Check every row select copy equals the event flag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tree_second == {SECOND_COPIES{event_r[ISSUE_TO_TREE].second}})
+                   o_tree_second == {SELECT_COPIES{event_r[ISSUE_TO_TREE].second}})
   else $error("ngb_gabor_issue: row select copies disagree");
 
   // Check every add or subtract select copy equals the event flag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tree_odd == {SECOND_COPIES{event_r[ISSUE_TO_TREE].odd}})
+                   o_tree_odd == {SELECT_COPIES{event_r[ISSUE_TO_TREE].odd}})
   else $error("ngb_gabor_issue: add or subtract select copies disagree");
 
   // Check the odd half is read only by the odd passes of a foreground step

@@ -51,8 +51,8 @@ package ngb_gabor_pkg;
 
   // Copies of the row select and of the add or subtract select, one for each
   // group of tree terms
-  localparam int SECOND_GROUP_TERMS = 3;
-  localparam int SECOND_COPIES = (COEF_COUNT + SECOND_GROUP_TERMS - 1) / SECOND_GROUP_TERMS;
+  localparam int SELECT_GROUP_TERMS = 3;
+  localparam int SELECT_COPIES = (COEF_COUNT + SELECT_GROUP_TERMS - 1) / SELECT_GROUP_TERMS;
 
   // Sequencing
   localparam int STEP_WIDTH = 9;

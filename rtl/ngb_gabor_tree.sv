@@ -20,9 +20,9 @@ module ngb_gabor_tree
     // Row select, one copy per group of terms, and a reduced tree leaves
     // the copies of the missing pairs unused
     // verilator lint_off UNUSEDSIGNAL
-    input  logic        [     SECOND_COPIES-1:0]                                  i_second,
+    input  logic        [     SELECT_COPIES-1:0]                                  i_second,
     // Add or subtract select of the pairs, one copy per group of terms
-    input  logic        [     SECOND_COPIES-1:0]                                  i_odd,
+    input  logic        [     SELECT_COPIES-1:0]                                  i_odd,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                                                  i_last,
     input  logic signed [       WINDOW_ROWS-1:0][WINDOW_COLS-1:0][NORM_WIDTH-1:0] i_window,
@@ -133,7 +133,7 @@ module ngb_gabor_tree
     localparam int COL = index % KERNEL_TAPS;
     localparam int MIRROR_ROW = (MIRROR_SUM - index) / KERNEL_TAPS;
     localparam int MIRROR_COL = (MIRROR_SUM - index) % KERNEL_TAPS;
-    localparam int COPY = index / SECOND_GROUP_TERMS;
+    localparam int COPY = index / SELECT_GROUP_TERMS;
     logic signed [NORM_WIDTH-1:0] tap;
     logic signed [NORM_WIDTH-1:0] mirror;
     assign tap = i_second[COPY] ? i_window[ROW+1][COL] : i_window[ROW][COL];
@@ -144,8 +144,8 @@ module ngb_gabor_tree
   end
 
   // Take the centre term, zero for an odd kernel
-  assign pair[PAIRS] = i_odd[PAIRS/SECOND_GROUP_TERMS] ? '0 : PAIR_WIDTH'($signed(
-      i_second[PAIRS/SECOND_GROUP_TERMS] ?
+  assign pair[PAIRS] = i_odd[PAIRS/SELECT_GROUP_TERMS] ? '0 : PAIR_WIDTH'($signed(
+      i_second[PAIRS/SELECT_GROUP_TERMS] ?
           i_window[KERNEL_RADIUS+1][KERNEL_RADIUS] : i_window[KERNEL_RADIUS][KERNEL_RADIUS]
   ));
 
