@@ -425,17 +425,19 @@ module ngb_gabor
   else $error("ngb_gabor: odd byte with quad mode clear");
 
   // Count the bytes of each lane while a job runs, since the mode may change between jobs
-  logic [SIZE_WIDTH*2-1:0] even_bytes_r;
-  logic [SIZE_WIDTH*2-1:0] odd_bytes_r;
-  logic                    busy_r;
+  localparam int LANE_COUNT_WIDTH = 2 * SIZE_WIDTH;
+
+  logic [LANE_COUNT_WIDTH-1:0] even_bytes_r;
+  logic [LANE_COUNT_WIDTH-1:0] odd_bytes_r;
+  logic                        busy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || i_abort || !o_busy) begin
       even_bytes_r <= '0;
       odd_bytes_r  <= '0;
     end else begin
-      even_bytes_r <= even_bytes_r + (SIZE_WIDTH * 2)'(o_pixel_valid);
-      odd_bytes_r  <= odd_bytes_r + (SIZE_WIDTH * 2)'(o_odd_valid);
+      even_bytes_r <= even_bytes_r + LANE_COUNT_WIDTH'(o_pixel_valid);
+      odd_bytes_r  <= odd_bytes_r + LANE_COUNT_WIDTH'(o_odd_valid);
     end
   end
 
@@ -452,7 +454,7 @@ module ngb_gabor
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_abort)
                    o_busy && i_config.quad && !i_config.blend |->
                    (odd_bytes_r <= even_bytes_r) && (even_bytes_r - odd_bytes_r <=
-                                                     (SIZE_WIDTH * 2)'(BYTES_PER_STEP)))
+                                                     LANE_COUNT_WIDTH'(BYTES_PER_STEP)))
   else $error("ngb_gabor: odd lane at %0d bytes, even lane at %0d", odd_bytes_r, even_bytes_r);
 
   // Check a quad job ends with as many odd bytes as even bytes
