@@ -372,8 +372,12 @@ module ngb_gabor_blend
       even_row_r <= 1'b0;
       odd_row_r  <= 1'b0;
     end else begin
-      if (even_due) even_row_r <= !sum_pass_r.second;
-      if (odd_due) odd_row_r <= !sum_pass_r.second;
+      if (even_due) begin
+        even_row_r <= !sum_pass_r.second;
+      end
+      if (odd_due) begin
+        odd_row_r <= !sum_pass_r.second;
+      end
     end
   end
 
