@@ -454,7 +454,12 @@ module ngb_ctl
     check_quiet_r      <= check_quiet;
     check_kload_busy_r <= o_kload_busy;
     check_fill_odd_r   <= o_fill_kload_odd;
-    if (kload_command) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_command_odd_r <= 1'b0;
+    end else if (kload_command) begin
       check_command_odd_r <= i_kload_odd;
     end
   end
