@@ -633,6 +633,11 @@ module ngb_kbank
   assign o_coefficients = coefficients_r;
 
 `ifndef SYNTHESIS
+  // Bound the cycles of a load, one per word and six more
+  localparam int LOAD_EXTRA_CYCLES = 6;
+  localparam int PLAIN_LOAD_CYCLES = KERNEL_WORDS + LOAD_EXTRA_CYCLES;
+  localparam int QUAD_LOAD_CYCLES = QUAD_LOAD_WORDS + LOAD_EXTRA_CYCLES;
+
   // Check loader never writes a half of the active file in plain mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(file_write_even[POOL_INDEX_WIDTH'(active_r)] && !load_blend_r))
@@ -659,12 +664,14 @@ module ngb_kbank
   // Check load ends within one block. A request accepted in the cycle of an
   // abort starts no load, because the abort has priority in the loader.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && !i_abort && !i_quad |-> ##[1:16] (o_next_loaded || i_start || i_abort))
-  else $error("ngb_kbank: load took more than 16 cycles");
+                   accept && !i_abort && !i_quad |->
+                   ##[1:PLAIN_LOAD_CYCLES] (o_next_loaded || i_start || i_abort))
+  else $error("ngb_kbank: load took more than %0d cycles", PLAIN_LOAD_CYCLES);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && !i_abort && i_quad |-> ##[1:26] (o_next_loaded || i_start || i_abort))
-  else $error("ngb_kbank: quad load took more than 26 cycles");
+                   accept && !i_abort && i_quad |->
+                   ##[1:QUAD_LOAD_CYCLES] (o_next_loaded || i_start || i_abort))
+  else $error("ngb_kbank: quad load took more than %0d cycles", QUAD_LOAD_CYCLES);
 
   // Check odd words only in a quad load
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
