@@ -824,6 +824,10 @@ module ngb_kbank
     $error(
         "ngb_kbank: load in quad mode %0b during a job in quad mode %0b", load_quad_r, check_quad_r
     );
+
+  // Check the odd half is read only in a quad job
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_odd |-> check_quad_r)
+  else $error("ngb_kbank: odd half read outside a quad job");
 `endif
 
 `ifdef FORMAL
