@@ -581,26 +581,33 @@ are not done:
    * - Bin of a blend term taken from its kernel tag
      - The records unit turns each block's orientation bin into a kernel and
        transform, and the planner turns the tag back into a bin to find the
-       sign of the term's odd kernel. The two directions are separate copies
-       of the bin table in ``ngb_gabor_records.sv`` and ``ngb_gabor_plan.sv``,
-       and no assertion ties them together. A change to one of them alone
-       changes the sign of odd terms without firing an assertion. The
-       bit-exact blend quad tests and the weight-stage unit test, which keeps
-       its own table, would show it. ``dv/run_unit.sh gabor_plan`` checks the
-       planner's signs and merges against the specification's table for every
-       pair of own and neighbour bins at each neighbour place (768 cases),
-       2,500 random sets and 40 background half blocks. Two deliberate test
-       bugs, each applied to a copy of the planner, made it fail: the sign
-       limit moved by one (217 mismatches) and the bin of transform 1 taken
-       as ``8 + o`` (502 mismatches). ``make test`` runs it.
-   * - Half select not checked in the kernel bank
+       sign of the term's odd kernel. Both directions are functions of
+       ``ngb_gabor_pkg``, ``kernel_of_bin`` and ``bin_of_kernel``, written
+       next to each other, and the two units call them. At elaboration the
+       planner checks that every bin comes back from its kernel. Two
+       deliberate test bugs in a copy of the package, the inverse of
+       transform 1 taken as ``8 + o`` and that of transform 2 as ``8 - o``,
+       each stopped Verilator and slang at this check. A change that moves
+       both directions together still builds. The bit-exact blend quad tests
+       and the weight-stage unit test, which keeps its own table, would show
+       it. ``dv/run_unit.sh gabor_plan`` checks the planner's signs and merges
+       against the specification's table for every pair of own and neighbour
+       bins at each neighbour place (768 cases), 2,500 random sets and 40
+       background half blocks. Two deliberate test bugs, each applied to a
+       copy of the planner while it still kept its own inverse table, made it
+       fail: the sign limit moved by one (217 mismatches) and the bin of
+       transform 1 taken as ``8 + o`` (502 mismatches). ``make test`` runs
+       it.
+   * - Half select checked in simulation only
      - The kernel bank gives the odd half of the named file whenever
-       ``i_read_odd`` is high. It checks that every valid file of a quad job
-       holds both halves, but not that ``i_read_odd`` comes only in a quad
-       job. In a job with QUAD clear the odd halves can be left from an
-       earlier job. The filter's issue point asserts that it never names the
-       odd half with QUAD clear, so the check covers the filter's side of the
-       port only.
+       ``i_read_odd`` is high. An assertion at the end of ``ngb_kbank``
+       checks that ``i_read_odd`` comes only in a quad job, that is while the
+       QUAD bit taken at the last start is set. It is a simulation assertion,
+       so the unit tests, the top-level tests and ``formal/run_sva.sh`` check
+       it, and the formal proofs, which read the bank with ``SYNTHESIS``
+       defined, do not. Between the end of a quad job and the next start the
+       assertion still allows the odd half. The filter's issue point asserts
+       that it never names the odd half with QUAD clear.
    * - Seeds of the random quad tests
      - The suite runs ``random_quad`` and ``random_quad_stream`` with seeds 1
        and 2 only. Seeds 3 to 12 of ``random_quad`` and 3 to 8 of
