@@ -364,8 +364,8 @@ clear the odd counter stays at 512 and is not checked.
 
 Row select copies. The flag that picks window rows 0 to 14 or 1 to 15 would
 reach every pre-add mux of the tree from one flop. The issue point keeps
-``SECOND_COPIES`` copies of it instead (``ngb_gabor_pkg``, 38), each its own
-flop, and each copy drives the muxes of ``SECOND_GROUP_TERMS`` tree terms (3).
+``SELECT_COPIES`` copies of it instead (``ngb_gabor_pkg``, 38), each its own
+flop, and each copy drives the muxes of ``SELECT_GROUP_TERMS`` tree terms (3).
 Every copy is marked ``keep``, so synthesis does not merge the identical flops
 back into one. The add or subtract select of the odd passes has the same
 fan-out, so each copy is a pair of flops, one for each select, with the same

@@ -214,6 +214,8 @@ module ngb_formal_gabor_tag_tb;
       make_records(shape);
       quad = random_below(2) == 0;
       if (quad) shape = {shape, ", quad mode"};
+      // Let the harness take the mode bit before the start, as the kernel bank takes it at the start
+      u_traffic.step();
       u_traffic.run_job(ending, shape);
     end
     u_harness.u_checks.report(passed, failed);

@@ -106,6 +106,7 @@ module ngb_formal_kbank_tag_tb;
     assign_valid <= 1'b0;
     release_mask <= '0;
     pool_active  <= 1'b0;
+    read_odd     <= 1'b0;
   endtask
 
   // Play the filter of a blend job, holding an assignment until it is taken

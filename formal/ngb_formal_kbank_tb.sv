@@ -95,6 +95,7 @@ module ngb_formal_kbank_tb;
     assign_request  <= 1'b0;
     release_request <= 1'b0;
     read_request    <= 1'b0;
+    read_odd        <= 1'b0;
   endtask
 
   // Play the filter of a blend job, the harness keeps the steps legal
