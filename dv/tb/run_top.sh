@@ -57,8 +57,8 @@ tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_random_blend.sv dv/tb/ngb_tb_cover_tests.sv
   dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_collide_blend_tests.sv
   dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_random_quad.sv dv/tb/ngb_tb_quad_tests.sv
-  dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
-  dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
+  dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_collide_quad_tests.sv dv/tb/ngb_tb_cover.sv
+  dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
@@ -123,6 +123,11 @@ mem_tests+=(quad_registers quad_shadow quad_config_errors quad_kload quad_kload_
   quad_kload_commands quad_qchannel_kload quad_qchannel_start)
 stream_tests+=(stream_quad_registers stream_quad_shadow stream_quad_config_errors
   stream_quad_window stream_quad_window_busy stream_quad_qchannel_start)
+# Quad-mode collision tests: odd kernel reloads as a job ends, one kernel through every mode,
+# and the kernel windows and the refused range in every state
+mem_tests+=(collide_quad_reload collide_quad_one_kernel collide_quad_refused)
+stream_tests+=(stream_collide_quad_reload stream_collide_quad_one_kernel
+  stream_collide_quad_refused)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)

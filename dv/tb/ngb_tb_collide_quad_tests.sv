@@ -1,0 +1,568 @@
+// Ningbo-GFB quad-mode collision tests
+package ngb_tb_collide_quad_tests_pkg;
+  import ngb_pkg::*;
+  import ngb_tb_pkg::*;
+  import ngb_tb_collide_tests_pkg::*;
+  import ngb_tb_collide_blend_tests_pkg::*;
+
+  class ngb_collide_quad_tests extends ngb_collide_blend_tests;
+    // Odd shift of these tests. The odd sums of the extreme set stay mostly below saturation
+    // there, so an odd coefficient of -512 read as -512 instead of -511 changes the rounding.
+    localparam int unsigned RELOAD_ODD_SHIFT = 16;
+    // Coefficient 112 of an odd kernel, in word 9 at lane 4
+    localparam int ODD_CENTRE_WORD = 9;
+    localparam int ODD_CENTRE_LANE = 4;
+    localparam int COEFFICIENTS_PER_WORD = 12;
+    localparam int KERNEL_WORD_COUNT = 10;
+    localparam int KERNEL_SET_COUNT = 40;
+    // Refused addresses of the 15-bit map above the odd kernel window
+    localparam bit [14:0] REFUSED_FIRST = 15'h5900;
+    localparam bit [14:0] REFUSED_LAST = 15'h7FFC;
+    // Counters read around a kernel load: CYCLES, LOAD_WAITS and ENABLES
+    localparam int COUNTER_COUNT = 21;
+
+    // Odd kernel sets: the test set, and its extreme copy with every coefficient at -512 or 511
+    byte unsigned odd_test_set[KERNEL_BYTES];
+    byte unsigned odd_extreme_set[KERNEL_BYTES];
+
+    function new(virtual ngb_tb_if vif);
+      super.new(vif);
+    endfunction
+
+    // Tests of this class
+    static function bit owns(string name);
+      case (name)
+        "collide_quad_reload", "stream_collide_quad_reload", "collide_quad_one_kernel",
+            "stream_collide_quad_one_kernel", "collide_quad_refused",
+            "stream_collide_quad_refused":
+        return 1'b1;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // Dispatch on +TEST
+    task automatic run();
+      fork
+        env.run_clock();
+        watch();
+      join_none
+      log.note($sformatf("test %s, seed %0d", test_name, seed));
+      if (!env.board.load_kernels({env.case_directory, "/kernels.hex"})) env.finish();
+      if (!env.board.load_odd_kernels({env.case_directory, "/kernels_odd.hex"})) env.finish();
+      first_set = env.board.kernels;
+      negate_kernels();
+      odd_test_set = env.board.odd_kernels;
+      extreme_odd_kernels();
+      env.cycle_limit = 4_000_000;
+      held_writes = 1'b0;
+      case (test_name)
+        "collide_quad_reload", "stream_collide_quad_reload": test_reload();
+        "collide_quad_one_kernel", "stream_collide_quad_one_kernel": test_one_kernel();
+        "collide_quad_refused", "stream_collide_quad_refused": test_refused();
+        default: log.fail($sformatf("unknown quad collision test '%s'", test_name));
+      endcase
+      env.wait_cycles(10);
+      env.finish();
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Helpers
+    //-------------------------------------------------------------------------
+    // Build the extreme odd set: -512 for a negative coefficient, 511 for a positive one, and
+    // -512 in every centre coefficient, which the block must take as 0
+    function void extreme_odd_kernels();
+      int unsigned minimum = 0;
+      for (int word = 0; word < KERNEL_BYTES / 16; word++) begin
+        bit [127:0] bits;
+        bit centre_word = word % KERNEL_WORD_COUNT == ODD_CENTRE_WORD;
+        int count = centre_word ? ODD_CENTRE_LANE + 1 : COEFFICIENTS_PER_WORD;
+        for (int i = 0; i < 16; i++) bits[8*i+:8] = odd_test_set[16*word+i];
+        for (int c = 0; c < count; c++) begin
+          logic signed [9:0] value = bits[10*c+:10];
+          if (centre_word && c == ODD_CENTRE_LANE) value = -10'sd512;
+          else if (value < 0) value = -10'sd512;
+          else if (value > 0) value = 10'sd511;
+          if (value == -10'sd512) minimum++;
+          bits[10*c+:10] = value;
+        end
+        for (int i = 0; i < 16; i++) odd_extreme_set[16*word+i] = bits[8*i+:8];
+      end
+      log.note($sformatf(
+               "extreme odd set: %0d coefficients of -512, %0d of them in the centre",
+               minimum,
+               KERNEL_SET_COUNT
+               ));
+    endfunction
+
+    function string set_name(bit extreme);
+      return extreme ? "extreme odd set" : "test odd set";
+    endfunction
+
+    function string quad_mode_name(ngb_job_t job);
+      return $sformatf("%s%s", job.blend ? "blend" : "plain",
+                       job.quad ? string'(" quad") : string'(""));
+    endfunction
+
+    // A quad job on a case with the odd shift of these tests
+    function ngb_job_t new_quad_job(ngb_case frame_case, bit blend);
+      ngb_job_t job = env.default_job(frame_case.width, frame_case.height);
+      job.blend = blend;
+      job.quad = 1'b1;
+      job.odd_shift = RELOAD_ODD_SHIFT;
+      return job;
+    endfunction
+
+    // Bring both sets up with the write channel ready and every interrupt enabled
+    task automatic bring_up_both(ngb_job_t job);
+      env.bring_up_quad(job);
+      env.backpressure(0);
+      env.mode_written = 1'b1;
+      env.write(REG_IRQ_ENABLE, 32'hF);
+    endtask
+
+    // Place an odd set in memory and arm the read slave for KLOAD_ODD
+    function void arm_odd_reload(ngb_job_t job, bit extreme);
+      if (extreme) env.place_kernels(odd_extreme_set, job.odd_kernel_base);
+      else env.place_kernels(odd_test_set, job.odd_kernel_base);
+      env.reader.set_odd_kernels(job.odd_kernel_base);
+    endfunction
+
+    function bit [31:0] odd_word(int unsigned index, bit extreme);
+      bit [31:0] word;
+      for (int b = 0; b < 4; b++)
+      word[8*b+:8] = extreme ? odd_extreme_set[4*index+b] : odd_test_set[4*index+b];
+      return word;
+    endfunction
+
+    // Write the odd window with a set, the first access set up on edge setup_edge
+    task automatic odd_window_at(int unsigned setup_edge, bit extreme, string what,
+                                 output bit refused);
+      bit [31:0] rdata;
+      bit error;
+      int unsigned transfer_edge;
+      int unsigned waits;
+      @(negedge vif.clk);
+      #READ_TIME;
+      if (log.cycle > setup_edge)
+        log.fail($sformatf(
+                 "%s: odd window write aimed at edge %0d, now %0d", what, setup_edge, log.cycle));
+      while (log.cycle < setup_edge) begin
+        @(negedge vif.clk);
+        #READ_TIME;
+      end
+      env.apb.access_now(1'b1, ODD_WINDOW_BASE, odd_word(0, extreme), 4'hF, 1'b0, rdata, refused,
+                         transfer_edge, waits);
+      log.note($sformatf(
+               "%s: first odd window write set up at edge %0d, transfer at %0d, PSLVERR %0d",
+               what,
+               setup_edge,
+               transfer_edge,
+               refused
+               ));
+      if (refused) return;
+      for (int i = 1; i < KERNEL_BYTES / 4; i++) begin
+        env.apb.write(ODD_WINDOW_BASE + 15'(4 * i), odd_word(i, extreme), error);
+        if (error) log.fail($sformatf("%s: odd window write %0d refused", what, i));
+      end
+    endtask
+
+    // Reload the odd set on an edge: KLOAD_ODD, or the first odd window write in the stream build
+    task automatic odd_reload_at(ngb_job_t job, int unsigned target, bit extreme, string what,
+                                 output bit accepted);
+      bit refused;
+`ifdef NGB_STREAM
+      odd_window_at(target - 1, extreme, what, refused);
+`else
+      bit [31:0] rdata;
+      int unsigned kload_edge;
+      arm_odd_reload(job, extreme);
+      env.apb.access_at(1'b1, REG_CTRL, CMD_KLOAD_ODD, 4'hF, target, 1'b0, rdata, refused,
+                        kload_edge);
+      log.note($sformatf("%s: KLOAD_ODD at edge %0d, PSLVERR %0d", what, kload_edge, refused));
+`endif
+      accepted = !refused;
+    endtask
+
+    // Finish the job and the reload, check the job on the set it started with, then run the
+    // next job on the set now in the SRAM
+    task automatic odd_reload_end(ngb_case frame_case, ngb_job_t job, bit [31:0] job_status,
+                                  bit accepted, ref bit extreme, input string what);
+      bit [31:0] status;
+      bit [31:0] expected = job_status;
+      env.wait_irq(env.job_bound(job), what);
+      env.wait_idle(40000, what);
+      env.read(REG_IRQ_STATUS, status);
+      env.write(REG_IRQ_STATUS, status);
+`ifndef NGB_STREAM
+      if (accepted) expected |= IRQ_KLOAD_DONE;
+      if (accepted && env.reader.unread_odd_kernel_bytes() != 0)
+        log.fail($sformatf(
+                 "%s: %0d odd kernel bytes not read", what, env.reader.unread_odd_kernel_bytes()));
+`endif
+      if (status != expected)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status, expected));
+      env.expect_read(REG_KVALID, KVALID_EVEN | KVALID_ODD, {what, ": KVALID"});
+      env.expect_read(REG_ERR_CAUSE, 0, {what, ": ERR_CAUSE"});
+      env.board.odd_kernels = extreme ? odd_extreme_set : odd_test_set;
+      void'(env.board.predict(frame_case, job));
+      if (job_status == IRQ_DONE) env.check_done(job, what);
+      else env.check_partial(job, what);
+      if (accepted) extreme = !extreme;
+      env.board.odd_kernels = extreme ? odd_extreme_set : odd_test_set;
+      next_job(frame_case, job, $sformatf(
+               "%s: next %s job on the %s", what, quad_mode_name(job), set_name(extreme)));
+    endtask
+
+    // Read every counter
+    task automatic read_counters(output bit [31:0] values[COUNTER_COUNT]);
+      for (int i = 0; i < 8; i++) env.read(REG_CYCLES + 14'(4 * i), values[i]);
+      env.read(REG_LOAD_WAITS, values[8]);
+      for (int i = 0; i < 12; i++) env.read(REG_ENABLES + 14'(4 * i), values[9+i]);
+    endtask
+
+    //-------------------------------------------------------------------------
+    // collide_quad_reload: odd kernels reloaded as a quad job ends
+    //-------------------------------------------------------------------------
+    // Reload the odd set around the DONE edge of a quad job, then on its ABORTED edge. A short
+    // sweep aims at the DONE edge alone, to keep the run short.
+    task automatic reload_sweep(ngb_case frame_case, ngb_job_t job, bit short_sweep,
+                                ref bit extreme);
+      int unsigned abort_delays[$];
+      bit accepted;
+      int first_offset;
+      int last_offset;
+      int offset_step;
+      if (!short_sweep) abort_delays = '{40};
+      measure_job(frame_case, job, $sformatf("%s job to measure", quad_mode_name(job)));
+`ifdef NGB_STREAM
+      first_offset = short_sweep ? 1 : -10;
+      last_offset  = 1;
+      offset_step  = 11;
+`else
+      first_offset = short_sweep ? 0 : -1;
+      last_offset  = short_sweep ? 0 : 1;
+      offset_step  = 1;
+`endif
+      for (int offset = first_offset; offset <= last_offset; offset += offset_step) begin
+        int unsigned start_edge;
+        string what = $sformatf("%s, odd reload %0d edges from DONE", quad_mode_name(job), offset);
+        env.arm_job(frame_case, job);
+        clear_events();
+        start_at(log.cycle + 4, 1'b0, start_edge);
+        odd_reload_at(job, start_edge + reference_length + offset, !extreme, what, accepted);
+        // No job runs from the edge that sets DONE on
+        if (offset < 0 && accepted)
+          log.fail($sformatf("%s: accepted while the job was active", what));
+        if (offset >= 0 && !accepted)
+          log.fail($sformatf("%s: refused once the job had ended", what));
+        odd_reload_end(frame_case, job, IRQ_DONE, accepted, extreme, what);
+      end
+
+      foreach (abort_delays[i]) begin
+        int unsigned start_edge;
+        int unsigned abort_edge;
+        int unsigned drain;
+        int unsigned offset = pass3_offset + abort_delays[i];
+        string what = $sformatf("%s, ABORT %0d edges after START", quad_mode_name(job), offset);
+        env.board.odd_kernels = extreme ? odd_extreme_set : odd_test_set;
+        env.arm_job(frame_case, job);
+        clear_events();
+        start_at(log.cycle + 4, 1'b0, start_edge);
+        abort_at(start_edge + offset, 1'b0, abort_edge);
+        finish_job(frame_case, job, IRQ_ABORTED, what);
+        drain = status_edge() - abort_edge;
+        log.note($sformatf("%s: ABORTED %0d edges after the ABORT", what, drain));
+        env.arm_job(frame_case, job);
+        clear_events();
+        start_at(log.cycle + 4, 1'b0, start_edge);
+        abort_at(start_edge + offset, 1'b0, abort_edge);
+`ifdef NGB_STREAM
+        what = {what, ", odd window write on the edge after ABORTED"};
+        odd_reload_at(job, abort_edge + drain + 1, !extreme, what, accepted);
+`else
+        what = {what, ", KLOAD_ODD on the edge that sets ABORTED"};
+        odd_reload_at(job, abort_edge + drain, !extreme, what, accepted);
+`endif
+        if (!accepted) log.fail($sformatf("%s: refused after the job ended", what));
+        odd_reload_end(frame_case, job, IRQ_ABORTED, accepted, extreme, what);
+        if (irq_rise == 0 || status_edge() != abort_edge + drain)
+          log.fail($sformatf(
+                   "%s: ABORTED %0d edges after the ABORT, %0d in the measured run",
+                   what,
+                   irq_rise == 0 ? 0 : status_edge() - abort_edge,
+                   drain
+                   ));
+      end
+    endtask
+
+    task automatic test_reload();
+      ngb_case frame_case = env.load_case("mixed_64x64");
+      ngb_job_t job = new_quad_job(frame_case, 1'b0);
+      bit extreme = 1'b0;
+      bring_up_both(job);
+      log.note("odd kernels reloaded around the DONE and ABORTED edges of a plain quad job");
+      reload_sweep(frame_case, job, 1'b0, extreme);
+      log.note("odd kernels reloaded on the DONE edge of a blend quad job");
+      job.blend = 1'b1;
+      reload_sweep(frame_case, job, 1'b1, extreme);
+`ifndef NGB_STREAM
+      begin
+        bit [31:0] counters_before[COUNTER_COUNT];
+        bit [31:0] counters_after [COUNTER_COUNT];
+        log.note("KLOAD_ODD after a quad job neither clears nor advances the counters");
+        read_counters(counters_before);
+        arm_odd_reload(job, !extreme);
+        env.write(REG_CTRL, CMD_KLOAD_ODD);
+        env.wait_irq(20000, "KLOAD_ODD after the job");
+        env.expect_irq_status(IRQ_KLOAD_DONE, "KLOAD_ODD after the job");
+        read_counters(counters_after);
+        foreach (counters_before[i])
+        if (counters_after[i] != counters_before[i])
+          log.fail($sformatf(
+                   "counter %0d is %0d after KLOAD_ODD, %0d before it",
+                   i,
+                   counters_after[i],
+                   counters_before[i]
+                   ));
+        if (counters_before[0] == 0) log.fail("the job cycle counter is 0 after a quad job");
+        extreme = !extreme;
+        env.board.odd_kernels = extreme ? odd_extreme_set : odd_test_set;
+        env.job_on_case(frame_case, job, {"blend quad job on the ", set_name(extreme)});
+      end
+`endif
+    endtask
+
+    //-------------------------------------------------------------------------
+    // collide_quad_one_kernel: one kernel through jobs of every mode and kernel reloads
+    //-------------------------------------------------------------------------
+    // Count the distinct kernels of the foreground blocks of the last prediction
+    function int unsigned kernel_count(ngb_job_t job);
+      bit seen[int];
+      for (int b = 0; b < (job.width / 16) * (job.height / 16); b++)
+      if (env.board.records[b][7]) seen[int'(env.board.records[b][6:0])] = 1'b1;
+      return seen.size();
+    endfunction
+
+    // Reload one set between jobs: KLOAD or KLOAD_ODD, or a window in the stream build
+    task automatic reload_between(ngb_job_t job, bit odd, bit second, string what);
+      log.note($sformatf("%s: reload the %s set", what, odd ? string'("odd") : string'("even")));
+      if (odd) begin
+        env.board.odd_kernels = second ? odd_extreme_set : odd_test_set;
+        env.load_odd_kernels(job, env.board.odd_kernels);
+      end else begin
+        env.board.kernels = second ? second_set : first_set;
+        env.load_kernels(job, env.board.kernels);
+      end
+      env.expect_read(REG_KVALID, KVALID_EVEN | KVALID_ODD, {what, ": KVALID"});
+    endtask
+
+    task automatic test_one_kernel();
+      ngb_case  frame_case = env.load_case("stripes_000_64x64");
+      ngb_job_t job = new_quad_job(frame_case, 1'b0);
+      // Each step gives the mode of its job and the set reloaded after it, if any
+      typedef struct {
+        bit blend;
+        bit quad;
+        bit reload;
+        bit odd;
+        bit second;
+      } step_t;
+      step_t steps[$] = '{
+          '{1'b0, 1'b1, 1'b1, 1'b1, 1'b1},
+          '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0},
+          '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0},
+          '{1'b0, 1'b1, 1'b1, 1'b1, 1'b1},
+          '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0},
+          '{1'b1, 1'b0, 1'b1, 1'b1, 1'b0},
+          '{1'b1, 1'b1, 1'b1, 1'b0, 1'b1},
+          '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0}
+      };
+      int unsigned kernels;
+      bring_up_both(job);
+      void'(env.board.predict(frame_case, job));
+      kernels = kernel_count(job);
+      log.note($sformatf(
+               "%s: %0d foreground blocks, %0d distinct kernels",
+               frame_case.name,
+               env.board.foreground_blocks(),
+               kernels
+               ));
+      if (kernels != 1)
+        log.fail($sformatf(
+                 "%s needs one kernel in every foreground block for this test, it has %0d",
+                 frame_case.name,
+                 kernels
+                 ));
+      foreach (steps[i]) begin
+        string what = $sformatf("job %0d", i + 1);
+        job.blend = steps[i].blend;
+        job.quad  = steps[i].quad;
+        env.job_on_case(frame_case, job, {what, ", ", quad_mode_name(job)});
+        if (steps[i].reload) reload_between(job, steps[i].odd, steps[i].second, what);
+      end
+    endtask
+
+    //-------------------------------------------------------------------------
+    // collide_quad_refused: windows and the refused range in every state
+    //-------------------------------------------------------------------------
+    // An access that must get PSLVERR without a wait state
+    task automatic refused_now(bit write, bit [14:0] address, string what);
+      bit [31:0] rdata;
+      bit error;
+      int unsigned transfer_edge;
+      int unsigned waits;
+      @(negedge vif.clk);
+      env.apb.access_now(write, address, 32'hDEAD_BEEF, 4'hF, 1'b0, rdata, error, transfer_edge,
+                         waits);
+      if (!error)
+        log.fail($sformatf("%s: %s of 0x%04h not refused", what, write ? "write" : "read", address
+                 ));
+      if (waits != 0)
+        log.fail($sformatf(
+                 "%s: refused %s of 0x%04h took %0d wait states",
+                 what,
+                 write ? "write" : "read",
+                 address,
+                 waits
+                 ));
+    endtask
+
+    // The refused range and, in the memory build or during a job, both windows
+    task automatic refused_round(int unsigned index, bit windows, string what);
+      bit [14:0] range = REFUSED_FIRST + 15'(4 * ((index * 613) % 2560));
+      refused_now(1'b1, REFUSED_FIRST, what);
+      refused_now(1'b0, REFUSED_LAST, what);
+      refused_now(1'b1, range, what);
+      refused_now(1'b0, range, what);
+      if (!windows) return;
+      refused_now(1'b1, ODD_WINDOW_BASE + 15'(4 * index), what);
+      refused_now(1'b0, ODD_WINDOW_BASE + 15'(4 * index), what);
+      refused_now(1'b1, 15'(WINDOW_BASE) + 15'(4 * index), what);
+      refused_now(1'b0, 15'(WINDOW_BASE) + 15'(4 * index), what);
+    endtask
+
+    // Check sampled words of both sets through the windows
+    task automatic check_window_words(string what);
+`ifdef NGB_STREAM
+      for (int i = 0; i < KERNEL_BYTES / 4; i += 101) begin
+        env.expect_read(ODD_WINDOW_BASE + 15'(4 * i), odd_word(i, 1'b0), $sformatf(
+                        "%s, odd word %0d", what, i));
+        env.expect_read(WINDOW_BASE + 14'(4 * i), set_word(i, 1'b0), $sformatf(
+                        "%s, even word %0d", what, i));
+      end
+`endif
+    endtask
+
+    // Accesses in every phase of a job in the mode of job
+    task automatic refused_in_job(ngb_case frame_case, ngb_job_t job);
+      phase_e phases[7] = '{
+          PHASE_FILL,
+          PHASE_PASS1,
+          PHASE_FIELD,
+          PHASE_PASS2,
+          PHASE_FILLIN,
+          PHASE_PASS3,
+          PHASE_DRAIN
+      };
+      string what = $sformatf("%s job", quad_mode_name(job));
+      int unsigned seen = 0;
+      void'(env.board.predict(frame_case, job));
+      env.arm_job(frame_case, job);
+      env.write_job(job);
+      env.write(REG_CTRL, CMD_START);
+      foreach (phases[i]) begin
+        bit reached;
+        env.wait_phase(phases[i], env.job_bound(job), reached);
+        if (!reached) begin
+          log.note($sformatf("%s: phase %0d not seen in STATUS", what, phases[i]));
+          continue;
+        end
+        seen++;
+        refused_round(i * 229 + 7, 1'b1, $sformatf("%s, phase %0d", what, phases[i]));
+      end
+      log.note($sformatf("%s: accesses refused in %0d phases", what, seen));
+      if (seen < 3) log.fail($sformatf("%s: fewer than 3 phases reached", what));
+      env.wait_irq(env.job_bound(job), what);
+      env.expect_irq_status(IRQ_DONE, what);
+      env.check_done(job, what);
+      env.expect_read(REG_KVALID, KVALID_EVEN | KVALID_ODD, {what, ": KVALID"});
+      check_window_words({"after the ", what});
+    endtask
+
+    task automatic test_refused();
+      ngb_case frame_case = env.load_case("mixed_64x64");
+      ngb_job_t job = new_quad_job(frame_case, 1'b0);
+      bit accepted;
+      bit denied;
+      bring_up_both(job);
+      env.backpressure(1);
+
+      log.note("idle: the refused range, and both windows in the memory build");
+`ifdef NGB_STREAM
+      refused_round(11, 1'b0, "idle");
+`else
+      refused_round(11, 1'b1, "idle");
+`endif
+
+      log.note("the windows and the refused range in every phase of jobs with QUAD clear and set");
+      job.quad = 1'b0;
+      refused_in_job(frame_case, job);
+      job.blend = 1'b1;
+      job.quad  = 1'b1;
+      refused_in_job(frame_case, job);
+
+`ifndef NGB_STREAM
+      log.note("the windows and the refused range during KLOAD_ODD");
+      arm_odd_reload(job, 1'b0);
+      env.write(REG_CTRL, CMD_KLOAD_ODD);
+      for (int i = 0; i < 3; i++)
+      refused_round(40 * i + 3, 1'b1, $sformatf("KLOAD_ODD, round %0d", i));
+      env.wait_irq(20000, "KLOAD_ODD");
+      env.expect_irq_status(IRQ_KLOAD_DONE, "KLOAD_ODD");
+      env.expect_read(REG_KVALID, KVALID_EVEN | KVALID_ODD, "KVALID after KLOAD_ODD");
+`else
+      begin
+        bit error;
+        int unsigned qactive_cycles = 0;
+        log.note("QACTIVE rises for an odd window access from idle");
+        // Let QACTIVE of the window reads above fall, since it is driven from a flop
+        env.wait_cycles(4);
+        if (vif.qactive) log.fail("QACTIVE high while idle");
+        fork
+          env.apb.write(ODD_WINDOW_BASE + 15'(4 * 555), odd_word(555, 1'b0), error);
+          for (int c = 0; c < 30; c++) begin
+            @(negedge vif.clk);
+            #READ_TIME;
+            if (vif.qactive) qactive_cycles++;
+          end
+        join
+        log.note($sformatf("QACTIVE high for %0d cycles around an odd window write", qactive_cycles
+                 ));
+        if (error) log.fail("odd window write from idle got PSLVERR");
+        if (qactive_cycles == 0) log.fail("QACTIVE stayed low through an odd window access");
+      end
+`endif
+
+      log.note("the windows and the refused range in the stopped state");
+      q_request(accepted, denied, "idle");
+      if (!accepted) log.fail("idle: request not accepted");
+      refused_round(1599, 1'b1, "stopped");
+      q_release("stopped");
+
+      log.note("the refused range in the denied state");
+      leave_error_pending();
+      q_request(accepted, denied, "ERROR pending");
+      if (!denied) log.fail("request with ERROR pending not denied");
+      refused_round(800, 1'b0, "denied");
+      q_release("denied");
+      env.write(REG_IRQ_STATUS, 32'hF);
+      env.write(REG_ERR_CAUSE, 0);
+      check_window_words("after the stopped and denied states");
+      env.write(REG_IRQ_ENABLE, 32'hF);
+      job.blend = 1'b0;
+      env.job_on_case(frame_case, job, "plain quad job after the refused accesses");
+    endtask
+
+  endclass
+
+endpackage
