@@ -316,6 +316,24 @@ Features, tests and cover points
      - ``stream_quad_window``, ``stream_quad_window_busy``,
        ``quad_registers``, ``stream_quad_registers``, unit test ``csr``
      - none, the tests check PSLVERR, the registers and the window words
+   * - An odd kernel set reloaded on the edge that ends a quad job or its
+       abort, jobs of every mode on one kernel between reloads of either
+       set, odd coefficients of -512 and centre coefficients that must be
+       ignored, quad registers written during KLOAD_ODD and a reset in it
+       (Registers, Commands, Kernels, Odd kernel of a block, Clock, reset
+       and power)
+     - ``collide_quad_reload``, ``stream_collide_quad_reload``,
+       ``collide_quad_one_kernel``, ``stream_collide_quad_one_kernel``
+     - none, the tests place each reload on a measured edge and check the
+       bytes
+   * - The refused range from 0x5900 and both kernel windows in every phase
+       of jobs with QUAD clear and set, during KLOAD_ODD and in the stopped
+       and denied states, ``o_qactive`` during an odd window access, and the
+       counters across KLOAD_ODD (Registers, Kernel window, Q-channel,
+       Counters)
+     - ``collide_quad_refused``, ``stream_collide_quad_refused``,
+       ``collide_quad_reload``
+     - none, the tests check PSLVERR, the wait states and the window words
 
 Cover points
 ------------
@@ -1339,6 +1357,106 @@ One run of each register test on the same tree gave these results.
    * - ``regs_reset``, ``blend_modes``, ``collide_mode_start``,
        ``stream_collide_mode_start``
      - pass
+
+Quad-mode collision tests
+-------------------------
+
+These tests check the odd kernel set against the jobs around it, and the
+addresses that quad mode refuses, in ``dv/tb/ngb_tb_collide_quad_tests.sv``.
+They compare every byte of the image, the odd image and the map with the C
+model on the kernel sets that the kernel SRAM holds at START, under the write
+model that flags a byte written twice or outside the two images and the map.
+``ODD_SHIFT`` is 16. The second odd set is the test set with every negative
+coefficient at -512, every positive one at 511 and every centre coefficient at
+-512, which the block must take as 0. On ``mixed_64x64`` and
+``stripes_000_64x64`` at ``ODD_SHIFT`` 16 none of its odd bytes saturates, and
+reading -512 as -512 instead of -511 would change 87 to 128 odd bytes of a job,
+as the Python twin of the model computes them. The write channel is always
+ready unless a test says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``collide_quad_reload``, ``stream_collide_quad_reload``
+     - a plain quad job on ``mixed_64x64`` is measured, and the odd set is
+       switched between the two sets by KLOAD_ODD on the edge before, on and
+       after its DONE edge, or in the stream build by odd window writes whose
+       first access phase starts 10 edges before and 1 edge after it. A reload
+       before that edge must be refused and one on it or later accepted. Then
+       an ABORT 40 edges after ``STATUS`` first showed pass 3, with KLOAD_ODD
+       on the edge that sets ABORTED, or the window written from the edge
+       after it. A blend quad job is measured the same way and reloaded on its
+       DONE edge (stream build 1 edge after it). The job before each reload
+       must match the model on the set it started with, and the job after it
+       on the new set. In the memory build the 21 counters (``CYCLES``,
+       ``LOAD_WAITS`` and ``ENABLES``) must read the same before and after a
+       KLOAD_ODD that follows a job, ``MODE``, ``ODD_BASE`` and
+       ``ODD_SHIFT`` written during that load must take effect at the next
+       START, and a reset 300 cycles into a KLOAD_ODD
+       must leave ``STATUS``, ``KVALID``, ``ODD_KERNEL_BASE`` and
+       ``IRQ_STATUS`` at 0, before both sets are loaded again for a plain
+       quad job
+   * - ``collide_quad_one_kernel``, ``stream_collide_quad_one_kernel``
+     - eight jobs on ``stripes_000_64x64``, whose 16 foreground blocks all
+       use one kernel, so the first block of a job needs the kernel of the
+       last block of the job before. The modes are plain quad, plain quad,
+       plain, plain quad, blend quad, blend, blend quad and blend quad. The
+       odd set is switched after jobs 1, 3, 4 and 6 and the even set negated
+       after job 7, by KLOAD and KLOAD_ODD or by the windows and ``KVALID``,
+       so every quad job runs on other kernels than the quad job before it.
+       The test fails if the frame uses more than one kernel
+   * - ``collide_quad_refused``, ``stream_collide_quad_refused``
+     - a write to 0x5900, a read of 0x7FFC, and a read and a write at another
+       address of the refused range, each answered with PSLVERR and no wait
+       state when idle, in every phase of a plain job with QUAD clear and of
+       a blend quad job on ``mixed_64x64`` at backpressure level 1, during
+       KLOAD_ODD in the memory build, in the stopped state and in the denied
+       state. In both builds during the jobs and in the stopped state, and
+       in the memory build also when idle and during KLOAD_ODD, a read and a
+       write of each kernel window must be refused the same way. In the stream build
+       sampled words of both windows must be unchanged afterwards and
+       ``o_qactive`` must rise for an odd window write from idle. Then a
+       plain quad job
+
+One run of each test with ``bash dv/tb/run_top.sh -j 2``, on a machine loaded
+with layouts and other builds, gave the results below. The times are the
+simulator's CPU time, 58 s for the six tests, and the wall time of that run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Result
+     - CPU time
+     - Wall time
+   * - ``collide_quad_reload``
+     - pass
+     - 16.4 s
+     - 56 s
+   * - ``stream_collide_quad_reload``
+     - pass
+     - 14.5 s
+     - 49 s
+   * - ``collide_quad_one_kernel``
+     - pass
+     - 8.3 s
+     - 27 s
+   * - ``stream_collide_quad_one_kernel``
+     - pass
+     - 10.6 s
+     - 36 s
+   * - ``collide_quad_refused``
+     - pass
+     - 3.4 s
+     - 12 s
+   * - ``stream_collide_quad_refused``
+     - pass
+     - 4.9 s
+     - 12 s
 
 Unreachable points
 ------------------

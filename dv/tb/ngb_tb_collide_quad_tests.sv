@@ -313,6 +313,15 @@ package ngb_tb_collide_quad_tests_pkg;
         read_counters(counters_before);
         arm_odd_reload(job, !extreme);
         env.write(REG_CTRL, CMD_KLOAD_ODD);
+        // Write the quad registers of the next job during the load
+        job.blend = 1'b0;
+        job.odd_shift = RELOAD_ODD_SHIFT - 2;
+        job.odd_base = job.odd_base + 32'h0001_0000;
+        env.write(REG_MODE, MODE_QUAD);
+        env.write(REG_ODD_BASE, job.odd_base);
+        env.write(REG_ODD_SHIFT, job.odd_shift);
+        env.expect_read(REG_STATUS, STATUS_KLOAD_BUSY, "STATUS after the register writes",
+                        STATUS_KLOAD_BUSY);
         env.wait_irq(20000, "KLOAD_ODD after the job");
         env.expect_irq_status(IRQ_KLOAD_DONE, "KLOAD_ODD after the job");
         read_counters(counters_after);
@@ -327,7 +336,36 @@ package ngb_tb_collide_quad_tests_pkg;
         if (counters_before[0] == 0) log.fail("the job cycle counter is 0 after a quad job");
         extreme = !extreme;
         env.board.odd_kernels = extreme ? odd_extreme_set : odd_test_set;
-        env.job_on_case(frame_case, job, {"blend quad job on the ", set_name(extreme)});
+        next_job(
+            frame_case, job, {
+            "plain quad job with the registers written during KLOAD_ODD, on the ", set_name(extreme)
+            });
+      end
+
+      begin
+        int unsigned outstanding;
+        log.note("reset in the middle of KLOAD_ODD clears both KVALID bits");
+        arm_odd_reload(job, !extreme);
+        env.write(REG_CTRL, CMD_KLOAD_ODD);
+        env.wait_cycles(300);
+        outstanding = env.reader.bursts.size();
+        log.note($sformatf(
+                 "reset with %0d odd kernel read bursts outstanding, %0d bytes unread",
+                 outstanding,
+                 env.reader.unread_odd_kernel_bytes()
+                 ));
+        if (env.reader.unread_odd_kernel_bytes() == 0)
+          log.fail("KLOAD_ODD had read every byte before the reset");
+        env.reset(8);
+        env.expect_read(REG_STATUS, 0, "STATUS after a reset in KLOAD_ODD");
+        env.expect_read(REG_KVALID, 0, "KVALID after a reset in KLOAD_ODD");
+        env.expect_read(REG_ODD_KERNEL_BASE, 0, "ODD_KERNEL_BASE after a reset in KLOAD_ODD");
+        env.expect_read(REG_IRQ_STATUS, 0, "IRQ_STATUS after a reset in KLOAD_ODD");
+        env.load_kernels(job, env.board.kernels);
+        env.load_odd_kernels(job, env.board.odd_kernels);
+        env.write(REG_IRQ_ENABLE, 32'hF);
+        env.job_on_case(frame_case, job, {
+                        "plain quad job after the reset, on the ", set_name(extreme)});
       end
 `endif
     endtask
