@@ -6,8 +6,8 @@ package ngb_tb_collide_quad_tests_pkg;
   import ngb_tb_collide_blend_tests_pkg::*;
 
   class ngb_collide_quad_tests extends ngb_collide_blend_tests;
-    // Odd shift of these tests. The odd sums of the extreme set stay mostly below saturation
-    // there, so an odd coefficient of -512 read as -512 instead of -511 changes the rounding.
+    // Odd shift of these tests. No odd byte of the extreme set saturates at it on their frames,
+    // so an odd coefficient of -512 read as -512 instead of -511 changes some odd bytes.
     localparam int unsigned RELOAD_ODD_SHIFT = 16;
     // Coefficient 112 of an odd kernel, in word 9 at lane 4
     localparam int ODD_CENTRE_WORD = 9;
@@ -18,10 +18,10 @@ package ngb_tb_collide_quad_tests_pkg;
     // Refused addresses of the 15-bit map above the odd kernel window
     localparam bit [14:0] REFUSED_FIRST = 15'h5900;
     localparam bit [14:0] REFUSED_LAST = 15'h7FFC;
-    // Counters read around a kernel load: CYCLES, LOAD_WAITS and ENABLES
+    // Counters read around a kernel load (CYCLES, LOAD_WAITS and ENABLES)
     localparam int COUNTER_COUNT = 21;
 
-    // Odd kernel sets: the test set, and its extreme copy with every coefficient at -512 or 511
+    // Odd kernel sets, the test set and its extreme copy with every coefficient at -512 or 511
     byte unsigned odd_test_set[KERNEL_BYTES];
     byte unsigned odd_extreme_set[KERNEL_BYTES];
 
@@ -68,7 +68,7 @@ package ngb_tb_collide_quad_tests_pkg;
     //-------------------------------------------------------------------------
     // Helpers
     //-------------------------------------------------------------------------
-    // Build the extreme odd set: -512 for a negative coefficient, 511 for a positive one, and
+    // Build the extreme odd set with -512 for a negative coefficient, 511 for a positive one and
     // -512 in every centre coefficient, which the block must take as 0
     function void extreme_odd_kernels();
       int unsigned minimum = 0;
@@ -166,7 +166,7 @@ package ngb_tb_collide_quad_tests_pkg;
       end
     endtask
 
-    // Reload the odd set on an edge: KLOAD_ODD, or the first odd window write in the stream build
+    // Reload the odd set on an edge by KLOAD_ODD, or by odd window writes in the stream build
     task automatic odd_reload_at(ngb_job_t job, int unsigned target, bit extreme, string what,
                                  output bit accepted);
       bit refused;
@@ -381,7 +381,7 @@ package ngb_tb_collide_quad_tests_pkg;
       return seen.size();
     endfunction
 
-    // Reload one set between jobs: KLOAD or KLOAD_ODD, or a window in the stream build
+    // Reload one set between jobs by KLOAD or KLOAD_ODD, or by a window in the stream build
     task automatic reload_between(ngb_job_t job, bit odd, bit second, string what);
       log.note($sformatf("%s: reload the %s set", what, odd ? string'("odd") : string'("even")));
       if (odd) begin
@@ -465,7 +465,7 @@ package ngb_tb_collide_quad_tests_pkg;
                  ));
     endtask
 
-    // The refused range and, in the memory build or during a job, both windows
+    // Access the refused range, and both windows when asked
     task automatic refused_round(int unsigned index, bit windows, string what);
       bit [14:0] range = REFUSED_FIRST + 15'(4 * ((index * 613) % 2560));
       refused_now(1'b1, REFUSED_FIRST, what);
@@ -491,7 +491,7 @@ package ngb_tb_collide_quad_tests_pkg;
 `endif
     endtask
 
-    // Accesses in every phase of a job in the mode of job
+    // Refuse accesses in every phase of a job
     task automatic refused_in_job(ngb_case frame_case, ngb_job_t job);
       phase_e phases[7] = '{
           PHASE_FILL,
