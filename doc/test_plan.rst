@@ -328,11 +328,12 @@ Features, tests and cover points
        bytes
    * - The refused range from 0x5900 and both kernel windows in every phase
        of jobs with QUAD clear and set, during KLOAD_ODD and in the stopped
-       and denied states, ``o_qactive`` during an odd window access, and the
+       and denied states, ``o_qactive`` during an odd window access, a
+       Q-channel request decided around an odd window write, and the
        counters across KLOAD_ODD (Registers, Kernel window, Q-channel,
        Counters)
      - ``collide_quad_refused``, ``stream_collide_quad_refused``,
-       ``collide_quad_reload``
+       ``stream_collide_quad_window_request``, ``collide_quad_reload``
      - none, the tests check PSLVERR, the wait states and the window words
 
 Cover points
@@ -1420,10 +1421,24 @@ ready unless a test says otherwise.
        sampled words of both windows must be unchanged afterwards and
        ``o_qactive`` must rise for an odd window write from idle. Then a
        plain quad job
+   * - ``stream_collide_quad_window_request``
+     - an odd window write set up 4 cycles after a fork, with a Q-channel
+       request lowered 0 to 11 cycles after the fork. A request decided on
+       or before the edge that ends the setup phase must be accepted and the
+       write refused, one decided in the access phase denied and the write
+       carried out, and one decided after the transfer accepted with the
+       write carried out. The decision edge is the edge before the one at
+       which ``o_qacceptn`` or ``o_qdeny`` is seen to change, as in the other
+       Q-channel sweeps. The word is read back after each request. The test
+       fails unless one request is decided before the access phase and one
+       in it. Then a plain quad job
 
 One run of each test with ``bash dv/tb/run_top.sh -j 2``, on a machine loaded
 with layouts and other builds, gave the results below. The times are the
-simulator's CPU time, 58 s for the six tests, and the wall time of that run.
+simulator's CPU time, 54 s for the seven tests, and the wall time of that run.
+Seeds 2 to 5 of the six tests other than
+``stream_collide_quad_window_request`` passed too, on the tree before that test
+was added.
 
 .. list-table::
    :header-rows: 1
@@ -1435,28 +1450,33 @@ simulator's CPU time, 58 s for the six tests, and the wall time of that run.
      - Wall time
    * - ``collide_quad_reload``
      - pass
-     - 16.4 s
-     - 56 s
+     - 14.5 s
+     - 31 s
    * - ``stream_collide_quad_reload``
      - pass
-     - 14.5 s
-     - 49 s
+     - 13.1 s
+     - 23 s
    * - ``collide_quad_one_kernel``
      - pass
-     - 8.3 s
-     - 27 s
+     - 6.8 s
+     - 14 s
    * - ``stream_collide_quad_one_kernel``
      - pass
-     - 10.6 s
-     - 36 s
+     - 9.6 s
+     - 16 s
    * - ``collide_quad_refused``
      - pass
      - 3.4 s
-     - 12 s
+     - 7 s
    * - ``stream_collide_quad_refused``
      - pass
-     - 4.9 s
-     - 12 s
+     - 4.2 s
+     - 5 s
+   * - ``stream_collide_quad_window_request``
+     - pass. Requests decided on the edge that ends the setup phase and on
+       the edge after it were accepted and denied as required
+     - 2.0 s
+     - 3 s
 
 Unreachable points
 ------------------

@@ -34,7 +34,7 @@ package ngb_tb_collide_quad_tests_pkg;
       case (name)
         "collide_quad_reload", "stream_collide_quad_reload", "collide_quad_one_kernel",
             "stream_collide_quad_one_kernel", "collide_quad_refused",
-            "stream_collide_quad_refused":
+            "stream_collide_quad_refused", "stream_collide_quad_window_request":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -59,6 +59,9 @@ package ngb_tb_collide_quad_tests_pkg;
         "collide_quad_reload", "stream_collide_quad_reload": test_reload();
         "collide_quad_one_kernel", "stream_collide_quad_one_kernel": test_one_kernel();
         "collide_quad_refused", "stream_collide_quad_refused": test_refused();
+`ifdef NGB_STREAM
+"stream_collide_quad_window_request": test_window_request();
+`endif
         default: log.fail($sformatf("unknown quad collision test '%s'", test_name));
       endcase
       env.wait_cycles(10);
@@ -600,6 +603,102 @@ package ngb_tb_collide_quad_tests_pkg;
       job.blend = 1'b0;
       env.job_on_case(frame_case, job, "plain quad job after the refused accesses");
     endtask
+
+`ifdef NGB_STREAM
+    //-------------------------------------------------------------------------
+    // stream_collide_quad_window_request: a Q-channel request against an odd window access
+    //-------------------------------------------------------------------------
+    // Write an odd window word while a request falls offset cycles after the fork. A request
+    // decided up to the edge that ends the setup phase must be accepted and the write refused,
+    // one decided in the access phase denied and the write carried out, and one decided after
+    // the transfer accepted with the write carried out.
+    task automatic window_race(int offset, int unsigned index, output bit early, output bit during);
+      bit [31:0] rdata;
+      bit [31:0] data = ~odd_word(index, 1'b0);
+      bit refused;
+      int unsigned setup_edge = 0;
+      int unsigned transfer_edge;
+      int unsigned waits;
+      int unsigned answer_edge = 0;
+      bit accepted = 1'b0;
+      bit denied = 1'b0;
+      string what = $sformatf("request lowered %0d cycles after the fork", offset);
+      fork
+        begin
+          repeat (4) @(negedge vif.clk);
+          #READ_TIME;
+          setup_edge = log.cycle;
+          env.apb.access_now(1'b1, ODD_WINDOW_BASE + 15'(4 * index), data, 4'hF, 1'b0, rdata,
+                             refused, transfer_edge, waits);
+        end
+        begin
+          repeat (offset) @(negedge vif.clk);
+          vif.qreqn = 1'b0;
+        end
+        for (int i = 0; i < 60 && !accepted && !denied; i++) begin
+          @(negedge vif.clk);
+          #READ_TIME;
+          accepted = !vif.qacceptn;
+          denied   = vif.qdeny;
+          if (accepted || denied) answer_edge = log.cycle - 1;
+        end
+      join
+      log.note($sformatf(
+               "%s: decided at edge %0d, setup phase ends at %0d, transfer at %0d with %0d wait states, write %s, request %s",
+               what,
+               answer_edge,
+               setup_edge,
+               transfer_edge,
+               waits,
+               refused ? string'("refused") : string'("carried out"),
+               accepted ? string'("accepted") : denied ? string'("denied") : string'("unanswered")
+               ));
+      early  = answer_edge <= setup_edge;
+      during = answer_edge > setup_edge && answer_edge <= transfer_edge;
+      if (!accepted && !denied) log.fail($sformatf("%s: request unanswered", what));
+      else if (early && !(accepted && refused))
+        log.fail(
+            $sformatf(
+            "%s: decided before the access phase, expected it accepted and the write refused", what
+            ));
+      else if (during && !(denied && !refused))
+        log.fail(
+            $sformatf(
+            "%s: decided in the access phase, expected it denied and the write carried out", what));
+      else if (!early && !during && !(accepted && !refused))
+        log.fail(
+            $sformatf(
+            "%s: decided after the transfer, expected it accepted and the write carried out", what
+            ));
+      q_release(what);
+      env.expect_read(ODD_WINDOW_BASE + 15'(4 * index), refused ? odd_word(index, 1'b0) : data, {
+                      what, ": odd window word"});
+      env.write(ODD_WINDOW_BASE + 15'(4 * index), odd_word(index, 1'b0));
+    endtask
+
+    task automatic test_window_request();
+      ngb_case frame_case = env.load_case("mixed_64x64");
+      ngb_job_t job = new_quad_job(frame_case, 1'b0);
+      int unsigned early_count = 0;
+      int unsigned during_count = 0;
+      bring_up_both(job);
+      log.note("Q-channel requests decided around an odd window write");
+      for (int offset = 0; offset < 12; offset++) begin
+        bit early;
+        bit during;
+        window_race(offset, 37 * offset + 5, early, during);
+        if (early) early_count++;
+        if (during) during_count++;
+      end
+      log.note($sformatf(
+               "%0d requests decided before the access phase, %0d in it", early_count, during_count
+               ));
+      if (early_count == 0 || during_count == 0)
+        log.fail("the sweep did not decide a request both before and in the access phase");
+      env.expect_read(REG_KVALID, KVALID_EVEN | KVALID_ODD, "KVALID after the sweep");
+      env.job_on_case(frame_case, job, "plain quad job after the sweep");
+    endtask
+`endif
 
   endclass
 

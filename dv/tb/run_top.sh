@@ -127,7 +127,7 @@ stream_tests+=(stream_quad_registers stream_quad_shadow stream_quad_config_error
 # and the kernel windows and the refused range in every state
 mem_tests+=(collide_quad_reload collide_quad_one_kernel collide_quad_refused)
 stream_tests+=(stream_collide_quad_reload stream_collide_quad_one_kernel
-  stream_collide_quad_refused)
+  stream_collide_quad_refused stream_collide_quad_window_request)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)
