@@ -1367,13 +1367,12 @@ addresses that quad mode refuses, in ``dv/tb/ngb_tb_collide_quad_tests.sv``.
 They compare every byte of the image, the odd image and the map with the C
 model on the kernel sets that the kernel SRAM holds at START, under the write
 model that flags a byte written twice or outside the two images and the map.
-``ODD_SHIFT`` is 16. The second odd set is the test set with every negative
-coefficient at -512, every positive one at 511 and every centre coefficient at
--512, which the block must take as 0. On ``mixed_64x64`` and
-``stripes_000_64x64`` at ``ODD_SHIFT`` 16 none of its odd bytes saturates, and
-reading -512 as -512 instead of -511 would change 87 to 128 odd bytes of a job,
-as the Python twin of the model computes them. The write channel is always
-ready unless a test says otherwise.
+The second odd set is the test set with every negative coefficient at -512,
+every positive one at 511 and every centre coefficient at -512, which the block
+must take as 0. ``ODD_SHIFT`` is 16, chosen so that the odd bytes of this set
+stay below saturation, and a coefficient of -512 read as -512 instead of -511
+changes some of them. The write channel is always ready unless a test says
+otherwise.
 
 .. list-table::
    :header-rows: 1
