@@ -335,6 +335,10 @@ Features, tests and cover points
      - ``collide_quad_refused``, ``stream_collide_quad_refused``,
        ``stream_collide_quad_window_request``, ``collide_quad_reload``
      - none, the tests check PSLVERR, the wait states and the window words
+   * - A ``KVALID`` write on the edges around the end of a failed KLOAD_ODD
+       (Registers)
+     - ``collide_quad_kvalid_failed``
+     - none, the test places each write on a measured edge
 
 Cover points
 ------------
@@ -1431,13 +1435,23 @@ otherwise.
        Q-channel sweeps. The word is read back after each request. The test
        fails unless one request is decided before the access phase and one
        in it. Then a plain quad job
+   * - ``collide_quad_kvalid_failed``
+     - with ``KVALID`` 3 and the read latency fixed, a KLOAD_ODD whose beat
+       at byte 3,200 returns SLVERR is measured, and ``KVALID`` is written
+       with 3 and with 0 on the edge before, on and after the edge that sets
+       KLOAD_DONE and ERROR. The write before must be refused and leave
+       ``KVALID`` 1, and a write on or after that edge must be carried out
+       and set both bits as written. Each load must end with ERROR,
+       KLOAD_DONE and cause KERNEL_READ on the measured edge. Then a clean
+       KLOAD_ODD and a plain quad job
 
 One run of each test with ``bash dv/tb/run_top.sh -j 2``, on a machine loaded
 with layouts and other builds, gave the results below. The times are the
-simulator's CPU time, 54 s for the seven tests, and the wall time of that run.
-Seeds 2 to 5 of the six tests other than
-``stream_collide_quad_window_request`` passed too, on the tree before that test
-was added.
+simulator's CPU time, 55 s for the eight tests, and the wall time of that
+run. ``collide_quad_kvalid_failed`` ran alone after the others. Seeds 2 to 5
+of the six tests other than ``stream_collide_quad_window_request`` and
+``collide_quad_kvalid_failed`` passed too, on the tree before those two were
+added.
 
 .. list-table::
    :header-rows: 1
@@ -1476,6 +1490,10 @@ was added.
        the edge after it were accepted and denied as required
      - 2.0 s
      - 3 s
+   * - ``collide_quad_kvalid_failed``
+     - pass. The failed load ended 473 edges after KLOAD_ODD every time
+     - 1.3 s
+     - 2 s
 
 Unreachable points
 ------------------

@@ -20,6 +20,9 @@ package ngb_tb_collide_quad_tests_pkg;
     localparam bit [14:0] REFUSED_LAST = 15'h7FFC;
     // Counters read around a kernel load (CYCLES, LOAD_WAITS and ENABLES)
     localparam int COUNTER_COUNT = 21;
+    localparam bit [3:0] CAUSE_KERNEL_READ = 4'd5;
+    // Byte of the odd set whose read beat fails in collide_quad_kvalid_failed
+    localparam int FAILING_BYTE = 3200;
 
     // Odd kernel sets, the test set and its extreme copy with every coefficient at -512 or 511
     byte unsigned odd_test_set[KERNEL_BYTES];
@@ -34,7 +37,8 @@ package ngb_tb_collide_quad_tests_pkg;
       case (name)
         "collide_quad_reload", "stream_collide_quad_reload", "collide_quad_one_kernel",
             "stream_collide_quad_one_kernel", "collide_quad_refused",
-            "stream_collide_quad_refused", "stream_collide_quad_window_request":
+            "stream_collide_quad_refused", "stream_collide_quad_window_request",
+            "collide_quad_kvalid_failed":
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -59,8 +63,13 @@ package ngb_tb_collide_quad_tests_pkg;
         "collide_quad_reload", "stream_collide_quad_reload": test_reload();
         "collide_quad_one_kernel", "stream_collide_quad_one_kernel": test_one_kernel();
         "collide_quad_refused", "stream_collide_quad_refused": test_refused();
-`ifdef NGB_STREAM
-"stream_collide_quad_window_request": test_window_request();
+`ifndef NGB_STREAM
+        // Run the tests of this build and fail those of the other
+        "collide_quad_kvalid_failed": test_kvalid_failed();
+        "stream_collide_quad_window_request": build_only("stream");
+`else
+        "stream_collide_quad_window_request": test_window_request();
+        "collide_quad_kvalid_failed": build_only("memory");
 `endif
         default: log.fail($sformatf("unknown quad collision test '%s'", test_name));
       endcase
@@ -603,6 +612,92 @@ package ngb_tb_collide_quad_tests_pkg;
       job.blend = 1'b0;
       env.job_on_case(frame_case, job, "plain quad job after the refused accesses");
     endtask
+
+`ifndef NGB_STREAM
+    //-------------------------------------------------------------------------
+    // collide_quad_kvalid_failed: a KVALID write on the end edge of a failed KLOAD_ODD
+    //-------------------------------------------------------------------------
+    // Start a KLOAD_ODD that fails, and write KVALID at an offset from its measured end edge
+    // unless the offset is outside -1 to 1. Return the edges from KLOAD_ODD to the end.
+    task automatic failed_load(ngb_job_t job, int offset, bit [31:0] value, int unsigned measured,
+                               output int unsigned length);
+      bit [31:0] rdata;
+      bit refused;
+      bit [31:0] status;
+      bit [31:0] expected;
+      int unsigned kload_edge;
+      int unsigned kvalid_edge;
+      string what = $sformatf(
+          "KVALID write of %0d %0d edges from the end of a failed KLOAD_ODD", value, offset
+      );
+      bit aimed = offset >= -1 && offset <= 1;
+      env.write(REG_KVALID, KVALID_EVEN | KVALID_ODD);
+      arm_odd_reload(job, 1'b0);
+      clear_events();
+      env.apb.access_at(1'b1, REG_CTRL, CMD_KLOAD_ODD, 4'hF, log.cycle + 4, 1'b0, rdata, refused,
+                        kload_edge);
+      if (refused) log.fail({what, ": KLOAD_ODD refused"});
+      if (aimed) begin
+        env.apb.access_at(1'b1, REG_KVALID, value, 4'hF, kload_edge + measured + offset, 1'b0,
+                          rdata, refused, kvalid_edge);
+        if (offset < 0 && !refused) log.fail({what, ": accepted while the load ran"});
+        if (offset >= 0 && refused) log.fail({what, ": refused once the load had ended"});
+      end
+      env.wait_irq(40000, what);
+      // Read the end edge after an APB access, once the port monitor has stamped it
+      env.read(REG_IRQ_STATUS, status);
+      length = status_edge() - kload_edge;
+      env.write(REG_IRQ_STATUS, status);
+      if (status != (IRQ_ERROR | IRQ_KLOAD_DONE))
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected ERROR and KLOAD_DONE", what, status));
+      env.read(REG_ERR_CAUSE, rdata);
+      if (rdata[3:0] != CAUSE_KERNEL_READ)
+        log.fail($sformatf("%s: ERR_CAUSE 0x%0h, expected KERNEL_READ", what, rdata));
+      env.write(REG_ERR_CAUSE, 0);
+      // A refused write changes nothing, and one on or after the end sets both bits as written
+      expected = aimed && offset >= 0 ? value : KVALID_EVEN;
+      env.expect_read(REG_KVALID, expected, {what, ": KVALID"});
+      if (aimed && length != measured)
+        log.fail($sformatf(
+                 "%s: the load ended %0d edges after KLOAD_ODD, %0d when measured",
+                 what,
+                 length,
+                 measured
+                 ));
+    endtask
+
+    task automatic test_kvalid_failed();
+      ngb_case frame_case = env.load_case("mixed_64x64");
+      ngb_job_t job = new_quad_job(frame_case, 1'b0);
+      ngb_error_range_t range;
+      int unsigned measured;
+      int unsigned length;
+      bit [31:0] values[2] = '{KVALID_EVEN | KVALID_ODD, 0};
+      bring_up_both(job);
+      env.reader.latency_min = 4;
+      env.reader.latency_max = 4;
+      range.low = job.odd_kernel_base + FAILING_BYTE;
+      range.high = range.low + 7;
+      range.resp = AXI_RESP_SLVERR;
+      env.reader.error_ranges.push_back(range);
+
+      log.note("measure a KLOAD_ODD that fails on one beat");
+      failed_load(job, 99, 0, 0, measured);
+      log.note($sformatf("the failed load ends %0d edges after KLOAD_ODD", measured));
+      foreach (values[v])
+        for (int offset = -1; offset <= 1; offset++)
+          failed_load(job, offset, values[v], measured, length);
+
+      log.note("reload the odd set and run a quad job");
+      env.reader.error_ranges.delete();
+      env.reader.latency_min = 1;
+      env.reader.latency_max = 1;
+      // Mark the even set valid again, since the last write cleared both bits
+      env.write(REG_KVALID, KVALID_EVEN);
+      env.load_odd_kernels(job, env.board.odd_kernels);
+      env.job_on_case(frame_case, job, "plain quad job after the failed loads");
+    endtask
+`endif
 
 `ifdef NGB_STREAM
     //-------------------------------------------------------------------------

@@ -125,7 +125,8 @@ stream_tests+=(stream_quad_registers stream_quad_shadow stream_quad_config_error
   stream_quad_window stream_quad_window_busy stream_quad_qchannel_start)
 # Quad-mode collision tests: odd kernel reloads as a job ends, one kernel through every mode,
 # and the kernel windows and the refused range in every state
-mem_tests+=(collide_quad_reload collide_quad_one_kernel collide_quad_refused)
+mem_tests+=(collide_quad_reload collide_quad_one_kernel collide_quad_refused
+  collide_quad_kvalid_failed)
 stream_tests+=(stream_collide_quad_reload stream_collide_quad_one_kernel
   stream_collide_quad_refused stream_collide_quad_window_request)
 
