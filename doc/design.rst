@@ -233,6 +233,12 @@ through the window read mux to ``o_window_read_data``. The unit's cells went
 from 120,944 to 122,601 and its flops from 14,806 to 14,931, so the copies
 fix the timing but not the size.
 
+Window reads. A kernel window read takes the SRAM port like any other access,
+and the lane it asks for goes through a register before it leaves for the
+register block's read mux, so the access answers two cycles after it takes
+the port. Without the register, the path from the macro through the lane mux
+to ``o_window_read_data`` was the worst of the unit's layout.
+
 Coefficient-file pool. In blend mode the kernel bank keeps its six coefficient
 files as a pool. Each file has a tag (kernel and transform), a valid bit and a
 count of the column-step groups that name it. Gabor assigns each distinct tag

@@ -137,6 +137,8 @@ module ngb_kbank
   logic [STROBE_WIDTH-1:0] window_request_strobe;
   logic window_issue;
   logic window_done_r;
+  logic window_answer_r;
+  logic [APB_DATA_WIDTH-1:0] window_read_data_r;
   logic window_read_r;
   logic [LANE_INDEX_WIDTH-1:0] window_lane_r;
   logic [LANE_INDEX_WIDTH-1:0] window_request_lane;
@@ -320,9 +322,24 @@ module ngb_kbank
     end
   end
 
-  assign o_window_done = window_done_r;
-  assign o_window_read_data = window_read_r ?
-      ram_read_data[APB_DATA_WIDTH*window_lane_r+:APB_DATA_WIDTH] : '0;
+  // Register window read data
+  // The macro's access takes most of the cycle, so its data goes through a
+  // flop before the APB read mux, which costs one more wait state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_answer_r    <= 1'b0;
+      window_read_data_r <= '0;
+    end else begin
+      window_answer_r <= window_done_r;
+      if (window_done_r) begin
+        window_read_data_r <= window_read_r ?
+            ram_read_data[APB_DATA_WIDTH*window_lane_r+:APB_DATA_WIDTH] : '0;
+      end
+    end
+  end
+
+  assign o_window_done = window_answer_r;
+  assign o_window_read_data = window_read_data_r;
 
   // Accept the next kernel, skip it when already active
   assign o_next_ready = (loader_state_r == LOADER_IDLE) && !i_blend;
