@@ -34,11 +34,12 @@ The block comes in two builds with the same engine.
    * - memory-attached
      - ``ngb_top_mem``
      - AXI4 64-bit read master
-     - the same read master, from ``KERNEL_BASE``
+     - the same read master, from ``KERNEL_BASE`` and, for the odd kernels of
+       quad mode, from ``ODD_KERNEL_BASE``
    * - sensor-attached
      - ``ngb_top_stream``
      - AXI4-Stream 16-bit slave
-     - APB kernel window
+     - APB kernel window, and the odd kernel window for quad mode
 
 Ports
 -----

@@ -609,6 +609,23 @@ are not done:
        defined, do not. Between the end of a quad job and the next start the
        assertion still allows the odd half. The filter's issue point asserts
        that it never names the odd half with QUAD clear.
+   * - Quad-mode rules without a test
+     - Each quad-mode sentence of the specification was traced to the
+       top-level tests that check it. These have none: a Q-channel request
+       decided in the cycle a quad job ends; KLOAD_ODD or an odd window write
+       on the edge that sets ERROR; STATUS against IRQ_STATUS on the edge
+       that sets KLOAD_DONE of KLOAD_ODD; the edge on which a kernel load
+       clears its own KVALID bit; KERNEL_BASE written during KLOAD_ODD and
+       ODD_KERNEL_BASE during KLOAD; the ALIGN error of KLOAD_ODD two edges
+       after the command; the read faults of KLOAD_ODD that set PROTOCOL or
+       OVERFLOW (a beat with no burst outstanding, a second failing beat of
+       one burst, a failing beat of another burst); a second failing
+       odd-image write response; a reset during an odd window access;
+       ``o_qactive`` after an access in the stopped state; odd window writes
+       from 10 edges before to 1 edge after the end of a job; a write to the
+       refused range during a job or when stopped changing nothing; the odd
+       worked example of Blend mode; and the number of wait states of a
+       window access.
    * - Seeds of the random quad tests
      - The suite runs ``random_quad`` and ``random_quad_stream`` with seeds 1
        and 2 only. Seeds 3 to 12 of ``random_quad`` and 3 to 8 of
@@ -617,4 +634,11 @@ are not done:
        jobs, and all passed. Seed 5 of 17 directed quad tests (``SEED=5
        dv/tb/run_top.sh``, among them ``quad_abort``, ``quad_reset``,
        ``quad_modes``, ``quad_kload_commands`` and ``stream_quad_window``)
-       passed too. None of these runs is part of ``make test``.
+       passed too. A later sweep ran ``random_quad`` with seeds 3 to 79 and
+       ``random_quad_stream`` with seeds 3 to 79, and
+       ``quad_qchannel_start``, ``stream_quad_qchannel_start``,
+       ``quad_kload_commands`` and ``quad_qchannel_kload`` with seeds 2 to
+       16, 214 runs in all, on the RTL of ``9e136db``, before the write
+       master's folded output mux, the style changes of the quad RTL and the
+       registered window read data, and all passed. None of these runs is
+       part of ``make test``.
