@@ -11,9 +11,11 @@ Not every unit has a finished layout at 64 MHz yet. `doc/known_issues.rst`
 lists these misses with the other known weaknesses, and no known issue
 corrupts data or hangs the block. A quad mode that also writes the odd
 (sine-phase) Gabor response as a second image is in the RTL, the model and
-the tests, and `make synth` of both builds includes it, but the layouts of
-the units it changed are not finished, so it is not yet part of the block
-that this README describes (Quad mode in `doc/known_issues.rst`).
+the tests, and `make synth` and `make gates` of both builds include it. The
+write master and the register block with quad mode meet 64 MHz in layout,
+but the layouts of the kernel bank and the Gabor filter with it are not
+finished, so it is not yet part of the block that this README describes
+(Quad mode in `doc/known_issues.rst`).
 
 ```
             APB4 ──► ngb_csr ◄──► ngb_ctl (sequencer, abort, clock enables, Q-channel)
@@ -91,24 +93,20 @@ lint then elab. It ends with a line `N passed, N failed` over the targets and
 fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
-The last whole `.ci/run` was on a fresh clone of `7b28b12`, with an empty
-HOME and an empty compiler cache and the two running layouts stopped, on this
-8-core machine. It took 1,581 s, within the half-hour aim. Five targets passed.
-`make mutants` failed on one row of its table, whose line the write master's
-read pointer copies had moved to a place where its text was no longer unique.
-`3e1998f` points the row at its line again, and
-`python3 dv/mutants/ngb_mutants.py run 11` then killed it in 80 s. The whole
-`.ci/run` was not repeated after that fix. A run with 2 cores was not
-measured.
+The last whole `.ci/run` was on a fresh clone of `a2790d8`, with an empty
+HOME and an empty compiler cache, on this 8-core machine. The two layouts in
+progress were stopped with SIGSTOP for the whole run, so no layout ran beside
+it. It took 1,793 s, just within the half-hour aim, and all six targets
+passed. A run with 2 cores was not measured.
 
 | Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 22 s | pass |
-| `make elab` | 46 s | pass |
-| `make test` | 1,557 s | pass, 249 tests, 236 top-level runs among them, 9 of these failing as listed known issues |
-| `make coverage` | 21 s | pass |
-| `make formal` | 832 s | pass, 22 proofs and 7 Verilator runs |
-| `make mutants` | 1,358 s | 47 killed, 1 waived, row 11 not applied (mended after) |
+| `make lint` | 27 s | pass |
+| `make elab` | 33 s | pass |
+| `make test` | 1,765 s | pass, 259 tests, 244 top-level runs among them, 9 of these failing as listed known issues |
+| `make coverage` | 25 s | pass |
+| `make formal` | 998 s | pass, 24 proofs and 7 Verilator runs |
+| `make mutants` | 1,532 s | pass, 48 killed, 1 waived |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
@@ -117,9 +115,9 @@ checks in Icarus that each netlist leaves reset from X with every control
 output known, and runs `job_64x64` on the `ngb_top_mem` netlist in Verilator
 (see `dv/gates/README.rst`). After `make synth`,
 `make gates GATES_FLAGS=--from-synth` takes its netlists instead of
-synthesizing again. It last passed, in 21.5 minutes, on the netlists of
-`make synth` from the sources of `f34e152`, before quad mode, and has not run
-on the netlists with quad mode.
+synthesizing again. It last passed, in 31.8 minutes, on the netlists of
+`make synth` from the sources of `cf3de7e`, with quad mode, and five quad
+tests passed on the same netlist build (`dv/gates/README.rst`).
 
 ## Measured results
 
@@ -143,14 +141,14 @@ above, on the committed design.
 | Blend mode, `LOAD_WAITS` | none, reported | 0 on both prints above and on `mixed_256x400` and `split_256x400`, which waited 24 cycles before the planner's lead counted foreground half blocks only | `make test` (`top/blend_budget_*`, `top/blend_job_256x400`, `top/blend_print_split_256x400`) |
 | Blend mode, tree and normalization enables of those two prints | none, reported | 95.1% and 12.2%, 98.2% and 4.4% of pass 3 | `make test` (`top/blend_budget_256x400`, `top/blend_budget_whorl`) |
 | Blend-mode filter error against `scipy.ndimage.correlate` with unquantized kernels blended with the same weights, foreground pixels of 4 prints | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.051 LSB | `make test` (accuracy targets) |
-| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (3,083 lines) and 100.0% (1,279 branches) | `make coverage` |
+| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (3,054 lines) and 100.0% (1,273 branches) | `make coverage` |
 | Cover points of the test plan | every point | 300 covered, 15 waived with reasons | `make coverage` |
-| Mutants killed or waived | every row, at most 2 waivers | 48 killed (47 in the run above, row 11 after its fix), 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` (+0.604 ns) and `ngb_gabor` with 8 of its 112 tree pairs (+0.940 ns), the layouts of `ngb_kbank`, `ngb_gabor` and `ngb_csr` being of their RTL before quad mode. `ngb_wdma` also met with quad mode (+3.089 ns setup, +0.189 ns hold). The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. `ngb_freq_fill` has no finished layout. Both are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
+| Mutants killed or waived | every row, at most 2 waivers | 48 killed, 1 waived with an eqy proof | `make mutants` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` (+0.604 ns) and `ngb_gabor` with 8 of its 112 tree pairs (+0.940 ns), the layouts of `ngb_kbank` and `ngb_gabor` being of their RTL before quad mode. `ngb_wdma` (+3.089 ns setup, +0.189 ns hold) and `ngb_csr` (+1.270 ns, +0.149 ns) also met with quad mode. The quad-mode layouts of `ngb_kbank` and `ngb_gabor` have not finished. The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. `ngb_freq_fill` has no finished layout. Both are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner, with quad mode | none, layout carries the slack target | +2.490 ns (`ngb_top_mem`), +1.080 ns (`ngb_top_stream`), sources of `cf3de7e` | `make synth` |
 | Cells and flops, SRAM macros excluded, same sources | none | 579,533 and 49,058 (`ngb_top_mem`), 577,608 and 48,593 (`ngb_top_stream`), against 438,784 and 37,545, 435,845 and 37,115 before quad mode | `make synth` |
 | Setup slack of the full-size Gabor filter alone before placement, slow corner, with quad mode | none | +2.000 ns, 225,284 cells and 9,265 flops (before quad mode +2.080 ns, 224,700 and 9,037) | `make synth-ngb_gabor` |
-| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` from the sources of `f34e152`, before quad mode, `job_64x64` in 10,523 cycles as on the RTL | `make gates GATES_FLAGS=--from-synth` |
+| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` from the sources of `cf3de7e`, with quad mode, `job_64x64` in 10,523 cycles as on the RTL, and five quad tests bit-exact on the same netlist build | `make gates GATES_FLAGS=--from-synth` |
 | Quad mode, not yet released: plain quad pass 3 of the 256 x 400 all-foreground print against 28 + the sum of P(c) per strip from the written map, plus the 663-cycle pre-pass overhead of plain mode | within 2% | 211,063 against 211,063, job 303,247 cycles, job minus fill 290,441, `LOAD_WAITS` 0, tree and normalization enables 97.4% and 6.4% | `make test` (`top/quad_budget_256x400`) |
 | Quad mode, not yet released: blend quad pass 3 of the whorl print, same formula | within 2% | 614,265 against 614,263, job 705,973 cycles, job minus fill 693,167, `LOAD_WAITS` 0, enables 99.1% and 2.2% | `make test` (`top/quad_budget_whorl`) |
 | Quad mode, not yet released: `LOAD_WAITS` of a blend job whose block rows start with six background blocks under a foreground row, QUAD clear and set | 0 | 0 and 0 | `make test` (`top/quad_lead`) |
