@@ -12,8 +12,9 @@ Missed targets and failing tests
 Six top-level tests fail and stay in the suite, all for one reason (LOAD_WAITS
 no longer reached below). One target is missed: not every unit has a
 finished layout at 64 MHz, see Layouts not finished and Frame buffer layout
-not finished below. Quad mode is built and tested but not yet released, see
-Quad mode below.
+not finished below. Quad mode is built and tested but not yet released, and
+the Gabor filter, after two runs, and the kernel bank, after one, have no
+finished layout with it, see Quad mode below.
 
 Weaknesses
 ----------
@@ -505,17 +506,33 @@ are not done:
    * - Item
      - What happens
    * - Layouts
-     - ``ngb_kbank``, ``ngb_gabor``, ``ngb_wdma`` and ``ngb_csr`` changed for
-       quad mode, so their layout figures in ``syn/README.rst`` are of the RTL
-       before quad mode. ``make synth`` of both builds with quad mode met
-       64 MHz before placement (+2.490 ns and +1.080 ns). The layout of
-       ``ngb_wdma`` with quad mode met 64 MHz at both corners (+3.089 ns
-       setup, +0.189 ns hold, ``make pnr-ngb_wdma``), on its RTL before the
-       read pointer copies. The layout of ``ngb_gabor`` with 8 tree pairs
-       ran beside it and was in its third detailed route, after two rounds of
-       antenna repair, when the time available ran out. ``ngb_kbank`` and
-       ``ngb_csr`` were not laid out with quad mode, because two layouts at a
-       time were already running. See ``syn/README.rst``.
+     - ``make synth`` of both builds with quad mode met 64 MHz before
+       placement (+2.490 ns and +1.080 ns). The layouts of ``ngb_wdma`` and
+       ``ngb_csr`` with quad mode met 64 MHz at both corners (+3.089 ns and
+       +1.270 ns setup, +0.189 ns and +0.149 ns hold, ``make pnr-ngb_wdma``
+       and ``make pnr-ngb_csr``). The write master's run is of the sources of
+       ``dd1485e``, which ``syn/equiv.sh`` proves equivalent to the present
+       RTL. ``ngb_gabor`` with 8 tree pairs has had two runs on the quad RTL,
+       and neither finished. The first reached 0 router violations in each
+       of three detailed routes, still had 1 antenna net after the third,
+       and was stopped in the fourth round of antenna repair, with +1.003 ns
+       estimated after global route. The second went on from the first's
+       global route with 4 cores, reached 0 router violations in its first
+       detailed route, found 46 antenna faults after it, and was stopped in
+       the pin access of its second detailed route when the time available
+       ran out. ``ngb_kbank`` has had
+       one run on the quad RTL, before its window read data was registered.
+       After global route the flow estimated -0.442 ns of setup slack at the
+       slow corner (-4.45 ns in all), on the path from a kernel SRAM macro
+       through the window read mux to ``o_window_read_data``. The clock of
+       the macro arrives 2.0 ns late there, behind the clock tree of the
+       coefficient-file flops, and the port's output delay is 30% of the
+       period. The run was stopped in the third iteration of its first
+       detailed route, after 58,635 and 26,122 violations in the first two. The present RTL puts the window read data through a
+       register, and its layout has not run. In the same estimate the worst
+       path between flops, from a macro to an odd coefficient flop, had
+       +0.15 ns. The layouts of ``ngb_kbank`` and ``ngb_gabor`` in
+       ``syn/README.rst`` that met 64 MHz are of their RTL before quad mode.
    * - Area of the kernel bank
      - The odd halves of the six coefficient files and their select grew
        ``ngb_kbank`` from 40,029 to 122,601 cells in ``make synth-ngb_kbank``.
