@@ -122,7 +122,7 @@ tests passed on the same netlist build (`dv/gates/README.rst`).
 ## Measured results
 
 Every figure was read from the run of the make target named beside it. The
-targets are the customer's. The simulation figures come from the `.ci/run`
+targets are the specification's. The simulation figures come from the `.ci/run`
 above, on the committed design.
 
 | Figure | Target | Measured | Make target |
@@ -154,7 +154,7 @@ above, on the committed design.
 | Quad mode, not yet released: `LOAD_WAITS` of a blend job whose block rows start with six background blocks under a foreground row, QUAD clear and set | 0 | 0 and 0 | `make test` (`top/quad_lead`) |
 | Quad mode, not yet released: odd-image error against `scipy.ndimage.correlate` with unquantized odd kernels built from each bin's own direction, foreground pixels, plain on 23 prints and blend on 4 | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.059 LSB (plain), 1 LSB, mean 0.050 LSB (blend) | `make test` (accuracy targets) |
 
-Pass 3 stays 663 cycles over the customer's figure of about 108,000, within
+Pass 3 stays 663 cycles over the specification's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
 normalized before the first strip, one cycle more per tile since the tile
 port takes two cycles. Fourteen of the 16 unit layouts of `make pnr` have
