@@ -5,6 +5,10 @@
 # else would have to cross a macro row, which blocks the vertical layers.
 # Inputs and tile lanes 0 to 7 go left, the other outputs right. The supply
 # terminals are left out, since they are not signal pins.
+#
+# The gather ready is decoded from the gather samples in the same cycle, so
+# its pin goes left beside them. On the right edge its path crossed the die
+# twice and missed 64 MHz by 0.52 ns after clock tree synthesis.
 
 set channel_region 380-806
 set lane_bits 64
@@ -22,7 +26,7 @@ foreach term [[ord::get_db_block] getBTerms] {
     } else {
       lappend right_pins $name
     }
-  } elseif { [$term getIoType] == "INPUT" } {
+  } elseif { [$term getIoType] == "INPUT" || $name == "o_gather_ready" } {
     lappend left_pins $name
   } else {
     lappend right_pins $name
