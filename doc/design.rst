@@ -195,6 +195,42 @@ Pass 1 streams. Grad hands the five sums of each block to orient and segm
 together, with valid and ready, in raster block order. Orient hands each
 block's coherence to segm as soon as it is known, before smoothing.
 
+Frequency map. ``ngb_freq_fill`` keeps the foreground bit, valid bit and bin
+of all 400 blocks in flops, as a shift register of 25 map rows of 16 blocks.
+During pass 2 the rows stay in place, and the foreground bits and pass 2
+results are written through a row decode and a column decode, each write
+enable being the AND of one row line and one column line.
+
+In the fill-in the frame's rows rotate by one map row per cycle, so map row 0
+always holds the block row being updated and map row 1 the row below it. The
+row above is kept in a register as it was before its update, because its new
+value has already moved on. Every iteration therefore reads the rows as they
+were at its start. The updated row leaves map row 0 and enters at the frame's
+last row. It reaches that row through the map rows beyond the frame, which
+pass it on combinationally and keep their own values. An iteration takes one
+cycle per block row, so every row is back in place after each iteration.
+``o_iterate_done`` pulses 4 H / 16 + 1 cycles after ``i_iterate``.
+
+While the sequencer writes the final bins, it reads the blocks in raster
+order. The fill unit answers from map row 0 while the read row equals the row
+it holds, and from map row 1 once the read has stepped to the next row, and
+in that cycle the rows rotate by one. The read row must therefore stay or
+step by one row per cycle from row 0, which an assertion checks. Note that
+``o_read_bin`` is only meaningful during pass 2 and from ``o_iterate_done``
+on, and no longer after the read has passed the frame's last row. The
+sequencer samples it only when it loads a write.
+
+Without a decoded row write-back, a read of the row ahead or a random block
+read, ``make synth-ngb_freq_fill`` gives the unit 31,738 cells, 2,079 flops,
+54 ``sg13g2_mux4`` and 695 ``sg13g2_mux2`` cells and +3.010 ns of setup
+slack at the slow corner. The map with decoded reads and writes gave 30,303
+cells, 2,233 flops, 1,011 ``sg13g2_mux4`` and 343 ``sg13g2_mux2`` cells and
++2.380 ns. The pass-through multiplexers in front of the map rows are the
+likely cause of the higher cell count. A trace of the ports of ``ngb_freq`` in
+every cycle of the 94 cases of ``make unit-freq`` (block-map and gather
+requests, grants, busy and fill-in flags) was the same for both map
+organizations. That comparison is not part of the test suite.
+
 Kernel selection. Gabor sends the kernel and transform of the next foreground
 block to the kernel bank ahead of time. The bank loads the shadow file through
 the transform in 11 cycles, or skips the load when kernel and transform equal

@@ -41,7 +41,7 @@ module ngb_freq_fill
 
   typedef cell_t [MAX_BLOCKS_X-1:0] map_row_t;
 
-  // Map of the frame in flops
+  // Map of the frame in flops, one shift-register stage per block row
   map_row_t [   MAX_BLOCKS_Y-1:0] map_r;
 
   // Iteration state
@@ -59,34 +59,35 @@ module ngb_freq_fill
   logic unused_height;
   assign unused_height = ^i_height[BLOCK_SHIFT-1:0];
 
-  // Hold three rows as they were at the start of the iteration
-  map_row_t above_r;
-  map_row_t current_r;
-  map_row_t below_r;
-  map_row_t ahead_row;
-
   assign iteration_end = running_r && row_r == last_row;
   assign prime = i_iterate || (iteration_end && iteration_r != ITERATION_WIDTH'(ITERATIONS - 1));
 
-  // Read the row after the next one, which this iteration has not written yet
+  // Mark the rows of the frame and the rows from its last row on
+  logic [MAX_BLOCKS_Y-1:0] row_in_frame;
+  logic [MAX_BLOCKS_Y-1:0] row_from_last;
+
   always_comb begin
-    logic [BLOCK_Y_WIDTH:0] ahead;
-    ahead = {1'b0, row_r} + (BLOCK_Y_WIDTH + 1)'(2);
-    ahead_row = '0;
-    if (ahead <= {1'b0, last_row}) begin
-      ahead_row = map_r[ahead[BLOCK_Y_WIDTH-1:0]];
+    for (int row = 0; row < MAX_BLOCKS_Y; row++) begin
+      row_in_frame[row]  = BLOCK_Y_WIDTH'(row) <= last_row;
+      row_from_last[row] = BLOCK_Y_WIDTH'(row) >= last_row;
     end
   end
 
+  // The fill rotates the frame rows by one row per cycle, so map row 0 always
+  // holds the row being updated and map row 1 the row below it. Only the row
+  // above needs a copy, because its new value has already left for the tail.
+  map_row_t above_r;
+  map_row_t current_row;
+  map_row_t below_row;
+
+  assign current_row = map_r[0];
+  assign below_row   = row_r == last_row ? '0 : map_r[1];
+
   always_ff @(posedge i_clk) begin
     if (prime) begin
-      above_r   <= '0;
-      current_r <= map_r[0];
-      below_r   <= map_r[1];
+      above_r <= '0;
     end else if (running_r) begin
-      above_r   <= current_r;
-      current_r <= below_r;
-      below_r   <= ahead_row;
+      above_r <= current_row;
     end
   end
 
@@ -113,16 +114,16 @@ module ngb_freq_fill
       logic [NEIGHBOUR_SUM_WIDTH-1:0] sum;
       neighbours = '0;
       neighbours[0] = above_r[col];
-      neighbours[1] = below_r[col];
+      neighbours[1] = below_row[col];
       if (col > 0) begin
         neighbours[2] = above_r[col-1];
-        neighbours[3] = current_r[col-1];
-        neighbours[4] = below_r[col-1];
+        neighbours[3] = current_row[col-1];
+        neighbours[4] = below_row[col-1];
       end
       if (col < MAX_BLOCKS_X - 1) begin
         neighbours[5] = above_r[col+1];
-        neighbours[6] = current_r[col+1];
-        neighbours[7] = below_r[col+1];
+        neighbours[6] = current_row[col+1];
+        neighbours[7] = below_row[col+1];
       end
       count = '0;
       sum   = '0;
@@ -132,8 +133,8 @@ module ngb_freq_fill
           sum   = sum + NEIGHBOUR_SUM_WIDTH'(neighbours[neighbour].bin);
         end
       end
-      new_row[col] = current_r[col];
-      if (current_r[col].foreground && !current_r[col].valid && count != 0) begin
+      new_row[col] = current_row[col];
+      if (current_row[col].foreground && !current_row[col].valid && count != 0) begin
         new_row[col].valid = 1'b1;
         new_row[col].bin   = rounded_mean(sum, count);
       end
@@ -166,30 +167,94 @@ module ngb_freq_fill
     end
   end
 
-  // Write the map
+  assign o_iterate_done = done_r;
+
+  // Follow the final-bin reads row by row
+  logic                     reading_r;
+  logic [BLOCK_Y_WIDTH-1:0] head_row_r;
+  logic                     read_next_row;
+  logic                     read_advance;
+
+  assign read_next_row = i_read_row != head_row_r;
+  assign read_advance  = reading_r && read_next_row;
+
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
-      map_r <= '0;
-    end else if (running_r) begin
-      map_r[row_r] <= new_row;
+    if (!i_rst_n || i_clear) begin
+      reading_r  <= 1'b0;
+      head_row_r <= '0;
     end else begin
-      if (i_foreground_valid) begin
-        map_r[i_foreground_row][i_foreground_col].foreground <= i_foreground;
+      if (iteration_end && !prime) begin
+        reading_r <= 1'b1;
       end
-      if (i_result_valid) begin
-        map_r[i_result.block_row][i_result.block_col].valid <= i_result.ok;
-        map_r[i_result.block_row][i_result.block_col].bin   <= i_result.bin;
+      if (read_advance) begin
+        head_row_r <= head_row_r + 1'b1;
       end
     end
   end
 
-  assign o_iterate_done = done_r;
+  // Feed the new row in at the last frame row through the rows beyond the frame
+  logic     shift;
+  map_row_t shift_source[MAX_BLOCKS_Y];
 
-  // Give the final bin of a block
-  cell_t read_cell;
+  assign shift = running_r || read_advance;
 
   always_comb begin
-    read_cell = map_r[i_read_row][i_read_col];
+    shift_source[MAX_BLOCKS_Y-1] = new_row;
+    for (int row = MAX_BLOCKS_Y - 2; row >= 0; row--) begin
+      shift_source[row] = row_from_last[row] ? shift_source[row+1] : map_r[row+1];
+    end
+  end
+
+  // Decode the scan writes by row and column
+  logic [MAX_BLOCKS_Y-1:0] foreground_row_hit;
+  logic [MAX_BLOCKS_X-1:0] foreground_col_hit;
+  logic [MAX_BLOCKS_Y-1:0] result_row_hit;
+  logic [MAX_BLOCKS_X-1:0] result_col_hit;
+
+  always_comb begin
+    for (int row = 0; row < MAX_BLOCKS_Y; row++) begin
+      foreground_row_hit[row] = i_foreground_valid && i_foreground_row == BLOCK_Y_WIDTH'(row);
+      result_row_hit[row]     = i_result_valid && i_result.block_row == BLOCK_Y_WIDTH'(row);
+    end
+    for (int col = 0; col < MAX_BLOCKS_X; col++) begin
+      foreground_col_hit[col] = i_foreground_col == BLOCK_X_WIDTH'(col);
+      result_col_hit[col]     = i_result.block_col == BLOCK_X_WIDTH'(col);
+    end
+  end
+
+  // Shift the frame rows or write the scan results
+  always_ff @(posedge i_clk) begin
+    if (i_clear) begin
+      map_r <= '0;
+    end else begin
+      for (int row = 0; row < MAX_BLOCKS_Y; row++) begin
+        if (shift) begin
+          if (row_in_frame[row]) begin
+            map_r[row] <= shift_source[row];
+          end
+        end else begin
+          for (int col = 0; col < MAX_BLOCKS_X; col++) begin
+            if (foreground_row_hit[row] && foreground_col_hit[col]) begin
+              map_r[row][col].foreground <= i_foreground;
+            end
+            if (result_row_hit[row] && result_col_hit[col]) begin
+              map_r[row][col].valid <= i_result.ok;
+              map_r[row][col].bin   <= i_result.bin;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Give the final bin of a block from the head row or the row after it
+  map_row_t read_row;
+  cell_t    read_cell;
+
+  assign read_row  = read_next_row ? map_r[1] : map_r[0];
+  assign read_cell = read_row[i_read_col];
+
+  always_comb begin
     if (!read_cell.foreground) begin
       o_read_bin = '0;
     end else if (!read_cell.valid) begin
@@ -205,15 +270,25 @@ module ngb_freq_fill
                    i_result_valid |-> map_r[i_result.block_row][i_result.block_col].foreground)
   else $error("ngb_freq_fill: result for a background block");
 
-  // Check no map writes while iterating
+  // Check no map writes while the rows rotate
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   running_r |-> !i_foreground_valid && !i_result_valid)
+                   running_r || reading_r |-> !i_foreground_valid && !i_result_valid)
   else $error("ngb_freq_fill: map write during the fill-in");
 
   // Check rows inside the map
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    running_r |-> 32'(row_r) < MAX_BLOCKS_Y)
   else $error("ngb_freq_fill: row outside the map");
+
+  // Check one fill-in per clear, so that the rows start in place
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_iterate |-> !running_r && !reading_r)
+  else $error("ngb_freq_fill: fill-in started twice");
+
+  // Check reads that stay on the head row or step to the next
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   reading_r |-> i_read_row == head_row_r || i_read_row == head_row_r + 1'b1)
+  else $error("ngb_freq_fill: read out of row order");
 `endif
 
 endmodule
