@@ -402,6 +402,10 @@ Timing and layout
        reached and the setup slack that the flow estimated after global
        route, +0.25 ns for the third run of ``ngb_freq_fill``. This
        unit and the frame buffer have no sign-off slack, hold or DRC figure.
+       All four runs laid out the frequency map with decoded row reads and
+       writes. The map now rotates its rows as a shift register (see Ningbo-GFB
+       design, Ports between units), and that organization has not
+       been laid out.
        Each run spends 15 to 40 minutes of one core on pin access, twice or
        more, and every layout so far needed one to five extra detailed routes
        after the flow's antenna repair.
