@@ -206,8 +206,8 @@ always holds the block row being updated and map row 1 the row below it. The
 row above is kept in a register as it was before its update, because its new
 value has already moved on. Every iteration therefore reads the rows as they
 were at its start. The updated row leaves map row 0 and enters at the frame's
-last row. It reaches that row through the map rows beyond the frame, which
-pass it on combinationally and keep their own values. An iteration takes one
+last row, which takes it from one bus that runs past every map row. The map
+rows beyond the frame keep their own values. An iteration takes one
 cycle per block row, so every row is back in place after each iteration.
 ``o_iterate_done`` pulses 4 H / 16 + 1 cycles after ``i_iterate``.
 
@@ -225,8 +225,9 @@ read, ``make synth-ngb_freq_fill`` gives the unit 31,738 cells, 2,079 flops,
 54 ``sg13g2_mux4`` and 695 ``sg13g2_mux2`` cells and +3.010 ns of setup
 slack at the slow corner. The map with decoded reads and writes gave 30,303
 cells, 2,233 flops, 1,011 ``sg13g2_mux4`` and 343 ``sg13g2_mux2`` cells and
-+2.380 ns. The pass-through multiplexers in front of the map rows are the
-likely cause of the higher cell count. A trace of the ports of ``ngb_freq`` in
++2.380 ns. These figures are of a first version that passed the updated row
+down through the rows beyond the frame, one multiplexer each, which the bus
+replaced with the same function. A trace of the ports of ``ngb_freq`` in
 every cycle of the 94 cases of ``make unit-freq`` (block-map and gather
 requests, grants, busy and fill-in flags) was the same for both map
 organizations. That comparison is not part of the test suite.

@@ -192,7 +192,7 @@ module ngb_freq_fill
     end
   end
 
-  // Feed the new row in at the last frame row through the rows beyond the frame
+  // Feed the new row in at the last frame row
   logic     shift;
   map_row_t shift_source[MAX_BLOCKS_Y];
 
@@ -200,8 +200,8 @@ module ngb_freq_fill
 
   always_comb begin
     shift_source[MAX_BLOCKS_Y-1] = new_row;
-    for (int row = MAX_BLOCKS_Y - 2; row >= 0; row--) begin
-      shift_source[row] = row_from_last[row] ? shift_source[row+1] : map_r[row+1];
+    for (int row = 0; row < MAX_BLOCKS_Y - 1; row++) begin
+      shift_source[row] = row_from_last[row] ? new_row : map_r[row+1];
     end
   end
 
