@@ -57,8 +57,9 @@ tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_random.sv dv/tb/ngb_tb_random_blend.sv dv/tb/ngb_tb_cover_tests.sv
   dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_collide_blend_tests.sv
   dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_random_quad.sv dv/tb/ngb_tb_quad_tests.sv
-  dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_collide_quad_tests.sv dv/tb/ngb_tb_cover.sv
-  dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
+  dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_collide_quad_tests.sv
+  dv/tb/ngb_tb_quad_command_tests.sv dv/tb/ngb_tb_cover.sv dv/tb/ngb_tb_cover_bind.sv
+  dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
@@ -129,6 +130,11 @@ mem_tests+=(collide_quad_reload collide_quad_one_kernel collide_quad_refused
   collide_quad_kvalid_failed)
 stream_tests+=(stream_collide_quad_reload stream_collide_quad_one_kernel
   stream_collide_quad_refused stream_collide_quad_window_request)
+# Quad-mode commands on the end edges of jobs and kernel loads, and the read faults of KLOAD_ODD
+mem_tests+=(collide_quad_qchannel_end collide_quad_error_edge collide_quad_kload_status
+  collide_quad_kvalid_edges collide_quad_kernel_bases collide_quad_kload_align
+  collide_quad_kload_faults)
+stream_tests+=(stream_collide_quad_qchannel_end stream_collide_quad_error_edge)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)
