@@ -341,6 +341,19 @@ Features, tests and cover points
        (Registers)
      - ``collide_quad_kvalid_failed``
      - none, the test places each write on a measured edge
+   * - A Q-channel request decided around the end of a quad job, KLOAD_ODD
+       and odd window writes on the edge that sets ERROR, ``STATUS`` against
+       ``IRQ_STATUS`` and the ``KVALID`` bits on the edges of a kernel load,
+       the base of one set written during the load of the other, the ALIGN
+       error of KLOAD_ODD and its read faults that set PROTOCOL or
+       ``OVERFLOW`` (Q-channel, Registers, Commands, Interrupt and error log,
+       Read master)
+     - ``collide_quad_qchannel_end``, ``stream_collide_quad_qchannel_end``,
+       ``collide_quad_error_edge``, ``stream_collide_quad_error_edge``,
+       ``collide_quad_kload_status``, ``collide_quad_kvalid_edges``,
+       ``collide_quad_kernel_bases``, ``collide_quad_kload_align``,
+       ``collide_quad_kload_faults``
+     - none, the tests place each access on a measured edge
 
 Cover points
 ------------
@@ -1370,6 +1383,8 @@ Quad-mode collision tests
 
 These tests check the odd kernel set against the jobs around it, and the
 addresses that quad mode refuses, in ``dv/tb/ngb_tb_collide_quad_tests.sv``.
+The tests of commands, requests and read faults on the end edges of quad jobs
+and kernel loads are in ``dv/tb/ngb_tb_quad_command_tests.sv``.
 They compare every byte of the image, the odd image and the map with the C
 model on the kernel sets that the kernel SRAM holds at START, under the write
 model that flags a byte written twice or outside the two images and the map.
@@ -1446,6 +1461,75 @@ otherwise.
        and set both bits as written. Each load must end with ERROR,
        KLOAD_DONE and cause KERNEL_READ on the measured edge. Then a clean
        KLOAD_ODD and a plain quad job
+   * - ``collide_quad_qchannel_end``, ``stream_collide_quad_qchannel_end``
+     - a plain quad job, the same job aborted 40 edges after ``STATUS``
+       first showed pass 3, and a blend quad job on ``mixed_64x64`` are
+       measured. In each, a Q-channel request is lowered for each edge from 8
+       edges before to 2 edges after the edge that sets DONE or ABORTED, one
+       job per edge, and every request must be denied. The decision edge is
+       found as in the other Q-channel sweeps, and the test fails unless
+       requests are decided on the edge before, on and after the end edge.
+       Each job must end on its measured edge and match the model. A last
+       request with the status cleared must be accepted, then a blend quad
+       job
+   * - ``collide_quad_error_edge``, ``stream_collide_quad_error_edge``
+     - the odd set is switched by KLOAD_ODD, or in the stream build by odd
+       window writes whose first access cycle ends on the edge named, on the
+       edge that sets ERROR two edges after a START with width 48 and on the
+       edge after it, on that edge of a quad START with ``KVALID.ODD``
+       clear, and on the edges before, on and after the edge that sets ERROR
+       in a quad job whose first odd image burst gets SLVERR. A reload
+       before that edge must be refused and one on it or later accepted. The
+       log must hold the cause of the job, the job with the failing write
+       must match the model on the set it started with, and the next quad
+       job must match it on the set now in the SRAM
+   * - ``collide_quad_kload_status``
+     - with the read latency fixed, a KLOAD_ODD and one whose burst with
+       byte 3,200 gets SLVERR are measured. ``STATUS`` is read from 2 edges
+       before to 2 edges after the edge that sets KLOAD_DONE with
+       ``IRQ_STATUS`` read two edges later, and ``IRQ_STATUS`` is read alone
+       on the same edges. ``KLOAD_BUSY`` and PHASE 10 must read low from the
+       end edge on, KLOAD_DONE, and ERROR for the failing load, from the
+       edge after it, and every ``IRQ_STATUS`` read after a ``STATUS`` read
+       with ``KLOAD_BUSY`` low must show them. ``KVALID_ODD`` must read 0
+       up to the end edge and as the outcome after it
+   * - ``collide_quad_kvalid_edges``
+     - the same loads by KLOAD_ODD and by KLOAD, successful and failing, from
+       each of the four ``KVALID`` values. ``KVALID`` is read on the first
+       edge that an access can reach after the command, two edges after it,
+       and on the edge before, on and after the edge that sets KLOAD_DONE.
+       The bit of the load must read clear from the first read to the end
+       edge and set after it only when the load succeeded, and the other bit
+       must keep its value throughout. A bit cleared one edge after the
+       accepting edge would read the same, because no APB access can end on
+       that edge
+   * - ``collide_quad_kernel_bases``
+     - ``KERNEL_BASE`` is written 2 and 300 edges after a KLOAD_ODD, and
+       ``ODD_KERNEL_BASE`` as long after a KLOAD, each to a base 1 MB away.
+       The running load must read all of its set from its own base, with
+       every other address refused by the read model, and the register must
+       read back the new value. The other set is then loaded from the new
+       base, and a plain quad job must match the model on both new sets
+   * - ``collide_quad_kload_align``
+     - KLOAD_ODD with ``ODD_KERNEL_BASE`` bit 2 set, from ``KVALID`` 3 and 2,
+       with the log empty and with SIZE already in it. ``ERR_CAUSE`` is read
+       or cleared, or ``IRQ_STATUS`` or ``STATUS`` read, 2, 3 or 4 edges after
+       the command. ERROR and KLOAD_DONE must be set two edges after the
+       command, a read on that edge must show the old log and
+       ``IRQ_STATUS`` 0, a clear on it must leave ALIGN stored, and the log
+       must match the error log rules. ``KVALID.EVEN`` must keep its value
+       and no read burst may be issued. Then a plain quad job
+   * - ``collide_quad_kload_faults``
+     - KLOAD_ODD with an R beat that arrives with no burst outstanding, with
+       OKAY and with SLVERR, and the log read or cleared 0 to 5 edges after
+       that beat. It must be logged once as PROTOCOL at address 0 on the
+       second edge after the beat, without ``OVERFLOW``. Then two failing
+       beats of one burst 8 edges apart, and a failing last beat of one
+       burst with a failing first beat of the next 1 or 3 edges later, with
+       the log read or cleared on each edge up to 4 edges after the second.
+       Beats of one burst must never show ``OVERFLOW``, and the beat of the
+       next burst must show it from the read on the edge after its logging
+       edge. ``KVALID.EVEN`` must keep its value. Then a plain quad job
 
 One run of each test with ``bash dv/tb/run_top.sh -j 2``, on a machine loaded
 with layouts and other builds, gave the results below. The times are the
@@ -1495,6 +1579,61 @@ added.
    * - ``collide_quad_kvalid_failed``
      - pass. The failed load ended 473 edges after KLOAD_ODD every time
      - 1.3 s
+     - 2 s
+
+The nine quad-mode command tests were run with seed 1 only, one at a time
+with ``dv/tb/run_top.sh -j 1`` on the same loaded machine, and gave the results
+below. The times are the simulator's CPU time and the runner's time of each
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Result
+     - CPU time
+     - Wall time
+   * - ``collide_quad_qchannel_end``
+     - pass. Requests were decided from 6 edges before to 4 edges after the
+       end edge, 2 edges after the edge that first took the request low, and
+       all were denied
+     - 48.1 s
+     - 48 s
+   * - ``stream_collide_quad_qchannel_end``
+     - pass, with the same decision edges
+     - 56.5 s
+     - 57 s
+   * - ``collide_quad_error_edge``
+     - pass. The job with the failing odd write set ERROR 4,586 edges after
+       START
+     - 9.7 s
+     - 9 s
+   * - ``stream_collide_quad_error_edge``
+     - pass. The job with the failing odd write set ERROR 6,119 edges after
+       START
+     - 15.5 s
+     - 16 s
+   * - ``collide_quad_kload_status``
+     - pass. The loads set KLOAD_DONE 810 and 473 edges after KLOAD_ODD
+     - 2.8 s
+     - 3 s
+   * - ``collide_quad_kvalid_edges``
+     - pass
+     - 5.4 s
+     - 6 s
+   * - ``collide_quad_kernel_bases``
+     - pass
+     - 4.8 s
+     - 5 s
+   * - ``collide_quad_kload_align``
+     - pass
+     - 1.7 s
+     - 2 s
+   * - ``collide_quad_kload_faults``
+     - pass. The stray beat was logged on the second edge after it, and ERROR
+       came 21 edges after it
+     - 2.0 s
      - 2 s
 
 Unreachable points
