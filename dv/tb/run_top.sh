@@ -58,7 +58,8 @@ tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_collide_blend_tests.sv
   dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_random_quad.sv dv/tb/ngb_tb_quad_tests.sv
   dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_collide_quad_tests.sv dv/tb/ngb_tb_cover.sv
-  dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
+  dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/ngb_tb_quad_access_tests.sv
+  dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
 # Tests of the memory build, then of the stream build
@@ -129,6 +130,13 @@ mem_tests+=(collide_quad_reload collide_quad_one_kernel collide_quad_refused
   collide_quad_kvalid_failed)
 stream_tests+=(stream_collide_quad_reload stream_collide_quad_one_kernel
   stream_collide_quad_refused stream_collide_quad_window_request)
+# Quad-mode access tests: a second failing odd-image response, a reset in an odd window access,
+# QACTIVE when stopped, window writes around the end of a job, the refused range, the worked
+# examples of Blend mode and the wait states of window accesses
+mem_tests+=(quad_odd_write_overflow quad_stopped_qactive quad_refused_writes quad_blend_example)
+stream_tests+=(stream_quad_odd_write_overflow stream_quad_window_reset stream_quad_stopped_qactive
+  stream_quad_window_end_sweep stream_quad_refused_writes stream_quad_blend_example
+  stream_quad_window_waits)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)

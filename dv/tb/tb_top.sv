@@ -7,6 +7,7 @@ module tb_top;
   import ngb_tb_quad_tests_pkg::*;
   import ngb_tb_quad_regs_tests_pkg::*;
   import ngb_tb_collide_quad_tests_pkg::*;
+  import ngb_tb_quad_access_tests_pkg::*;
 
   // Generate the clock and hold the pins
   ngb_tb_if bus ();
@@ -107,9 +108,13 @@ module tb_top;
     ngb_quad_tests quad_tests;
     ngb_quad_regs_tests quad_regs_tests;
     ngb_collide_quad_tests collide_quad_tests;
+    ngb_quad_access_tests quad_access_tests;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "";
-    if (ngb_collide_quad_tests::owns(name)) begin
+    if (ngb_quad_access_tests::owns(name)) begin
+      quad_access_tests = new(bus);
+      quad_access_tests.run();
+    end else if (ngb_collide_quad_tests::owns(name)) begin
       collide_quad_tests = new(bus);
       collide_quad_tests.run();
     end else if (ngb_quad_tests::owns(name)) begin
