@@ -341,6 +341,39 @@ Features, tests and cover points
        (Registers)
      - ``collide_quad_kvalid_failed``
      - none, the test places each write on a measured edge
+   * - A second failing write response of the odd image with both images in
+       flight, and the error log read between the two (Write master,
+       Interrupt and error log)
+     - ``quad_odd_write_overflow``, ``stream_quad_odd_write_overflow``
+     - none, the tests check the log, the status and the bytes written
+   * - A reset on each edge of an odd window access, with the access pins
+       held or idled, and an access in the first cycle after it (Clock,
+       reset and power, Kernel window)
+     - ``stream_quad_window_reset``
+     - none, the test checks ``o_pready``, the Q-channel outputs and the
+       window words
+   * - ``o_qactive`` from the setup edge of an odd window access in the
+       stopped state to the return to run (Q-channel)
+     - ``quad_stopped_qactive``, ``stream_quad_stopped_qactive``
+     - none, the tests check ``o_qactive`` after every edge
+   * - Odd window writes on each edge from 10 before to 1 after the end of a
+       quad job (Commands, Kernel window)
+     - ``stream_quad_window_end_sweep``
+     - none, the test places each write on a measured edge
+   * - Writes to the refused range from 0x5900 all through a quad job and in
+       the stopped state (Registers)
+     - ``quad_refused_writes``, ``stream_quad_refused_writes``
+     - none, the tests compare the registers, the log, the counters, the end
+       edge, the bytes and both windows with a job without the writes
+   * - The worked examples of Blend mode, pixel (53, 108) and odd pixel
+       (53, 140) of ``loop_256x400`` (Blend mode)
+     - ``quad_blend_example``, ``stream_quad_blend_example``
+     - none, the tests recompute the examples from the specification and
+       check the bytes written
+   * - Wait states of kernel window reads and writes of both sets, from idle,
+       back to back and in the denied state (Kernel window)
+     - ``stream_quad_window_waits``
+     - none, the test counts the wait states of each access
 
 Cover points
 ------------
