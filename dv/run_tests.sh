@@ -13,12 +13,16 @@
 # stamp no longer matches its sources or a run left no data. The data is then
 # merged and judged by dv/coverage/ngb_coverage.py and the cover points of the
 # top-level testbench by dv/tb/ngb_cover_points.py. COVERAGE_MINIMUM,
-# COVERAGE_EXCLUSIONS and COVERAGE_APART come from the Makefile.
+# COVERAGE_EXCLUSIONS and COVERAGE_APART come from the Makefile. A top-level
+# run that left no data is explained only when its result shows the failure
+# that its entry in dv/tb/known_issues.txt names, read by dv/tb/known_issues.sh
+# as the suite reads it.
 
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
+. dv/tb/known_issues.sh
 
 mode=test
 if [ "${1:-}" = --coverage ]; then
@@ -151,6 +155,13 @@ top_data() {
   done < <(bash dv/tb/run_top.sh --list)
 }
 
+# Tell whether a top-level run failed as its known issue says
+failed_as_listed() {
+  local result
+  result=$(ls "$top_root"/top_*/"$1"/result 2>/dev/null | head -n 1)
+  read_result "$result" && known_issue_matches "$1" "$result_kind" "$result_message"
+}
+
 # List the missing data of a suite that no listed known issue explains, because a
 # failing run leaves no data and running the suite again would not give it
 unlisted_missing() {
@@ -161,7 +172,7 @@ unlisted_missing() {
       [[ $known == *" $name "* ]] || echo "$line"
     elif [[ $line == "missing top "* ]]; then
       run=${line#missing top }
-      grep -qE "^($run|${run%@*})(\s|$)" dv/tb/known_issues.txt 2>/dev/null || echo "$line"
+      failed_as_listed "$run" || echo "$line"
     fi
   done < <("${1}_data")
 }
@@ -193,8 +204,8 @@ judge_coverage() {
       fi
     elif [[ $line == "missing top "* ]]; then
       run=${line#missing top }
-      if grep -qE "^($run|${run%@*})(\s|$)" dv/tb/known_issues.txt 2>/dev/null; then
-        echo "coverage: top $run left no data, it is a listed known issue"
+      if failed_as_listed "$run"; then
+        echo "coverage: top $run left no data, it failed as its known issue says"
       else
         echo "coverage: FAIL, top $run left no coverage data"
         failed=$((failed + 1))
@@ -262,6 +273,7 @@ if [ "$mode" = test ]; then
   run_targets
 else
   top_pid=""
+  read_known_issues || failed=$((failed + 1))
   if is_stale top; then
     run_top &
     top_pid=$!

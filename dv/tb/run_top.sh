@@ -19,13 +19,18 @@
 # compile side by side, each with BUILD_JOBS threads (default 2).
 #
 # With one run the exit status is 0 exactly when it passed. With more than
-# one, a failing run listed in dv/tb/known_issues.txt (as NAME or NAME@SEED)
-# is reported as a known issue and does not fail the suite.
+# one, a run listed in dv/tb/known_issues.txt (as NAME or NAME@SEED) that
+# fails with the message its entry gives is reported as a known issue and
+# does not fail the suite. A listed run that fails in any other way (another
+# message, a time-out, a crash or a build failure) fails the suite, and so
+# does a listed run that passes, a list line that does not parse and an entry
+# that names no test. dv/tb/known_issues.sh reads the list.
 
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
+. dv/tb/known_issues.sh
 
 jobs=1
 list_only=0
@@ -35,7 +40,7 @@ while [ $# -gt 0 ]; do
     -j) jobs=$2; shift 2 ;;
     -j*) jobs=${1#-j}; shift ;;
     --list) list_only=1; shift ;;
-    -h|--help) sed -n '2,23p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,27p' "$0"; exit 0 ;;
     *) names+=("$1"); shift ;;
   esac
 done
@@ -46,7 +51,6 @@ build_root=${BUILD_DIR:-build}
 timeout_seconds=${TOP_TIMEOUT:-1800}
 file_list_dir=${NGB_FILE_LIST_DIR:-rtl}
 case_dir=dv/tests/cases
-known_file=dv/tb/known_issues.txt
 build_jobs=${BUILD_JOBS:-2}
 # Compile at -O1, and the code that runs once (construction, initial state)
 # at -O0. With coverage, -O2 takes several times longer to build and the
@@ -207,6 +211,16 @@ for name in "${names[@]}"; do
   mapfile -t -O ${#runs[@]} runs < <(runs_of "$name")
 done
 
+# Read the known issues and check that each names a test
+list_problems=0
+read_known_issues || list_problems=1
+for entry in "${!known_patterns[@]}"; do
+  if ! grep -qx "${entry%@*}" <<<"$(printf '%s\n' "${all_tests[@]}")"; then
+    echo "known issues: FAIL, $known_issue_file lists $entry, which is not a test"
+    list_problems=1
+  fi
+done
+
 build_of() {
   case $1 in
     stream_*|window_*|random_*_stream*) echo top_stream ;;
@@ -267,7 +281,9 @@ build() {
   echo "top: built $build in $((SECONDS - start)) s"
 }
 
-# Run one test with one seed and write its verdict to a result file
+# Run one test with one seed and write its verdict to a result file. The kind of
+# a failure is test when the testbench gave its own verdict, else timeout,
+# crash or build.
 run_test() {
   local run=$1 build
   local name=${run%@*} seed=1
@@ -281,22 +297,26 @@ run_test() {
     "+verilator+seed+$seed" "+SEED=$seed" "+TEST=$name" "+CASES=$case_dir" \
     "+DUMP=$test_dir" "+verilator+coverage+file+$test_dir/coverage.dat" \
     >"$test_dir/run.log" 2>&1 || status=$?
-  local elapsed=$((SECONDS - start)) verdict reason=""
+  local elapsed=$((SECONDS - start)) verdict kind="" reason=""
   if [ "$status" -eq 124 ]; then
     verdict=FAIL
+    kind=timeout
     reason="timed out after $timeout_seconds s"
   elif grep -q '^1 passed, 0 failed' "$test_dir/run.log" && [ "$status" -eq 0 ] &&
       ! grep -q '^%Error' "$test_dir/run.log"; then
     verdict=PASS
+  elif [ "$status" -ne 0 ] && grep -q "^FAIL $name: " "$test_dir/run.log" &&
+      grep -q '^0 passed, 1 failed' "$test_dir/run.log"; then
+    verdict=FAIL
+    kind=test
+    reason=$(grep -m 1 "^FAIL $name: " "$test_dir/run.log" | sed "s/^FAIL $name: //")
   else
     verdict=FAIL
-    reason=$(grep -m 1 -E '^FAIL ' "$test_dir/run.log" | sed "s/^FAIL $name: //")
-    if [ -z "$reason" ]; then
-      reason=$(grep -m 1 -E '^%Error|ERROR' "$test_dir/run.log")
-    fi
+    kind=crash
+    reason=$(grep -m 1 -E '^%Error|ERROR' "$test_dir/run.log")
     [ -n "$reason" ] || reason="exit status $status"
   fi
-  echo "$verdict|$elapsed|$reason" >"$test_dir/result"
+  echo "$verdict|$elapsed|$kind|$reason" >"$test_dir/result"
 }
 
 # Build what the named tests need, side by side
@@ -314,21 +334,21 @@ done
 
 # Run the tests, at most $jobs at a time
 report() {
-  local name=$1 build test_dir verdict elapsed reason
+  local name=$1 build test_dir
   build=$(build_of "$name")
   test_dir=$build_root/$build/$name
-  IFS='|' read -r verdict elapsed reason <"$test_dir/result"
-  if [ "$verdict" = PASS ]; then
-    echo "top $name: PASS (${elapsed} s)"
+  read_result "$test_dir/result"
+  if [ "$result_verdict" = PASS ]; then
+    echo "top $name: PASS (${result_seconds} s)"
   else
-    echo "top $name: FAIL, $reason (${elapsed} s, log $test_dir/run.log)"
+    echo "top $name: FAIL, $result_message (${result_seconds} s, log $test_dir/run.log)"
   fi
 }
 for name in "${runs[@]}"; do
   build=$(build_of "$name")
   if [[ " $broken " == *" $build "* ]]; then
     mkdir -p "$build_root/$build/$name"
-    echo "FAIL|0|$build does not build" >"$build_root/$build/$name/result"
+    echo "FAIL|0|build|$build does not build" >"$build_root/$build/$name/result"
     report "$name"
     continue
   fi
@@ -343,23 +363,27 @@ passed=0
 failed=0
 known=0
 failed_names=""
+out_of_date="FAIL, passes"
+[ ${#runs[@]} -eq 1 ] && out_of_date=passes
 for name in "${runs[@]}"; do
-  result=$build_root/$(build_of "$name")/$name/result
-  verdict=FAIL
-  [ -f "$result" ] && verdict=$(cut -d'|' -f1 "$result")
-  # A known issue names the test or one of its seeds
-  pattern="^($name|${name%@*})(\s|$)"
-  listed=0
-  if [ -f "$known_file" ] && grep -qE "$pattern" "$known_file"; then listed=1; fi
-  if [ "$verdict" = PASS ]; then
+  read_result "$build_root/$(build_of "$name")/$name/result"
+  entry=$(known_issue_entry "$name")
+  if [ "$result_verdict" = PASS ] && [ -z "$entry" ]; then
     passed=$((passed + 1))
-    [ "$listed" -eq 1 ] && echo "top $name: passes but is listed as a known issue"
-  elif [ "$listed" -eq 1 ]; then
+  elif [ "$result_verdict" = PASS ]; then
+    failed=$((failed + 1))
+    failed_names="$failed_names $name"
+    echo "top $name: $out_of_date but is listed as a known issue, so $known_issue_file is out of date"
+  elif known_issue_matches "$name" "$result_kind" "$result_message"; then
     known=$((known + 1))
-    echo "top $name: failed, known issue: $(grep -E "$pattern" "$known_file" | head -n 1 | cut -s -d' ' -f2-)"
+    echo "top $name: failed, known issue: ${known_reasons[$entry]}"
   else
     failed=$((failed + 1))
     failed_names="$failed_names $name"
+    if [ -n "$entry" ]; then
+      echo "top $name: FAIL, listed as a known issue but failed another way" \
+        "(${result_kind:-no result}): $result_message"
+    fi
   fi
 done
 [ -z "$failed_names" ] || echo "top: failed:$failed_names"
@@ -367,9 +391,17 @@ done
 echo "top: suite time $((SECONDS - suite_start)) s"
 # One run: its own result decides, as the Makefile expects
 if [ ${#runs[@]} -eq 1 ]; then
-  echo "$passed passed, $((failed + known)) failed"
-  [ "$passed" -eq 1 ]
+  if [ "$result_verdict" = PASS ]; then
+    echo "1 passed, 0 failed"
+  else
+    echo "0 passed, 1 failed"
+  fi
+  [ "$result_verdict" = PASS ]
   exit
+fi
+if [ "$list_problems" -ne 0 ]; then
+  echo "top: FAIL, $known_issue_file has entries that do not parse or name no test"
+  failed=$((failed + 1))
 fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
