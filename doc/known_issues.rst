@@ -3,13 +3,15 @@ Known issues
 
 This list holds every target the block misses, every test that fails and
 stays in the suite, and every weakness found by a test, a probe or by reading
-the design. A test listed here fails without failing ``make test``. The list of
-top-level tests that may fail is ``dv/tb/known_issues.txt``.
+the design. A test listed here fails without failing ``make test``, as long as
+it fails in the way its entry names. The list of top-level tests that may
+fail is ``dv/tb/known_issues.txt``, where each entry gives the message that
+the test fails with.
 
 Missed targets and failing tests
 --------------------------------
 
-Six top-level tests fail and stay in the suite, all for one reason (LOAD_WAITS
+Four top-level tests fail and stay in the suite, all for one reason (LOAD_WAITS
 no longer reached below). One target is missed: not every unit has a
 finished layout at 64 MHz, see Layouts not finished and Frame buffer layout
 not finished below. Quad mode is built and tested but not yet released, and
@@ -26,23 +28,25 @@ Weaknesses
    * - Item
      - What happens
    * - Reach of the random blend tests
-     - The text below describes the random blend tests before the planner's
-       lead counted foreground half blocks only. Since then no blend job
-       can wait (LOAD_WAITS no longer reached). The drawn rounds of
-       ``random_blend`` and ``random_blend_stream`` reach a neighbour pair
-       whose kernels differ in transform only and a blend job with
-       ``LOAD_WAITS`` above 0 only now and then. The
-       orientation smoothing turns most such pairs into a middle bin, and in
-       the jobs examined the pool waited only where a half block right after
-       a background gap needed three coefficient files that it did not hold.
-       A run that misses either adds up to three blend jobs on reach maps and
-       fails if it still misses one. With seeds 1 to 8 of both builds
-       (``dv/tb/run_top.sh -j 1 random_blend@N random_blend_stream@N``)
-       every run passed, 9 of the 16 after one reach job, 7 without one and
-       none after a second. A job that waited counted 18 to 48 cycles. Seeds
-       past 8 were not run, and a seed whose reach jobs all miss such a half
-       block would fail. The first job of a queued round and the jobs
-       aborted in pass 3 are left out of the counts.
+     - ``random_blend`` and ``random_blend_stream`` require a neighbour pair
+       whose kernels differ in transform only among the blend jobs that they
+       finish. Their drawn rounds do not always reach one, because the
+       orientation smoothing turns most such pairs into a middle bin. A run
+       that misses it adds up to three blend jobs on reach maps and fails if
+       it still misses one. Until the planner's lead counted foreground half
+       blocks only, the tests also required a blend job with ``LOAD_WAITS``
+       above 0, and before that change seeds 1 to 8 of both builds passed
+       with the requirement. No blend job can wait any more (LOAD_WAITS no
+       longer reached), so the requirement was taken out and the bit-exact
+       checks of both tests decide their verdict again. Seeds 1 and 2 of
+       both builds, the seeds of the suite, were then run
+       (``dv/tb/run_top.sh -j 1 random_blend@1 random_blend@2
+       random_blend_stream@1 random_blend_stream@2``) and passed,
+       ``random_blend_stream@2`` after one reach job and the other three
+       without one. All 24 blend jobs that they finished read
+       ``LOAD_WAITS`` 0. Seeds 3 to 8 were not run again, and a seed whose
+       reach jobs all miss such a pair would fail. The first job of a queued
+       round and the jobs aborted in pass 3 are left out of the counts.
    * - Orientation near cores and in dry patches
      - Over all synthetic prints 97.2% of contact blocks are within one bin of
        the analytic orientation, meeting the target. Two prints miss it on
@@ -271,18 +275,28 @@ Blend mode
        Earlier top-level probes on about 187 frames, with and without write
        backpressure, also counted 0.
 
-       Because no job waits, no frame can bring back the six top-level tests
-       that need a wait. They stay in the suite, fail with their checks of
-       the counter unrun and are listed in ``dv/tb/known_issues.txt``:
-       ``collide_load_waits``, ``collide_load_waits_backpressure``,
-       ``collide_load_waits_write_space``,
-       ``stream_collide_load_waits_backpressure``, ``random_blend`` and
-       ``random_blend_stream``. The last two still run all their bit-exact
-       checks and fail only on the missing wait. The rules of ``LOAD_WAITS``
-       (its count, its reads during a job and its clearing at START) are
-       therefore not checked at the top level, and the cover point of a wait
-       is waived with this reason. At the unit level only the control job of
-       ``gabor_waits`` shows the filter's wait signal rising.
+       Because no job waits, no frame can bring back the four top-level
+       tests that need a wait: ``collide_load_waits``,
+       ``collide_load_waits_backpressure``,
+       ``collide_load_waits_write_space`` and
+       ``stream_collide_load_waits_backpressure``. They stay in the suite,
+       check their measured blend jobs bit-exact, then fail with their
+       checks of the counter unrun. Each is listed in ``dv/tb/known_issues.txt`` with
+       the message that it fails with, so a failure with any other message
+       fails the suite. ``random_blend`` and ``random_blend_stream`` no
+       longer require a wait (Reach of the random blend tests).
+
+       The rules of ``LOAD_WAITS`` that need a job that waits (its count,
+       its reads while it counts, its clearing at START after a count and
+       its hold after an ABORT) are therefore checked at the unit level
+       only, and only as far as the unit tests reach. The unit test ``ctl``
+       drives the wait input at random and compares reads of ``LOAD_WAITS``
+       with a model counter, and only the control job of ``gabor_waits``
+       shows the filter's wait signal rising.
+       No test carries a wait of the filter through to the register. At the
+       top level the random blend tests still check that ``LOAD_WAITS``
+       reads 0 just after START and after a plain job and never exceeds the
+       pass-3 count. The cover point of a wait is waived with this reason.
    * - Four kernels before a background block
      - A column step just before a background block names that block as its
        horizontal term, which takes the own kernel, so such a step has at

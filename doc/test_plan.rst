@@ -1039,12 +1039,11 @@ machine. The 20 runs took 228 s together.
        1, 2, 3 or 4 kernels, never a neighbour pair of each kind, no plain
        job, or no ABORT that ended a blend job in pass 3. A run that has
        not yet had a neighbour pair whose kernels differ in transform only
-       and a blend job with ``LOAD_WAITS`` above 0 then adds up to three
-       clean blend jobs on reach maps (bands of stripes at 0 and 90 degrees
-       beside independent blocks with background gaps), and fails if it
-       still lacks either. The log lists ``LOAD_WAITS`` of every finished
-       blend job
-     - 43, 60, 52 and 32 (one run at a time beside other builds)
+       then adds up to three clean blend jobs on reach maps (bands of
+       stripes at 0 and 90 degrees beside independent blocks with
+       background gaps), and fails if it still lacks one. The log lists
+       ``LOAD_WAITS`` of every finished blend job, and no job has to wait
+     - 53, 61, 51 and 69 (one run at a time beside other jobs)
    * - ``blend_print_whorl_256x400``, ``blend_print_loop_256x400``,
        ``blend_print_delta_256x400``, ``blend_print_split_256x400``
      - a blend job on the print with backpressure level 2, whose image and

@@ -230,14 +230,13 @@ package ngb_tb_random_blend_pkg;
     endfunction
 
 
-    // Reach map: a frame that gives kernels differing in transform only and loads that miss
-    // their window. Its left columns hold bands of rows striped at 0 and 90 degrees with one
-    // period of frequency bin 0. Their doubled-angle vectors are opposite, so the smoothing
-    // keeps bins 0 and 8, and two bands meet as kernels that differ in transform only. The
-    // rest is a pressure map with one or two gaps of 3 block rows, each with 2 foreground
-    // block rows above and below and 2 foreground block columns to its right. There the first
-    // half block after a gap often needs three new coefficient files after two background
-    // half blocks, which the loader cannot finish in their 32 cycles.
+    // Reach map: a frame that gives kernels differing in transform only. Its left columns hold
+    // bands of rows striped at 0 and 90 degrees with one period of frequency bin 0. Their
+    // doubled-angle vectors are opposite, so the smoothing keeps bins 0 and 8, and two bands
+    // meet as kernels that differ in transform only. The rest is a pressure map with one or
+    // two gaps of 3 block rows, each with 2 foreground block rows above and below and 2
+    // foreground block columns to its right. There the first half block after a gap often
+    // needs three new coefficient files at once.
     function void build_reach_frame(int unsigned width, int unsigned height, string name);
       int unsigned block_width = width / BLOCK_SIZE;
       int unsigned block_height = height / BLOCK_SIZE;
@@ -447,9 +446,9 @@ package ngb_tb_random_blend_pkg;
       return job;
     endfunction
 
-    // Whether the blend jobs done so far had a transform-only pair and a load wait
+    // Whether the blend jobs done so far had a transform-only pair
     function bit reached();
-      return total_pairs[PAIR_TRANSFORM] > 0 && waiting_jobs > 0;
+      return total_pairs[PAIR_TRANSFORM] > 0;
     endfunction
 
     // A blend job on a new reach map
@@ -800,7 +799,6 @@ package ngb_tb_random_blend_pkg;
         log.fail($sformatf("random blend: no neighbour pair of kind %s", pair_e'(p)));
       if (plain_done == 0) log.fail("random blend: no plain job done");
       if (blend_aborted == 0) log.fail("random blend: no blend job aborted in pass 3");
-      if (waiting_jobs == 0) log.fail("random blend: no blend job waited for a coefficient load");
     endfunction
 
     task automatic test_random_blend(int unsigned count);
@@ -884,7 +882,7 @@ package ngb_tb_random_blend_pkg;
         log.note($sformatf("%s: finished, %0d errors so far", what, log.errors));
       end
 
-      // Add clean blend jobs on reach maps until the run has a transform-only pair and a wait
+      // Add clean blend jobs on reach maps until the run has a transform-only pair
       for (int i = 0; i < REACH_ROUNDS && !reached(); i++) begin
         string what = $sformatf("reach round %0d", i);
         job = new_reach_job(what);
