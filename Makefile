@@ -35,7 +35,8 @@ UNIT_TESTS += csr
 CHECK_TESTS := model py crosscheck
 
 # Top-level tests are listed by dv/tb/run_top.sh --list, and their known
-# issues, each with its reason, in dv/tb/known_issues.txt.
+# issues, each with the message it fails with and its reason, in
+# dv/tb/known_issues.txt.
 
 # Failing checks or unit tests that stay in the suite without failing it
 KNOWN_ISSUES :=
