@@ -862,7 +862,10 @@ Kernel window
 In the sensor-attached build the even kernels appear at 0x2000 to 0x38FC.
 Byte offset ``a = PADDR - 0x2000`` addresses SRAM word ``a / 16``, 32-bit lane
 ``(a / 4) mod 4`` (lane 0 is bits 31:0). Writes honour ``i_pstrb``. An access
-takes a few wait states. It is refused with PSLVERR while a job is active and
+that is carried out takes 3 wait states. A reset on the edge that ends the
+setup phase of a window write, or on either of the next two edges, leaves the
+word unchanged. From the third edge on, the write has reached the SRAM, and the
+word is written although the transfer does not complete. It is refused with PSLVERR while a job is active and
 in the stopped state, and in the memory-attached build it is always refused. A
 refused access completes without a wait state and changes nothing. Writing the
 window does not change ``KVALID``. Set ``KVALID.EVEN`` once all 400 words are

@@ -644,23 +644,20 @@ are not done:
        defined, do not. Between the end of a quad job and the next start the
        assertion still allows the odd half. The filter's issue point asserts
        that it never names the odd half with QUAD clear.
-   * - Quad-mode rules without a test
-     - Each quad-mode sentence of the specification was traced to the
-       top-level tests that check it. These have none: a Q-channel request
-       decided in the cycle a quad job ends; KLOAD_ODD or an odd window write
-       on the edge that sets ERROR; STATUS against IRQ_STATUS on the edge
-       that sets KLOAD_DONE of KLOAD_ODD; the edge on which a kernel load
-       clears its own KVALID bit; KERNEL_BASE written during KLOAD_ODD and
-       ODD_KERNEL_BASE during KLOAD; the ALIGN error of KLOAD_ODD two edges
-       after the command; the read faults of KLOAD_ODD that set PROTOCOL or
-       OVERFLOW (a beat with no burst outstanding, a second failing beat of
-       one burst, a failing beat of another burst); a second failing
-       odd-image write response; a reset during an odd window access;
-       ``o_qactive`` after an access in the stopped state; odd window writes
-       from 10 edges before to 1 edge after the end of a job; a write to the
-       refused range during a job or when stopped changing nothing; the odd
-       worked example of Blend mode; and the number of wait states of a
-       window access.
+   * - Reach of the quad-mode rule tests
+     - Every quad-mode sentence of the specification now has a top-level
+       test, the last fourteen in ``dv/tb/ngb_tb_quad_command_tests.sv`` and
+       ``dv/tb/ngb_tb_quad_access_tests.sv`` (test plan, Features, tests and
+       cover points). These tests run with seed 1 only. A kernel load clears
+       its own ``KVALID`` bit one edge after the command, but APB takes one
+       access at a time, so the earliest read lands two edges after it and a
+       slip of one edge is not seen. The specification does not say what a
+       read of ``KVALID`` or ``STATUS.KVALID_ODD`` on the edge that sets it
+       returns, and ``collide_quad_kvalid_edges`` takes it to be the old
+       value, as for ``ERR_CAUSE``. The Q-channel sweep around the end of a
+       quad job covers DONE and ABORTED, not ERROR, because a job that ends
+       in ERROR has already set ``ERR_CAUSE`` and every request is denied on
+       that ground.
    * - Seeds of the random quad tests
      - The suite runs ``random_quad`` and ``random_quad_stream`` with seeds 1
        and 2 only. Seeds 3 to 12 of ``random_quad`` and 3 to 8 of

@@ -19,8 +19,10 @@ package ngb_tb_quad_access_tests_pkg;
     localparam int WINDOW_WORDS = KERNEL_BYTES / 4;
     // Refused range of the 15-bit map, whole words
     localparam int REFUSED_WORDS = (int'(REFUSED_LAST) - int'(REFUSED_FIRST)) / 4 + 1;
-    // The specification gives no number for "a few wait states". The test takes it as 1 to 7.
-    localparam int unsigned FEW_WAITS = 7;
+    // Wait states of a window access that is carried out
+    localparam int unsigned WINDOW_WAITS = 3;
+    // Edges after the setup edge from which a reset no longer stops a window write
+    localparam int unsigned WRITE_TAKEN_DELAY = 3;
 
     // Worked examples of the Blend mode section, pixels and figures
     localparam int EXAMPLE_WIDTH = 256;
@@ -951,7 +953,7 @@ package ngb_tb_quad_access_tests_pkg;
         env.apb.access_now(1'b1, ODD_WINDOW_BASE + 15'(4 * lane_index), lane_word, 4'hF, 1'b0,
                            rdata, error, transfer, waits);
       else env.apb.access_now(1'b0, address, 32'h0, 4'h0, 1'b0, rdata, error, transfer, waits);
-      if (error || waits == 0)
+      if (error || waits != WINDOW_WAITS)
         log.fail($sformatf(
                  "%s: odd window %s in the first cycle after reset: PSLVERR %0d, %0d wait states",
                  what,
@@ -972,15 +974,14 @@ package ngb_tb_quad_access_tests_pkg;
                    transfer_edge,
                    new_word
                    ));
-      end else if (!write || delay == 0) begin
+      end else if (!write || delay < WRITE_TAKEN_DELAY) begin
         if (seen != old_word)
           log.fail($sformatf("%s: word 0x%08h, expected 0x%08h unchanged", what, seen, old_word));
-      end else if (seen != old_word && seen != new_word) begin
+      end else if (seen != new_word) begin
         log.fail($sformatf(
-                 "%s: word 0x%08h, neither the old 0x%08h nor the written 0x%08h",
+                 "%s: word 0x%08h, expected the written 0x%08h, the write having reached the SRAM",
                  what,
                  seen,
-                 old_word,
                  new_word
                  ));
       end
@@ -1121,8 +1122,10 @@ package ngb_tb_quad_access_tests_pkg;
         if (offset >= 0 && refused) log.fail($sformatf("%s: refused once the job had ended", what));
         if (refused && waits != 0)
           log.fail($sformatf("%s: refused after %0d wait states, expected none", what, waits));
-        if (!refused && waits == 0)
-          log.fail($sformatf("%s: carried out without a wait state", what));
+        if (!refused && waits != WINDOW_WAITS)
+          log.fail($sformatf(
+                   "%s: carried out after %0d wait states, expected %0d", what, waits, WINDOW_WAITS
+                   ));
         if (!refused) carried++;
         odd_reload_end(frame_case, job, IRQ_DONE, !refused, extreme, what);
         check_length(start_edge, what);
@@ -1155,14 +1158,14 @@ package ngb_tb_quad_access_tests_pkg;
             $sformatf(
             "%s: %s of 0x%04h returned 0x%08h, expected 0x%08h", state, kind, address, rdata, word
             ));
-      if (waits == 0 || waits > FEW_WAITS)
+      if (waits != WINDOW_WAITS)
         log.fail($sformatf(
-                 "%s: %s of 0x%04h took %0d wait states, expected a few (1 to %0d)",
+                 "%s: %s of 0x%04h took %0d wait states, expected %0d",
                  state,
                  kind,
                  address,
                  waits,
-                 FEW_WAITS
+                 WINDOW_WAITS
                  ));
       kind = $sformatf("%s, %0d", kind, waits);
       if (counts.exists(kind)) counts[kind]++;
