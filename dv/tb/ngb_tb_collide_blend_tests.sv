@@ -1318,9 +1318,11 @@ package ngb_tb_collide_blend_tests_pkg;
       env.reader.set_kernels(job.kernel_base);
     endfunction
 
-    // Write the window with a kernel set, the first access set up on edge setup_edge
-    task automatic window_reload_at(int unsigned setup_edge, bit second, string what,
-                                    output bit refused);
+    // Write a kernel window from base with a set, the first access set up on edge setup_edge.
+    // The notes call the window name.
+    task automatic window_set_at(int unsigned setup_edge, bit [APB_ADDR_WIDTH-1:0] base,
+                                 byte unsigned set[KERNEL_BYTES], string name, string what,
+                                 output bit refused);
       bit [31:0] rdata;
       bit error;
       int unsigned transfer_edge;
@@ -1329,25 +1331,34 @@ package ngb_tb_collide_blend_tests_pkg;
       #READ_TIME;
       if (log.cycle > setup_edge)
         log.fail($sformatf(
-                 "%s: window write aimed at edge %0d, now %0d", what, setup_edge, log.cycle));
+                 "%s: %s write aimed at edge %0d, now %0d", what, name, setup_edge, log.cycle));
       while (log.cycle < setup_edge) begin
         @(negedge vif.clk);
         #READ_TIME;
       end
-      env.apb.access_now(1'b1, WINDOW_BASE, set_word(0, second), 4'hF, 1'b0, rdata, refused,
+      env.apb.access_now(1'b1, base, {set[3], set[2], set[1], set[0]}, 4'hF, 1'b0, rdata, refused,
                          transfer_edge, waits);
       log.note($sformatf(
-               "%s: first window write set up at edge %0d, transfer at %0d, PSLVERR %0d",
+               "%s: first %s write set up at edge %0d, transfer at %0d, PSLVERR %0d",
                what,
+               name,
                setup_edge,
                transfer_edge,
                refused
                ));
       if (refused) return;
       for (int i = 1; i < KERNEL_BYTES / 4; i++) begin
-        env.apb.write(WINDOW_BASE + 4 * i, set_word(i, second), error);
-        if (error) log.fail($sformatf("%s: window write %0d refused", what, i));
+        env.apb.write(base + APB_ADDR_WIDTH'(4 * i), {set[4*i+3], set[4*i+2], set[4*i+1], set[4*i]},
+                      error);
+        if (error) log.fail($sformatf("%s: %s write %0d refused", what, name, i));
       end
+    endtask
+
+    // Write the window with a kernel set, the first access set up on edge setup_edge
+    task automatic window_reload_at(int unsigned setup_edge, bit second, string what,
+                                    output bit refused);
+      if (second) window_set_at(setup_edge, WINDOW_BASE, second_set, "window", what, refused);
+      else window_set_at(setup_edge, WINDOW_BASE, first_set, "window", what, refused);
     endtask
 
     // Issue the reload on an edge: KLOAD, or the first window write in the stream build
@@ -1403,12 +1414,97 @@ package ngb_tb_collide_blend_tests_pkg;
                "%s: next blend job on the %s kernel set", what, second ? "negated" : "first"));
     endtask
 
+    // Reload the kernels on an edge for the sweeps below. The quad tests reload the odd set.
+    virtual task automatic sweep_reload_at(ngb_job_t job, int unsigned target, bit second,
+                                           string what, output bit accepted);
+      reload_at(job, target, second, what, accepted);
+    endtask
+
+    // Finish the job and the reload of a sweep
+    virtual task automatic sweep_reload_end(ngb_case frame_case, ngb_job_t job,
+                                            bit [31:0] job_status, bit accepted, ref bit second,
+                                            input string what);
+      reload_end(frame_case, job, job_status, accepted, second, what);
+    endtask
+
+    // Name of the reload in the notes of the sweeps, or of the access that starts it
+    virtual function string sweep_name(bit command);
+`ifdef NGB_STREAM
+      return command ? "window write" : "reload";
+`else
+      return command ? "KLOAD" : "reload";
+`endif
+    endfunction
+
+    // Reload the other set from first_offset to last_offset edges from the DONE edge of a job.
+    // Each note begins with head.
+    task automatic reload_done_sweep(ngb_case frame_case, ngb_job_t job, string head,
+                                     int first_offset, int last_offset, int offset_step,
+                                     bit check_lengths, ref bit second);
+      bit accepted;
+      for (int offset = first_offset; offset <= last_offset; offset += offset_step) begin
+        int unsigned start_edge;
+        string what = $sformatf("%s%s %0d edges from DONE", head, sweep_name(1'b0), offset);
+        env.arm_job(frame_case, job);
+        clear_events();
+        start_at(log.cycle + 4, 1'b0, start_edge);
+        sweep_reload_at(job, start_edge + reference_length + offset, !second, what, accepted);
+        // No job runs from the edge that sets DONE on
+        if (offset < 0 && accepted)
+          log.fail($sformatf("%s: accepted while the job was active", what));
+        if (offset >= 0 && !accepted)
+          log.fail($sformatf("%s: refused once the job had ended", what));
+        sweep_reload_end(frame_case, job, IRQ_DONE, accepted, second, what);
+        if (check_lengths) check_length(start_edge, what);
+      end
+    endtask
+
+    // Abort a job each of abort_delays edges after pass 3 was seen to measure its drain, then
+    // abort it again and reload the other set as ABORTED is set. Each note begins with head.
+    task automatic reload_abort_sweep(ngb_case frame_case, ngb_job_t job, string head,
+                                      int unsigned abort_delays[$], ref bit second);
+      bit accepted;
+      foreach (abort_delays[i]) begin
+        int unsigned start_edge;
+        int unsigned abort_edge;
+        int unsigned drain;
+        int unsigned offset = pass3_offset + abort_delays[i];
+        string what = $sformatf("%sABORT %0d edges after START", head, offset);
+        env.arm_job(frame_case, job);
+        clear_events();
+        start_at(log.cycle + 4, 1'b0, start_edge);
+        abort_at(start_edge + offset, 1'b0, abort_edge);
+        finish_job(frame_case, job, IRQ_ABORTED, what);
+        drain = status_edge() - abort_edge;
+        log.note($sformatf("%s: ABORTED %0d edges after the ABORT", what, drain));
+        env.arm_job(frame_case, job);
+        clear_events();
+        start_at(log.cycle + 4, 1'b0, start_edge);
+        abort_at(start_edge + offset, 1'b0, abort_edge);
+`ifdef NGB_STREAM
+        what = {what, ", ", sweep_name(1'b1), " on the edge after ABORTED"};
+        sweep_reload_at(job, abort_edge + drain + 1, !second, what, accepted);
+`else
+        what = {what, ", ", sweep_name(1'b1), " on the edge that sets ABORTED"};
+        sweep_reload_at(job, abort_edge + drain, !second, what, accepted);
+`endif
+        if (!accepted) log.fail($sformatf("%s: refused after the job ended", what));
+        sweep_reload_end(frame_case, job, IRQ_ABORTED, accepted, second, what);
+        if (irq_rise == 0 || status_edge() != abort_edge + drain)
+          log.fail($sformatf(
+                   "%s: ABORTED %0d edges after the ABORT, %0d in the measured run",
+                   what,
+                   irq_rise == 0 ? 0 : status_edge() - abort_edge,
+                   drain
+                   ));
+      end
+    endtask
+
     task automatic test_kernels_reload();
       ngb_case frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = env.default_job(64, 64);
       int unsigned abort_delays[$] = '{0, 3, 8, 16, 40, 60, 90, 120, 150, 200, 300};
       bit second = 1'b0;
-      bit accepted;
       int first_offset;
       int last_offset;
       int offset_step;
@@ -1433,21 +1529,7 @@ package ngb_tb_collide_blend_tests_pkg;
       // Abort in the middle of pass 3 alone with the write channel held back, so bursts are in
       // flight through the drain
       if (held_writes) abort_delays = '{reference_pass3 / 2};
-      for (int offset = first_offset; offset <= last_offset; offset += offset_step) begin
-        int unsigned start_edge;
-        string what = $sformatf("reload %0d edges from DONE", offset);
-        env.arm_job(frame_case, job);
-        clear_events();
-        start_at(log.cycle + 4, 1'b0, start_edge);
-        reload_at(job, start_edge + reference_length + offset, !second, what, accepted);
-        // No job runs from the edge that sets DONE on
-        if (offset < 0 && accepted)
-          log.fail($sformatf("%s: accepted while the job was active", what));
-        if (offset >= 0 && !accepted)
-          log.fail($sformatf("%s: refused once the job had ended", what));
-        reload_end(frame_case, job, IRQ_DONE, accepted, second, what);
-        check_length(start_edge, what);
-      end
+      reload_done_sweep(frame_case, job, "", first_offset, last_offset, offset_step, 1'b1, second);
 
 `ifdef NGB_STREAM
       log.note("window write with its access phase on the edge after ABORTED of a blended pass 3");
@@ -1457,40 +1539,7 @@ package ngb_tb_collide_blend_tests_pkg;
                held_writes ? "in the middle of" : "early in"
                ));
 `endif
-      foreach (abort_delays[i]) begin
-        int unsigned start_edge;
-        int unsigned abort_edge;
-        int unsigned drain;
-        int unsigned offset = pass3_offset + abort_delays[i];
-        string what = $sformatf("ABORT %0d edges after START", offset);
-        env.arm_job(frame_case, job);
-        clear_events();
-        start_at(log.cycle + 4, 1'b0, start_edge);
-        abort_at(start_edge + offset, 1'b0, abort_edge);
-        finish_job(frame_case, job, IRQ_ABORTED, what);
-        drain = status_edge() - abort_edge;
-        log.note($sformatf("%s: ABORTED %0d edges after the ABORT", what, drain));
-        env.arm_job(frame_case, job);
-        clear_events();
-        start_at(log.cycle + 4, 1'b0, start_edge);
-        abort_at(start_edge + offset, 1'b0, abort_edge);
-`ifdef NGB_STREAM
-        what = {what, ", window write on the edge after ABORTED"};
-        reload_at(job, abort_edge + drain + 1, !second, what, accepted);
-`else
-        what = {what, ", KLOAD on the edge that sets ABORTED"};
-        reload_at(job, abort_edge + drain, !second, what, accepted);
-`endif
-        if (!accepted) log.fail($sformatf("%s: refused after the job ended", what));
-        reload_end(frame_case, job, IRQ_ABORTED, accepted, second, what);
-        if (irq_rise == 0 || status_edge() != abort_edge + drain)
-          log.fail($sformatf(
-                   "%s: ABORTED %0d edges after the ABORT, %0d in the measured run",
-                   what,
-                   irq_rise == 0 ? 0 : status_edge() - abort_edge,
-                   drain
-                   ));
-      end
+      reload_abort_sweep(frame_case, job, "", abort_delays, second);
     endtask
 
     //-------------------------------------------------------------------------

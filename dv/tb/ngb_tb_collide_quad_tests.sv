@@ -149,33 +149,9 @@ package ngb_tb_collide_quad_tests_pkg;
     // Write the odd window with a set, the first access set up on edge setup_edge
     task automatic odd_window_at(int unsigned setup_edge, bit extreme, string what,
                                  output bit refused);
-      bit [31:0] rdata;
-      bit error;
-      int unsigned transfer_edge;
-      int unsigned waits;
-      @(negedge vif.clk);
-      #READ_TIME;
-      if (log.cycle > setup_edge)
-        log.fail($sformatf(
-                 "%s: odd window write aimed at edge %0d, now %0d", what, setup_edge, log.cycle));
-      while (log.cycle < setup_edge) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-      end
-      env.apb.access_now(1'b1, ODD_WINDOW_BASE, odd_word(0, extreme), 4'hF, 1'b0, rdata, refused,
-                         transfer_edge, waits);
-      log.note($sformatf(
-               "%s: first odd window write set up at edge %0d, transfer at %0d, PSLVERR %0d",
-               what,
-               setup_edge,
-               transfer_edge,
-               refused
-               ));
-      if (refused) return;
-      for (int i = 1; i < KERNEL_BYTES / 4; i++) begin
-        env.apb.write(ODD_WINDOW_BASE + 15'(4 * i), odd_word(i, extreme), error);
-        if (error) log.fail($sformatf("%s: odd window write %0d refused", what, i));
-      end
+      if (extreme)
+        window_set_at(setup_edge, ODD_WINDOW_BASE, odd_extreme_set, "odd window", what, refused);
+      else window_set_at(setup_edge, ODD_WINDOW_BASE, odd_test_set, "odd window", what, refused);
     endtask
 
     // Reload the odd set on an edge by KLOAD_ODD, or by odd window writes in the stream build
@@ -225,6 +201,26 @@ package ngb_tb_collide_quad_tests_pkg;
                "%s: next %s job on the %s", what, quad_mode_name(job), set_name(extreme)));
     endtask
 
+    // Turn the sweeps of the blend tests to the odd set
+    virtual task automatic sweep_reload_at(ngb_job_t job, int unsigned target, bit second,
+                                           string what, output bit accepted);
+      odd_reload_at(job, target, second, what, accepted);
+    endtask
+
+    virtual task automatic sweep_reload_end(ngb_case frame_case, ngb_job_t job,
+                                            bit [31:0] job_status, bit accepted, ref bit second,
+                                            input string what);
+      odd_reload_end(frame_case, job, job_status, accepted, second, what);
+    endtask
+
+    virtual function string sweep_name(bit command);
+`ifdef NGB_STREAM
+      return command ? "odd window write" : "odd reload";
+`else
+      return command ? "KLOAD_ODD" : "odd reload";
+`endif
+    endfunction
+
     // Read every counter
     task automatic read_counters(output bit [31:0] values[COUNTER_COUNT]);
       for (int i = 0; i < 8; i++) env.read(REG_CYCLES + 14'(4 * i), values[i]);
@@ -240,10 +236,10 @@ package ngb_tb_collide_quad_tests_pkg;
     task automatic reload_sweep(ngb_case frame_case, ngb_job_t job, bit short_sweep,
                                 ref bit extreme);
       int unsigned abort_delays[$];
-      bit accepted;
       int first_offset;
       int last_offset;
       int offset_step;
+      string head = {quad_mode_name(job), ", "};
       if (!short_sweep) abort_delays = '{40};
       measure_job(frame_case, job, $sformatf("%s job to measure", quad_mode_name(job)));
 `ifdef NGB_STREAM
@@ -255,56 +251,9 @@ package ngb_tb_collide_quad_tests_pkg;
       last_offset  = short_sweep ? 0 : 1;
       offset_step  = 1;
 `endif
-      for (int offset = first_offset; offset <= last_offset; offset += offset_step) begin
-        int unsigned start_edge;
-        string what = $sformatf("%s, odd reload %0d edges from DONE", quad_mode_name(job), offset);
-        env.arm_job(frame_case, job);
-        clear_events();
-        start_at(log.cycle + 4, 1'b0, start_edge);
-        odd_reload_at(job, start_edge + reference_length + offset, !extreme, what, accepted);
-        // No job runs from the edge that sets DONE on
-        if (offset < 0 && accepted)
-          log.fail($sformatf("%s: accepted while the job was active", what));
-        if (offset >= 0 && !accepted)
-          log.fail($sformatf("%s: refused once the job had ended", what));
-        odd_reload_end(frame_case, job, IRQ_DONE, accepted, extreme, what);
-      end
-
-      foreach (abort_delays[i]) begin
-        int unsigned start_edge;
-        int unsigned abort_edge;
-        int unsigned drain;
-        int unsigned offset = pass3_offset + abort_delays[i];
-        string what = $sformatf("%s, ABORT %0d edges after START", quad_mode_name(job), offset);
-        env.board.odd_kernels = extreme ? odd_extreme_set : odd_test_set;
-        env.arm_job(frame_case, job);
-        clear_events();
-        start_at(log.cycle + 4, 1'b0, start_edge);
-        abort_at(start_edge + offset, 1'b0, abort_edge);
-        finish_job(frame_case, job, IRQ_ABORTED, what);
-        drain = status_edge() - abort_edge;
-        log.note($sformatf("%s: ABORTED %0d edges after the ABORT", what, drain));
-        env.arm_job(frame_case, job);
-        clear_events();
-        start_at(log.cycle + 4, 1'b0, start_edge);
-        abort_at(start_edge + offset, 1'b0, abort_edge);
-`ifdef NGB_STREAM
-        what = {what, ", odd window write on the edge after ABORTED"};
-        odd_reload_at(job, abort_edge + drain + 1, !extreme, what, accepted);
-`else
-        what = {what, ", KLOAD_ODD on the edge that sets ABORTED"};
-        odd_reload_at(job, abort_edge + drain, !extreme, what, accepted);
-`endif
-        if (!accepted) log.fail($sformatf("%s: refused after the job ended", what));
-        odd_reload_end(frame_case, job, IRQ_ABORTED, accepted, extreme, what);
-        if (irq_rise == 0 || status_edge() != abort_edge + drain)
-          log.fail($sformatf(
-                   "%s: ABORTED %0d edges after the ABORT, %0d in the measured run",
-                   what,
-                   irq_rise == 0 ? 0 : status_edge() - abort_edge,
-                   drain
-                   ));
-      end
+      reload_done_sweep(frame_case, job, head, first_offset, last_offset, offset_step, 1'b0,
+                        extreme);
+      reload_abort_sweep(frame_case, job, head, abort_delays, extreme);
     endtask
 
     task automatic test_reload();
