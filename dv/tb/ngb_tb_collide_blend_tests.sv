@@ -1552,6 +1552,7 @@ package ngb_tb_collide_blend_tests_pkg;
       int unsigned requests = 0;
       int unsigned start_edge;
       int unsigned abort_edge;
+      int unsigned answer_edge;
       bit accepted;
       bit denied;
       bring_up_blend(frame_case, job, "blend job to measure");
@@ -1600,14 +1601,7 @@ package ngb_tb_collide_blend_tests_pkg;
           #READ_TIME;
         end while (log.cycle < start_edge + reference_length + offset);
         vif.qreqn = 1'b0;
-        accepted = 1'b0;
-        denied = 1'b0;
-        for (int i = 0; i < 40 && !accepted && !denied; i++) begin
-          @(negedge vif.clk);
-          #READ_TIME;
-          accepted = !vif.qacceptn;
-          denied   = vif.qdeny;
-        end
+        env.q_answer(40, accepted, denied, answer_edge);
         log.note($sformatf(
                  "%s: %s",
                  what,

@@ -663,9 +663,9 @@ package ngb_tb_collide_quad_tests_pkg;
       int unsigned setup_edge = 0;
       int unsigned transfer_edge;
       int unsigned waits;
-      int unsigned answer_edge = 0;
-      bit accepted = 1'b0;
-      bit denied = 1'b0;
+      int unsigned answer_edge;
+      bit accepted;
+      bit denied;
       string what = $sformatf("request lowered %0d cycles after the fork", offset);
       fork
         begin
@@ -675,17 +675,7 @@ package ngb_tb_collide_quad_tests_pkg;
           env.apb.access_now(1'b1, ODD_WINDOW_BASE + 15'(4 * index), data, 4'hF, 1'b0, rdata,
                              refused, transfer_edge, waits);
         end
-        begin
-          repeat (offset) @(negedge vif.clk);
-          vif.qreqn = 1'b0;
-        end
-        for (int i = 0; i < 60 && !accepted && !denied; i++) begin
-          @(negedge vif.clk);
-          #READ_TIME;
-          accepted = !vif.qacceptn;
-          denied   = vif.qdeny;
-          if (accepted || denied) answer_edge = log.cycle - 1;
-        end
+        env.q_request_after(offset, 60, accepted, denied, answer_edge);
       join
       log.note($sformatf(
                "%s: decided at edge %0d, setup phase ends at %0d, transfer at %0d with %0d wait states, write %s, request %s",

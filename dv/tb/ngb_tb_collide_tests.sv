@@ -2355,28 +2355,11 @@ package ngb_tb_collide_tests_pkg;
     //-------------------------------------------------------------------------
     // Lower QREQn and wait for the answer, then raise it and wait for run
     task automatic q_request(output bit accepted, output bit denied, input string what);
-      accepted = 1'b0;
-      denied   = 1'b0;
-      @(negedge vif.clk);
-      vif.qreqn = 1'b0;
-      for (int i = 0; i < 40 && !accepted && !denied; i++) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-        accepted = !vif.qacceptn;
-        denied   = vif.qdeny;
-      end
-      if (!accepted && !denied) log.fail($sformatf("%s: no Q-channel answer in 40 cycles", what));
+      env.q_request(accepted, denied, what);
     endtask
 
     task automatic q_release(string what);
-      @(negedge vif.clk);
-      vif.qreqn = 1'b1;
-      for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-      end
-      if (!vif.qacceptn || vif.qdeny)
-        log.fail($sformatf("%s: Q-channel did not return to run", what));
+      env.q_release(what);
     endtask
 
     // Write a command to CTRL while a Q-channel request falls offset cycles after its setup,
@@ -2390,24 +2373,14 @@ package ngb_tb_collide_tests_pkg;
       int unsigned transfer_edge;
       int unsigned answer_edge = 0;
       int delta;
-      bit q_accepted = 1'b0;
-      bit q_denied = 1'b0;
+      bit q_accepted;
+      bit q_denied;
       string answer;
       // Command transfer 6 edges after the fork, request lowered offset cycles after it
       fork
         env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, log.cycle + 6, 1'b0, rdata, refused,
                           transfer_edge);
-        begin
-          repeat (offset) @(negedge vif.clk);
-          vif.qreqn = 1'b0;
-        end
-        for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
-          @(negedge vif.clk);
-          #READ_TIME;
-          q_accepted = !vif.qacceptn;
-          q_denied   = vif.qdeny;
-          if (q_accepted || q_denied) answer_edge = log.cycle - 1;
-        end
+        env.q_request_after(offset, 60, q_accepted, q_denied, answer_edge);
       join
       delta  = int'(answer_edge) - int'(transfer_edge);
       answer = "unanswered";

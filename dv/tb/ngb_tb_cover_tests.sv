@@ -172,25 +172,9 @@ package ngb_tb_cover_tests_pkg;
     //-------------------------------------------------------------------------
     // Lower QREQn, wait for the answer and release it
     task automatic q_request(output bit accepted, input string what);
-      bit denied = 1'b0;
-      accepted = 1'b0;
-      @(negedge vif.clk);
-      vif.qreqn = 1'b0;
-      for (int i = 0; i < 40 && !accepted && !denied; i++) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-        accepted = !vif.qacceptn;
-        denied   = vif.qdeny;
-      end
-      if (!accepted && !denied) log.fail($sformatf("%s: no Q-channel answer in 40 cycles", what));
-      @(negedge vif.clk);
-      vif.qreqn = 1'b1;
-      for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-      end
-      if (!vif.qacceptn || vif.qdeny)
-        log.fail($sformatf("%s: Q-channel did not return to run", what));
+      bit denied;
+      env.q_request(accepted, denied, what);
+      env.q_release(what);
     endtask
 
     task automatic test_ignored_commands();

@@ -1889,6 +1889,55 @@ package ngb_tb_pkg;
       repeat (count) @(negedge vif.clk);
     endtask
 
+    // Wait up to limit cycles for the answer to a Q-channel request, and return the edge that
+    // lowered QACCEPTn or raised QDENY, 0 when none did
+    task automatic q_answer(int unsigned limit, output bit accepted, output bit denied,
+                            output int unsigned answer_edge);
+      accepted = 1'b0;
+      denied = 1'b0;
+      answer_edge = 0;
+      for (int i = 0; i < limit && !accepted && !denied; i++) begin
+        @(negedge vif.clk);
+        #READ_TIME;
+        accepted = !vif.qacceptn;
+        denied   = vif.qdeny;
+        if (accepted || denied) answer_edge = log.cycle - 1;
+      end
+    endtask
+
+    // Lower QREQn and wait for the answer
+    task automatic q_request(output bit accepted, output bit denied, input string what);
+      int unsigned answer_edge;
+      @(negedge vif.clk);
+      vif.qreqn = 1'b0;
+      q_answer(40, accepted, denied, answer_edge);
+      if (!accepted && !denied) log.fail($sformatf("%s: no Q-channel answer in 40 cycles", what));
+    endtask
+
+    // Raise QREQn and wait for the run state
+    task automatic q_release(string what);
+      @(negedge vif.clk);
+      vif.qreqn = 1'b1;
+      for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
+        @(negedge vif.clk);
+        #READ_TIME;
+      end
+      if (!vif.qacceptn || vif.qdeny)
+        log.fail($sformatf("%s: Q-channel did not return to run", what));
+    endtask
+
+    // Lower QREQn offset cycles from now and wait up to limit cycles for the answer
+    task automatic q_request_after(int offset, int unsigned limit, output bit accepted,
+                                   output bit denied, output int unsigned answer_edge);
+      fork
+        begin
+          repeat (offset) @(negedge vif.clk);
+          vif.qreqn = 1'b0;
+        end
+        q_answer(limit, accepted, denied, answer_edge);
+      join
+    endtask
+
     // Hold reset for a number of cycles, release at a falling edge
     task automatic reset(int unsigned cycles = 6);
       @(negedge vif.clk);

@@ -748,32 +748,12 @@ package ngb_tb_tests_pkg;
     //-------------------------------------------------------------------------
     // Lower QREQn and wait for accept or deny
     task automatic q_request(output bit accepted, output bit denied, input string what);
-      int unsigned start = log.cycle;
-      @(negedge vif.clk);
-      vif.qreqn = 1'b0;
-      accepted = 1'b0;
-      denied = 1'b0;
-      while (log.cycle - start < 40) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-        if (!vif.qacceptn) accepted = 1'b1;
-        if (vif.qdeny) denied = 1'b1;
-        if (accepted || denied) break;
-      end
-      if (!accepted && !denied) log.fail($sformatf("%s: no Q-channel answer in 40 cycles", what));
+      env.q_request(accepted, denied, what);
       if (accepted && denied) log.fail($sformatf("%s: both QACCEPTn low and QDENY high", what));
     endtask
 
     task automatic q_release(string what);
-      int unsigned start = log.cycle;
-      @(negedge vif.clk);
-      vif.qreqn = 1'b1;
-      while (log.cycle - start < 40) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-        if (vif.qacceptn && !vif.qdeny) return;
-      end
-      log.fail($sformatf("%s: Q-channel did not return to run", what));
+      env.q_release(what);
     endtask
 
     task automatic expect_q(bit accept, string what);
@@ -849,8 +829,9 @@ package ngb_tb_tests_pkg;
       log.note("request in the cycle a job starts, over a range of offsets");
       for (int offset = 0; offset < 9; offset++) begin
         bit start_refused;
-        bit q_accepted = 1'b0;
-        bit q_denied = 1'b0;
+        bit q_accepted;
+        bit q_denied;
+        int unsigned answer_edge;
         string answer;
         env.arm_job(frame_case, job);
         env.write_job(job);
@@ -865,12 +846,7 @@ package ngb_tb_tests_pkg;
             vif.qreqn = 1'b0;
           end
         join
-        for (int i = 0; i < 40 && !q_accepted && !q_denied; i++) begin
-          @(negedge vif.clk);
-          #READ_TIME;
-          q_accepted = !vif.qacceptn;
-          q_denied   = vif.qdeny;
-        end
+        env.q_answer(40, q_accepted, q_denied, answer_edge);
         answer = "unanswered";
         if (q_accepted) answer = "accepted";
         if (q_denied) answer = "denied";
