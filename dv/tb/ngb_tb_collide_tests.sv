@@ -2468,14 +2468,39 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
 `ifndef NGB_STREAM
+    // Lower a request from 8 cycles before to 2 cycles after the end of a kernel load that
+    // command starts and that takes length cycles, and check that each is denied. The notes
+    // call the load name.
+    task automatic requests_at_load_end(bit [31:0] command, bit [31:0] kernel_base,
+                                        int unsigned length, bit [31:0] kvalid, string name);
+      bit accepted;
+      bit denied;
+      for (int offset = -8; offset <= 2; offset++) begin
+        env.reader.set_kernels(kernel_base);
+        env.write(REG_CTRL, command);
+        repeat (length + offset) @(negedge vif.clk);
+        q_request(accepted, denied, $sformatf("request %0d cycles from the load end", offset));
+        log.note($sformatf(
+                 "request lowered %0d cycles from the end of %s: %s",
+                 offset,
+                 name,
+                 accepted ? string'("accepted") : string'("denied")
+                 ));
+        if (accepted)
+          log.fail($sformatf("offset %0d: request accepted around the end of %s", offset, name));
+        q_release($sformatf("offset %0d", offset));
+        env.wait_idle(40000, {name, " with a request near its end"});
+        env.expect_irq_status(IRQ_KLOAD_DONE, {name, " with a request near its end"});
+        env.expect_read(REG_KVALID, kvalid, {"KVALID after ", name});
+      end
+    endtask
+
     task automatic test_qchannel_kload();
       ngb_case frame_case;
       ngb_job_t job;
       int unsigned start;
       int unsigned length;
       int unsigned qactive_low = 0;
-      bit accepted;
-      bit denied;
       bring_up_stripes(frame_case, job);
 
       command_against_request(CMD_KLOAD, frame_case, job);
@@ -2506,26 +2531,7 @@ package ngb_tb_collide_tests_pkg;
       log.note($sformatf("the interrupt rises %0d cycles after the KLOAD write", length));
 
       log.note("requests around the end of a kernel load are denied");
-      for (int offset = -8; offset <= 2; offset++) begin
-        env.reader.set_kernels(job.kernel_base);
-        env.write(REG_CTRL, CMD_KLOAD);
-        repeat (length + offset) @(negedge vif.clk);
-        q_request(accepted, denied, $sformatf("request %0d cycles from the load end", offset));
-        log.note($sformatf(
-                 "request lowered %0d cycles from the load end: %s",
-                 offset,
-                 accepted ? string'("accepted") : string'("denied")
-                 ));
-        if (accepted)
-          log.fail(
-              $sformatf(
-              "offset %0d: request accepted around a kernel load end, with KLOAD_DONE due", offset
-              ));
-        q_release($sformatf("offset %0d", offset));
-        env.wait_idle(40000, "kernel load with a request near its end");
-        env.expect_irq_status(IRQ_KLOAD_DONE, "kernel load with a request near its end");
-        env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
-      end
+      requests_at_load_end(CMD_KLOAD, job.kernel_base, length, 1, "a kernel load");
       env.write(REG_IRQ_ENABLE, 32'hF);
       env.job_on_case(frame_case, job, "job after the kernel loads");
     endtask

@@ -1247,23 +1247,7 @@ package ngb_tb_quad_regs_tests_pkg;
       log.note($sformatf("the interrupt rises %0d cycles after the KLOAD_ODD write", length));
 
       log.note("requests around the end of KLOAD_ODD are denied");
-      for (int offset = -8; offset <= 2; offset++) begin
-        env.reader.set_kernels(quad.odd_kernel_base);
-        env.write(REG_CTRL, CMD_KLOAD_ODD);
-        repeat (length + offset) @(negedge vif.clk);
-        q_request(accepted, denied, $sformatf("request %0d cycles from the load end", offset));
-        log.note($sformatf(
-                 "request lowered %0d cycles from the end of KLOAD_ODD: %s",
-                 offset,
-                 accepted ? string'("accepted") : string'("denied")
-                 ));
-        if (accepted)
-          log.fail($sformatf("offset %0d: request accepted around the end of KLOAD_ODD", offset));
-        q_release($sformatf("offset %0d", offset));
-        env.wait_idle(40000, "KLOAD_ODD with a request near its end");
-        env.expect_irq_status(IRQ_KLOAD_DONE, "KLOAD_ODD with a request near its end");
-        env.expect_read(REG_KVALID, KVALID_BOTH, "KVALID after KLOAD_ODD");
-      end
+      requests_at_load_end(CMD_KLOAD_ODD, quad.odd_kernel_base, length, KVALID_BOTH, "KLOAD_ODD");
       env.reader.latency_min = 1;
       env.reader.latency_max = 1;
       env.write(REG_IRQ_ENABLE, 32'hF);
