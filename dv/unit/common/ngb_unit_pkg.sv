@@ -32,6 +32,24 @@ package ngb_unit_pkg;
     endfunction
   endclass
 
+  // Choose the canonical kernel and transform of an orientation bin by the specification's
+  // table. Keep it apart from the design's package, because it is the reference for it.
+  function automatic void bin_kernel(input int bin, output int canonical, output int transform);
+    if (bin <= 4) begin
+      canonical = bin;
+      transform = 0;
+    end else if (bin <= 8) begin
+      canonical = 8 - bin;
+      transform = 1;
+    end else if (bin <= 12) begin
+      canonical = bin - 8;
+      transform = 2;
+    end else begin
+      canonical = 16 - bin;
+      transform = 3;
+    end
+  endfunction
+
   // Count the errors of one case and print the first few
   class ngb_unit_errors;
     string label;

@@ -1058,21 +1058,7 @@ module tb_gabor;
   function automatic int kernel_tag(block_record_t record);
     int o;
     int t;
-    int bin;
-    bin = int'(record.orientation);
-    if (bin <= 4) begin
-      o = bin;
-      t = 0;
-    end else if (bin <= 8) begin
-      o = 8 - bin;
-      t = 1;
-    end else if (bin <= 12) begin
-      o = bin - 8;
-      t = 2;
-    end else begin
-      o = 16 - bin;
-      t = 3;
-    end
+    bin_kernel(int'(record.orientation), o, t);
     return 8 * (8 * o + int'(record.frequency)) + t;
   endfunction
 

@@ -451,19 +451,7 @@ module tb_gabor_blend;
   function automatic int tag_of(int orientation, int frequency);
     int canonical;
     int transform;
-    if (orientation <= 4) begin
-      canonical = orientation;
-      transform = 0;
-    end else if (orientation <= 8) begin
-      canonical = 8 - orientation;
-      transform = 1;
-    end else if (orientation <= 12) begin
-      canonical = orientation - 8;
-      transform = 2;
-    end else begin
-      canonical = 16 - orientation;
-      transform = 3;
-    end
+    bin_kernel(orientation, canonical, transform);
     return ((8 * canonical + frequency) << TRANSFORM_WIDTH) | transform;
   endfunction
 

@@ -92,19 +92,7 @@ module tb_gabor_plan;
     block_kernel_t choice;
     int canonical;
     int transform;
-    if (bin <= 4) begin
-      canonical = bin;
-      transform = 0;
-    end else if (bin <= 8) begin
-      canonical = 8 - bin;
-      transform = 1;
-    end else if (bin <= 12) begin
-      canonical = bin - 8;
-      transform = 2;
-    end else begin
-      canonical = 16 - bin;
-      transform = 3;
-    end
+    bin_kernel(bin, canonical, transform);
     choice.foreground = present;
     choice.kernel = KERNEL_INDEX_WIDTH'(FREQ_BINS * canonical + frequency);
     choice.transform = TRANSFORM_WIDTH'(transform);
