@@ -1377,31 +1377,33 @@ package ngb_tb_collide_blend_tests_pkg;
       accepted = !refused;
     endtask
 
-    // Finish the job and the reload, then run a blend job on the kernels now in the SRAM
-    task automatic reload_end(ngb_case frame_case, ngb_job_t job, bit [31:0] job_status,
-                              bit accepted, ref bit second, input string what);
+    // Wait for the end of a job and of the reload of the odd or the even set, then check
+    // IRQ_STATUS, the kernel bytes read, KVALID and ERR_CAUSE
+    task automatic check_reload_status(ngb_job_t job, bit [31:0] job_status, bit accepted, bit odd,
+                                       bit [31:0] kvalid, string what);
       bit [31:0] status;
+      bit [31:0] expected = job_status;
+      int unsigned unread;
       env.wait_irq(env.job_bound(job), what);
       env.wait_idle(40000, what);
       env.read(REG_IRQ_STATUS, status);
       env.write(REG_IRQ_STATUS, status);
-`ifdef NGB_STREAM
-      if (status != job_status)
-        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status, job_status));
-`else
-      if (status != (job_status | (accepted ? IRQ_KLOAD_DONE : 0)))
-        log.fail($sformatf(
-                 "%s: IRQ_STATUS 0x%0h, expected 0x%0h",
-                 what,
-                 status,
-                 job_status | (accepted ? IRQ_KLOAD_DONE : 0)
-                 ));
-      if (accepted && env.reader.unread_kernel_bytes() != 0)
-        log.fail($sformatf("%s: %0d kernel bytes not read", what, env.reader.unread_kernel_bytes()
-                 ));
+`ifndef NGB_STREAM
+      if (accepted) expected |= IRQ_KLOAD_DONE;
+      unread = odd ? env.reader.unread_odd_kernel_bytes() : env.reader.unread_kernel_bytes();
+      if (accepted && unread != 0)
+        log.fail($sformatf("%s: %0d %skernel bytes not read", what, unread, odd ? "odd " : ""));
 `endif
-      env.expect_read(REG_KVALID, 1, {what, ": KVALID"});
+      if (status != expected)
+        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status, expected));
+      env.expect_read(REG_KVALID, kvalid, {what, ": KVALID"});
       env.expect_read(REG_ERR_CAUSE, 0, {what, ": ERR_CAUSE"});
+    endtask
+
+    // Finish the job and the reload, then run a blend job on the kernels now in the SRAM
+    task automatic reload_end(ngb_case frame_case, ngb_job_t job, bit [31:0] job_status,
+                              bit accepted, ref bit second, input string what);
+      check_reload_status(job, job_status, accepted, 1'b0, 1, what);
       void'(env.board.predict(frame_case, job));
       if (job_status == IRQ_DONE) env.check_done(job, what);
       else env.check_partial(job, what);

@@ -175,22 +175,7 @@ package ngb_tb_collide_quad_tests_pkg;
     // next job on the set now in the SRAM
     task automatic odd_reload_end(ngb_case frame_case, ngb_job_t job, bit [31:0] job_status,
                                   bit accepted, ref bit extreme, input string what);
-      bit [31:0] status;
-      bit [31:0] expected = job_status;
-      env.wait_irq(env.job_bound(job), what);
-      env.wait_idle(40000, what);
-      env.read(REG_IRQ_STATUS, status);
-      env.write(REG_IRQ_STATUS, status);
-`ifndef NGB_STREAM
-      if (accepted) expected |= IRQ_KLOAD_DONE;
-      if (accepted && env.reader.unread_odd_kernel_bytes() != 0)
-        log.fail($sformatf(
-                 "%s: %0d odd kernel bytes not read", what, env.reader.unread_odd_kernel_bytes()));
-`endif
-      if (status != expected)
-        log.fail($sformatf("%s: IRQ_STATUS 0x%0h, expected 0x%0h", what, status, expected));
-      env.expect_read(REG_KVALID, KVALID_EVEN | KVALID_ODD, {what, ": KVALID"});
-      env.expect_read(REG_ERR_CAUSE, 0, {what, ": ERR_CAUSE"});
+      check_reload_status(job, job_status, accepted, 1'b1, KVALID_EVEN | KVALID_ODD, what);
       env.board.odd_kernels = extreme ? odd_extreme_set : odd_test_set;
       void'(env.board.predict(frame_case, job));
       if (job_status == IRQ_DONE) env.check_done(job, what);
