@@ -2355,28 +2355,11 @@ package ngb_tb_collide_tests_pkg;
     //-------------------------------------------------------------------------
     // Lower QREQn and wait for the answer, then raise it and wait for run
     task automatic q_request(output bit accepted, output bit denied, input string what);
-      accepted = 1'b0;
-      denied   = 1'b0;
-      @(negedge vif.clk);
-      vif.qreqn = 1'b0;
-      for (int i = 0; i < 40 && !accepted && !denied; i++) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-        accepted = !vif.qacceptn;
-        denied   = vif.qdeny;
-      end
-      if (!accepted && !denied) log.fail($sformatf("%s: no Q-channel answer in 40 cycles", what));
+      env.q_request(accepted, denied, what);
     endtask
 
     task automatic q_release(string what);
-      @(negedge vif.clk);
-      vif.qreqn = 1'b1;
-      for (int i = 0; i < 40 && !(vif.qacceptn && !vif.qdeny); i++) begin
-        @(negedge vif.clk);
-        #READ_TIME;
-      end
-      if (!vif.qacceptn || vif.qdeny)
-        log.fail($sformatf("%s: Q-channel did not return to run", what));
+      env.q_release(what);
     endtask
 
     // Write a command to CTRL while a Q-channel request falls offset cycles after its setup,
@@ -2390,24 +2373,14 @@ package ngb_tb_collide_tests_pkg;
       int unsigned transfer_edge;
       int unsigned answer_edge = 0;
       int delta;
-      bit q_accepted = 1'b0;
-      bit q_denied = 1'b0;
+      bit q_accepted;
+      bit q_denied;
       string answer;
       // Command transfer 6 edges after the fork, request lowered offset cycles after it
       fork
         env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, log.cycle + 6, 1'b0, rdata, refused,
                           transfer_edge);
-        begin
-          repeat (offset) @(negedge vif.clk);
-          vif.qreqn = 1'b0;
-        end
-        for (int i = 0; i < 60 && !q_accepted && !q_denied; i++) begin
-          @(negedge vif.clk);
-          #READ_TIME;
-          q_accepted = !vif.qacceptn;
-          q_denied   = vif.qdeny;
-          if (q_accepted || q_denied) answer_edge = log.cycle - 1;
-        end
+        env.q_request_after(offset, 60, q_accepted, q_denied, answer_edge);
       join
       delta  = int'(answer_edge) - int'(transfer_edge);
       answer = "unanswered";
@@ -2495,14 +2468,39 @@ package ngb_tb_collide_tests_pkg;
     endtask
 
 `ifndef NGB_STREAM
+    // Lower a request from 8 cycles before to 2 cycles after the end of a kernel load that
+    // command starts and that takes length cycles, and check that each is denied. The notes
+    // call the load name.
+    task automatic requests_at_load_end(bit [31:0] command, bit [31:0] kernel_base,
+                                        int unsigned length, bit [31:0] kvalid, string name);
+      bit accepted;
+      bit denied;
+      for (int offset = -8; offset <= 2; offset++) begin
+        env.reader.set_kernels(kernel_base);
+        env.write(REG_CTRL, command);
+        repeat (length + offset) @(negedge vif.clk);
+        q_request(accepted, denied, $sformatf("request %0d cycles from the load end", offset));
+        log.note($sformatf(
+                 "request lowered %0d cycles from the end of %s: %s",
+                 offset,
+                 name,
+                 accepted ? string'("accepted") : string'("denied")
+                 ));
+        if (accepted)
+          log.fail($sformatf("offset %0d: request accepted around the end of %s", offset, name));
+        q_release($sformatf("offset %0d", offset));
+        env.wait_idle(40000, {name, " with a request near its end"});
+        env.expect_irq_status(IRQ_KLOAD_DONE, {name, " with a request near its end"});
+        env.expect_read(REG_KVALID, kvalid, {"KVALID after ", name});
+      end
+    endtask
+
     task automatic test_qchannel_kload();
       ngb_case frame_case;
       ngb_job_t job;
       int unsigned start;
       int unsigned length;
       int unsigned qactive_low = 0;
-      bit accepted;
-      bit denied;
       bring_up_stripes(frame_case, job);
 
       command_against_request(CMD_KLOAD, frame_case, job);
@@ -2533,26 +2531,7 @@ package ngb_tb_collide_tests_pkg;
       log.note($sformatf("the interrupt rises %0d cycles after the KLOAD write", length));
 
       log.note("requests around the end of a kernel load are denied");
-      for (int offset = -8; offset <= 2; offset++) begin
-        env.reader.set_kernels(job.kernel_base);
-        env.write(REG_CTRL, CMD_KLOAD);
-        repeat (length + offset) @(negedge vif.clk);
-        q_request(accepted, denied, $sformatf("request %0d cycles from the load end", offset));
-        log.note($sformatf(
-                 "request lowered %0d cycles from the load end: %s",
-                 offset,
-                 accepted ? string'("accepted") : string'("denied")
-                 ));
-        if (accepted)
-          log.fail(
-              $sformatf(
-              "offset %0d: request accepted around a kernel load end, with KLOAD_DONE due", offset
-              ));
-        q_release($sformatf("offset %0d", offset));
-        env.wait_idle(40000, "kernel load with a request near its end");
-        env.expect_irq_status(IRQ_KLOAD_DONE, "kernel load with a request near its end");
-        env.expect_read(REG_KVALID, 1, "KVALID after the kernel load");
-      end
+      requests_at_load_end(CMD_KLOAD, job.kernel_base, length, 1, "a kernel load");
       env.write(REG_IRQ_ENABLE, 32'hF);
       env.job_on_case(frame_case, job, "job after the kernel loads");
     endtask
