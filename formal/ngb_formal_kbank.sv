@@ -360,23 +360,20 @@ module ngb_formal_kbank
   assert property (@(posedge i_clk) !i_rst_n || !loader_reading || !u_kbank.load_blend_r ||
                    (u_kbank.load_quad_r == job_quad_r));
 
-  // Strengthen the induction, a running load has written its tag into each half it began
+  // Strengthen the induction, a running load has written its tag into the even half once its
+  // even words are in. A half is written in one cycle on its last word, so the odd half is
+  // written as the load ends and needs no helper.
   localparam int LOAD_WORD_WIDTH = $clog2(2 * KERNEL_WORDS + 1);
 
   logic [LOAD_WORD_WIDTH-1:0] words_written;
   logic                       load_even_tag_differs;
-  logic                       load_odd_tag_differs;
 
   assign words_written = u_kbank.read_word_r - LOAD_WORD_WIDTH'(u_kbank.word_valid_r);
-  assign load_even_tag_differs = loader_reading && u_kbank.load_blend_r && (words_written != '0) &&
+  assign load_even_tag_differs = loader_reading && u_kbank.load_blend_r &&
+      (words_written >= LOAD_WORD_WIDTH'(KERNEL_WORDS)) &&
       (written_tag_r[u_kbank.load_target_r] != {u_kbank.load_kernel_r, u_kbank.load_transform_r});
-  assign load_odd_tag_differs = loader_reading && u_kbank.load_blend_r &&
-      (words_written > LOAD_WORD_WIDTH'(KERNEL_WORDS)) &&
-      (written_odd_tag_r[u_kbank.load_target_r] !=
-       {u_kbank.load_kernel_r, u_kbank.load_transform_r});
 
   assert property (@(posedge i_clk) !i_rst_n || !load_even_tag_differs);
-  assert property (@(posedge i_clk) !i_rst_n || !load_odd_tag_differs);
   assert property (@(posedge i_clk) !i_rst_n || !loader_reading ||
                    (u_kbank.load_target_r < POOL_INDEX_WIDTH'(POOL_FILES)));
 `else

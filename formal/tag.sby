@@ -37,8 +37,12 @@ lookup: smtbmc yices
 
 [script]
 # Read arrays as flops, the pool compares every file's count and tag in one cycle
-bank_read: read_slang -DFORMAL --no-implicit-memories ngb_pkg.sv ngb_formal_sram_sp.sv ngb_kbank.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_kbank_tag.sv --top ngb_formal_kbank_tag
+bank_read: read_slang -DFORMAL --no-implicit-memories ngb_pkg.sv ngb_clock_gate.sv ngb_formal_sram_sp.sv ngb_kbank.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_kbank_tag.sv --top ngb_formal_kbank_tag
 bank_read: prep -top ngb_formal_kbank_tag
+# Turn each clock gate into an enable on the flops behind it, so that one clock remains
+bank_read: flatten
+bank_read: formalff -declockgate
+bank_read: opt_clean
 filter_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag
 bare_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE -DNGB_FORMAL_NO_HELPERS -DNGB_FORMAL_NO_FOREGROUND --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag
 cover_read: read_slang -DFORMAL -DNGB_FORMAL_ANY_SIZE -DNGB_FORMAL_NO_HELPERS -DNGB_FORMAL_NO_QUAD --no-implicit-memories ngb_pkg.sv ngb_gabor_pkg.sv ngb_clock_gate.sv ngb_fifo.sv ngb_gabor_add_level.sv ngb_gabor_records.sv ngb_gabor_plan.sv ngb_gabor_issue.sv ngb_gabor_prenorm.sv ngb_gabor_column.sv ngb_gabor_window.sv ngb_gabor_tree.sv ngb_gabor_blend.sv ngb_gabor.sv ngb_formal_reset.sv ngb_formal_pool_contract.sv ngb_formal_gabor_frame.sv ngb_formal_gabor_tag.sv --top ngb_formal_gabor_tag

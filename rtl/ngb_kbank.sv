@@ -55,7 +55,10 @@ module ngb_kbank
   localparam int LAST_COEF = COEF_COUNT - 1;
   localparam int MIRROR_SUM = 2 * LAST_COEF;
   localparam int TRANSFORM_SIGN_PERIOD = 4;
-  // One transform select copy drives the lane muxes of this many coefficient indices
+  // The staging register holds every word of a half but its last, which comes from the SRAM
+  localparam int STAGED_WORDS = KERNEL_WORDS - 1;
+  localparam int STAGED_WORD_WIDTH = COEFS_PER_WORD * COEF_WIDTH;
+  // One transform select copy drives the word muxes of this many coefficient indices
   localparam int TRANSFORM_GROUP_COEFS = 4;
   localparam int TRANSFORM_COPIES = (COEF_COUNT + TRANSFORM_GROUP_COEFS - 1) /
       TRANSFORM_GROUP_COEFS;
@@ -164,6 +167,7 @@ module ngb_kbank
   logic word_valid_r;
   logic [WORD_INDEX_WIDTH-1:0] word_index_r;
   logic word_odd;
+  logic half_last;
   logic load_done;
   logic stop;
   logic accept;
@@ -196,13 +200,16 @@ module ngb_kbank
   logic take_load;
   logic take;
 
+  // Staging register of a half
+  logic staging_clk;
+  logic [STAGED_WORDS-1:0][STAGED_WORD_WIDTH-1:0] staging_r;
+  logic [KERNEL_WORDS-1:0][STAGED_WORD_WIDTH-1:0] half_words;
+
   // Coefficient files and registered select
   logic [POOL_FILES-1:0] file_write;
   logic [POOL_FILES-1:0] file_write_even;
   logic [POOL_FILES-1:0] file_write_odd;
-  logic [COEF_COUNT-1:0] coefficient_match;
   logic [COEF_COUNT-1:0][COEF_WIDTH-1:0] coefficient_value;
-  logic [ODD_COEF_COUNT-1:0] odd_match;
   logic [ODD_COEF_COUNT-1:0][COEF_WIDTH-1:0] odd_value;
   logic [POOL_FILES-1:0][COEF_COUNT-1:0][COEF_WIDTH-1:0] file_values;
   logic [POOL_FILES-1:0][ODD_COEF_COUNT-1:0][COEF_WIDTH-1:0] file_odd_values;
@@ -352,6 +359,8 @@ module ngb_kbank
   assign stop = i_start || i_abort;
   assign load_done = word_valid_r && (word_index_r == load_words - 1'b1);
   assign word_odd = (word_index_r >= WORD_INDEX_WIDTH'(KERNEL_WORDS));
+  assign half_last = (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1)) ||
+      (word_index_r == WORD_INDEX_WIDTH'(QUAD_LOAD_WORDS - 1));
 
   // Drop a load at start or abort, so its file stays invalid
   always_ff @(posedge i_clk) begin
@@ -546,9 +555,28 @@ module ngb_kbank
     end
   end
 
+  // Shift each word of a half into the staging register
+  // The register holds no control state, so its clock stays closed during reset.
+  ngb_clock_gate u_staging_gate (
+      .i_clk        (i_clk),
+      .i_enable     (word_valid_r),
+      .i_test_enable(1'b0),
+      .o_clk        (staging_clk)
+  );
+
+  always_ff @(posedge staging_clk) begin
+    for (int word = 0; word < STAGED_WORDS - 1; word++) begin
+      staging_r[word] <= staging_r[word+1];
+    end
+    staging_r[STAGED_WORDS-1] <= ram_read_data[STAGED_WORD_WIDTH-1:0];
+  end
+
+  // Line up the words of a half, the last one straight from the SRAM
+  // Odd word 10 + w sits where even word w sat, so one set of muxes serves both halves.
+  assign half_words = {ram_read_data[STAGED_WORD_WIDTH-1:0], staging_r};
+
   // Route each canonical coefficient through the transform
   for (genvar index = 0; index < COEF_COUNT; index++) begin : g_coefficient
-    logic [TRANSFORM_COUNT-1:0]                 transform_match;
     logic [TRANSFORM_COUNT-1:0][COEF_WIDTH-1:0] transform_value;
 
     for (genvar transform = 0; transform < TRANSFORM_COUNT; transform++) begin : g_transform
@@ -556,12 +584,10 @@ module ngb_kbank
       localparam int SOURCE = (RASTER > LAST_COEF) ? MIRROR_SUM - RASTER : RASTER;
       localparam int SOURCE_WORD = SOURCE / COEFS_PER_WORD;
       localparam int SOURCE_LANE = SOURCE % COEFS_PER_WORD;
-      assign transform_match[transform] = (word_index_r == WORD_INDEX_WIDTH'(SOURCE_WORD));
-      assign transform_value[transform] = ram_read_data[SOURCE_LANE*COEF_WIDTH+:COEF_WIDTH];
+      assign transform_value[transform] =
+          half_words[SOURCE_WORD][SOURCE_LANE*COEF_WIDTH+:COEF_WIDTH];
     end
 
-    assign coefficient_match[index] =
-        transform_match[transform_copies[index/TRANSFORM_GROUP_COEFS]];
     assign coefficient_value[index] =
         transform_value[transform_copies[index/TRANSFORM_GROUP_COEFS]];
   end
@@ -570,53 +596,58 @@ module ngb_kbank
   // A coefficient reached through its mirror is negated, and transforms 1 and 2 negate the whole
   // odd kernel. Transforms 4 to 7 take the sign of transforms 0 to 3.
   for (genvar index = 0; index < ODD_COEF_COUNT; index++) begin : g_odd_coefficient
-    logic [TRANSFORM_COUNT-1:0] transform_match;
     logic [TRANSFORM_COUNT-1:0] transform_negate;
     logic [     COEF_WIDTH-1:0] odd_stored;
 
     for (genvar transform = 0; transform < TRANSFORM_COUNT; transform++) begin : g_transform
       localparam int RASTER = source_index(transform, index);
       localparam bit MIRRORED = RASTER > LAST_COEF;
-      localparam int SOURCE = MIRRORED ? MIRROR_SUM - RASTER : RASTER;
-      localparam int SOURCE_WORD = KERNEL_WORDS + SOURCE / COEFS_PER_WORD;
       localparam int SIGN_PHASE = transform % TRANSFORM_SIGN_PERIOD;
       localparam bit FLIPPED = (SIGN_PHASE == 1) || (SIGN_PHASE == 2);
-      assign transform_match[transform]  = (word_index_r == WORD_INDEX_WIDTH'(SOURCE_WORD));
       assign transform_negate[transform] = MIRRORED ^ FLIPPED;
     end
 
     // Read -512 as -511 before the negation
     assign odd_stored = (coefficient_value[index] == COEF_LOWEST) ?
         ODD_LOWEST : coefficient_value[index];
-    assign odd_match[index] = transform_match[transform_copies[index/TRANSFORM_GROUP_COEFS]];
     assign odd_value[index] = transform_negate[transform_copies[index/TRANSFORM_GROUP_COEFS]] ?
         -odd_stored : odd_stored;
   end
 
-  // Write the file of the running load only
-  // Each file is its own register, because synthesis would turn an array of six into a RAM.
+  // Write a half of the target file in one cycle, on its last word
+  // Each file is its own register, because synthesis would turn an array of six into a RAM. A
+  // clock gate per half takes the place of an enable mux in front of every flop.
   for (genvar file = 0; file < POOL_FILES; file++) begin : g_file
+    logic                                      even_clk;
+    logic                                      odd_clk;
     logic [    COEF_COUNT-1:0][COEF_WIDTH-1:0] file_r;
     logic [ODD_COEF_COUNT-1:0][COEF_WIDTH-1:0] file_odd_r;
 
-    assign file_write[file] = word_valid_r && !stop && (load_target_r == POOL_INDEX_WIDTH'(file));
+    assign file_write[file] = word_valid_r && half_last && !stop &&
+        (load_target_r == POOL_INDEX_WIDTH'(file));
     assign file_write_even[file] = file_write[file] && !word_odd;
     assign file_write_odd[file] = file_write[file] && word_odd;
 
-    always_ff @(posedge i_clk) begin
-      for (int index = 0; index < COEF_COUNT; index++) begin
-        if (file_write_even[file] && coefficient_match[index]) begin
-          file_r[index] <= coefficient_value[index];
-        end
-      end
+    ngb_clock_gate u_even_gate (
+        .i_clk        (i_clk),
+        .i_enable     (file_write_even[file]),
+        .i_test_enable(1'b0),
+        .o_clk        (even_clk)
+    );
+
+    ngb_clock_gate u_odd_gate (
+        .i_clk        (i_clk),
+        .i_enable     (file_write_odd[file]),
+        .i_test_enable(1'b0),
+        .o_clk        (odd_clk)
+    );
+
+    always_ff @(posedge even_clk) begin
+      file_r <= coefficient_value;
     end
 
-    always_ff @(posedge i_clk) begin
-      for (int index = 0; index < ODD_COEF_COUNT; index++) begin
-        if (file_write_odd[file] && odd_match[index]) begin
-          file_odd_r[index] <= odd_value[index];
-        end
-      end
+    always_ff @(posedge odd_clk) begin
+      file_odd_r <= odd_value;
     end
 
     assign file_values[file] = file_r;
@@ -694,6 +725,23 @@ module ngb_kbank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (word_valid_r && word_odd) |-> load_quad_r)
   else $error("ngb_kbank: odd kernel word read by a load without quad mode");
+
+  // Check each word of a load follows the one before it
+  // The staging register then holds the earlier words of a half when its last word arrives.
+  logic [WORD_INDEX_WIDTH-1:0] check_next_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || stop || load_capture) begin
+      check_next_word_r <= '0;
+    end else if (word_valid_r) begin
+      check_next_word_r <= word_index_r + 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   word_valid_r |-> (word_index_r == check_next_word_r))
+  else
+    $error("ngb_kbank: load word %0d arrived, word %0d expected", word_index_r, check_next_word_r);
 
   // Check request data stable while waiting, an abort may withdraw it
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
@@ -793,8 +841,6 @@ module ngb_kbank
   logic [POOL_FILES-1:0] check_odd_done_r;
   logic                  check_plain_take;
   logic [POOL_FILES-1:0] check_taken;
-  logic [POOL_FILES-1:0] check_even_last;
-  logic [POOL_FILES-1:0] check_odd_last;
   logic [POOL_FILES-1:0] check_halves;
 
   assign check_plain_take = accept && !tag_match && !i_abort;
@@ -802,10 +848,6 @@ module ngb_kbank
   for (genvar file = 0; file < POOL_FILES; file++) begin : g_check_half
     assign check_taken[file] = (take_load && !i_abort && (free_file == POOL_INDEX_WIDTH'(file))) ||
         (check_plain_take && (POOL_INDEX_WIDTH'(file) == POOL_INDEX_WIDTH'(!active_r)));
-    assign check_even_last[file] = file_write_even[file] &&
-        (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));
-    assign check_odd_last[file] = file_write_odd[file] &&
-        (word_index_r == WORD_INDEX_WIDTH'(QUAD_LOAD_WORDS - 1));
     assign check_halves[file] = check_even_done_r[file] &&
         (check_odd_done_r[file] || !check_quad_r);
   end
@@ -819,8 +861,8 @@ module ngb_kbank
       if (i_start) begin
         check_quad_r <= i_quad;
       end
-      check_even_done_r <= (check_even_done_r & ~check_taken) | check_even_last;
-      check_odd_done_r  <= (check_odd_done_r & ~check_taken) | check_odd_last;
+      check_even_done_r <= (check_even_done_r & ~check_taken) | file_write_even;
+      check_odd_done_r  <= (check_odd_done_r & ~check_taken) | file_write_odd;
     end
   end
 

@@ -395,6 +395,11 @@ module tb_kbank;
     errors = file_errors(q, t);
   endtask
 
+  // Whether the coming edge writes a half of a file
+  function automatic bit half_write(input int file, input bit odd);
+    return odd ? u_kbank.file_write_odd[file] : u_kbank.file_write_even[file];
+  endfunction
+
   function automatic int file_count(input int file);
     return int'(u_kbank.file_count_r[file]);
   endfunction
@@ -1060,6 +1065,58 @@ module tb_kbank;
       // An even write clears the valid bits of a quad job too
       load_word(KERNEL_WORDS * tags[2][0], {4{$urandom}});
       check(file_valid == '0, "quad blend: load-port write of an even word clears every valid bit");
+    end
+
+    // Gated and free clocks on one edge
+    // The file halves sit behind clock gates and the select register on the free clock. Name a
+    // file while a quad load rewrites it. The select register must take the old half on the
+    // edge that writes the new one and the new half one edge later. On the even write edge the
+    // SRAM also presents the next word, which the transform checks would catch if the gated
+    // flops took it.
+    begin
+      int file_old;
+      int file_new;
+      int waited;
+      int old_errors;
+      int new_errors;
+      int edge_errors;
+      int later_errors;
+      int steps;
+      bit exchanged;
+      $display("gated and free clocks on one edge");
+      start_job(1'b1, 1'b1);
+      assign_loaded(12, 1, file_old);
+      release_file(file_old);
+      start_job(1'b1, 1'b1);
+      @(negedge clk);
+      read_file = POOL_INDEX_WIDTH'(file_old);
+      read_odd  = 1'b0;
+      assign_kernel(20, 3, file_new, waited);
+      exchanged = (file_new == file_old);
+      for (int odd = 0; odd < 2; odd++) begin
+        read_odd = 1'(odd);
+        steps = 0;
+        while (!half_write(
+            file_new, 1'(odd)
+        ) && steps < WATCHDOG_CYCLES) begin
+          @(negedge clk);
+          steps++;
+        end
+        @(negedge clk);
+        edge_errors = half_errors(12, 1, 1'(odd), 1'b1);
+        new_errors  = half_errors(20, 3, 1'(odd), 1'b0);
+        exchanged &= (steps < WATCHDOG_CYCLES) && (edge_errors == 0) && (new_errors != 0);
+        @(negedge clk);
+        old_errors   = half_errors(12, 1, 1'(odd), 1'b0);
+        later_errors = half_errors(20, 3, 1'(odd), 1'b1);
+        exchanged &= (old_errors != 0) && (later_errors == 0);
+        $display("  %s half: %0d errors against old on the write edge, %0d against new after it",
+                 (odd != 0) ? "odd" : "even", edge_errors, later_errors);
+      end
+      read_odd = 1'b0;
+      check(exchanged, $sformatf(
+            "gated file %0d and free select register exchange data on one edge", file_new));
+      release_file(file_new);
     end
 
     // QUAD clear after quad jobs keeps the even timing
