@@ -6,7 +6,7 @@ bmc
 prove: mode prove
 prove: depth 4
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 26
 bmc: skip 12
 
 [engines]

@@ -267,7 +267,7 @@ module ngb_formal_kbank_tag
 
   // Strengthen the induction, a running load has written its tag into the even half once its
   // even words are in. A half is written in one cycle on its last word, so the odd half is
-  // written as the load ends and needs no helper.
+  // written as the load ends, which the next helper states.
   localparam int LOAD_WORD_WIDTH = $clog2(2 * KERNEL_WORDS + 1);
 
   logic [LOAD_WORD_WIDTH-1:0] words_written;
@@ -279,6 +279,15 @@ module ngb_formal_kbank_tag
       (written_tag_r[u_kbank.load_target_r] != {u_kbank.load_kernel_r, u_kbank.load_transform_r});
 
   assert property (@(posedge i_clk) !i_rst_n || !load_even_tag_differs);
+
+  // Strengthen the induction, a load ends on the edge that writes its last half
+  logic load_end_unwritten;
+
+  assign load_end_unwritten = u_kbank.load_done && !i_start && !i_abort &&
+      !(u_kbank.load_quad_r ? u_kbank.file_write_odd[u_kbank.load_target_r] :
+        u_kbank.file_write_even[u_kbank.load_target_r]);
+
+  assert property (@(posedge i_clk) !i_rst_n || !load_end_unwritten);
   assert property (@(posedge i_clk) !i_rst_n || !job_mode_differs);
 
   // Strengthen the induction, the word counters stay in step while loading

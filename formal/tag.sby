@@ -13,7 +13,7 @@ bank: depth 4
 bank_cover: mode cover
 bank_cover: depth 16
 bank_bmc: mode bmc
-bank_bmc: depth 18
+bank_bmc: depth 26
 bank_bmc: skip 12
 filter: mode prove
 filter: depth 2
