@@ -84,7 +84,10 @@ reaches all state. A unit must therefore leave every output that the
 sequencer reads at its idle value whenever busy is low, because its clock may
 stop in the next cycle. ``ngb_gabor`` has clock gates of its own for the
 pre-pass tile buffer and multipliers, the column registers, the window and
-each tree stage, and they are held open during reset as well.
+each tree stage, and they are held open during reset as well. ``ngb_kbank``
+has one for its staging register and one for each half of each coefficient
+file. These flops hold only coefficient data and have no reset, so their gates
+stay closed during reset.
 
 Phases and shared resources
 ---------------------------
@@ -217,21 +220,50 @@ cycle ahead, as it names the file, and the odd half shows coefficient 112 as
 0. A plain-mode quad block takes 64 cycles and a blend-mode quad strip leaves
 about 54 of 64 cycles for two loads, so the longer load fits both modes.
 
-Transform select copies. The transform of a load picks the lane of every
-coefficient index and the sign of every odd one. From one flop it would drive
-671 loads, and before placement the flow does not buffer a flop's output, so
-that net alone took 13.9 ns. The loader keeps ``TRANSFORM_COPIES`` copies of
-the transform instead (29), each its own flop marked ``keep`` so that
-synthesis does not merge them, and each copy drives the lane muxes and signs
-of ``TRANSFORM_GROUP_COEFS`` coefficient indices (4). ``load_transform_r``
-still holds the transform for the tag of plain mode. The copies and
-``load_transform_r`` are reset, and an assertion checks that every copy
-equals it. The copies change no cycle of a load. ``make synth-ngb_kbank``
-gives -4.540 ns of setup slack at the slow corner with the single flop and
-+1.560 ns with the copies, whose worst path runs from a kernel SRAM macro
-through the window read mux to ``o_window_read_data``. The unit's cells went
-from 120,944 to 122,601 and its flops from 14,806 to 14,931, so the copies
-fix the timing but not the size.
+Staging register. The loader writes a half of a coefficient file in one
+cycle, not word by word. It shifts each word it reads into a staging register
+of nine words of 120 bits (12 coefficients), whose clock gate opens only in a
+cycle that brings a word. When the last word of a half arrives, the staging
+register holds the nine words before it. The transform muxes then take every
+coefficient of the half from these nine words and the SRAM read data, and the
+half is written on that edge through its own clock gate, so the coefficient
+flops need no enable muxes. Each mux selects one of eight fixed sources, one
+per transform, so the loader needs no per-word compare. Odd word ``10 + w``
+of a quad load takes the place of even word ``w``, so one set of muxes serves
+both halves, and the odd half adds only the -512 clamp and the negation. The
+cycles of a load do not change. The even half is written on the edge that
+ends the cycle of word 9 and the odd half on that of word 19, which is also
+the edge on which the loaded state or the valid bit is set. A load that a
+start or an abort drops leaves unchanged every half whose last word it had not
+reached.
+
+Two exchanges between the gated flops and the unit clock happen on one edge.
+The files and the staging register take the SRAM read data, which may change
+on the same edge, and the file select register on the unit clock reads the
+files. The kernel bank's unit test checks both. Every quad load writes its
+even half on an edge on which the SRAM presents word 10, so the transform
+checks would catch a file that took that word. A further test names a file
+while a load writes it and checks that the select register shows the old half
+after the write edge and the new half one edge later.
+
+``make synth-ngb_kbank`` counts 43,140 cells, 16,044 flops and +4.450 ns of
+setup slack at the slow corner with the staging register, on a path from
+``i_assign_tag`` to ``o_assign_file``. With an enable mux in front of every
+coefficient flop it counted 123,690 cells, about 68,000 of them buffers, and
+14,964 flops.
+
+Transform select copies. The transform of a load picks the word and lane of
+every coefficient index and the sign of every odd one. From one flop it drove
+671 loads before the staging register, and before placement the flow does not
+buffer a flop's output, so that net alone took 13.9 ns. The loader keeps ``TRANSFORM_COPIES``
+copies of the transform instead (29), each its own flop marked ``keep`` so
+that synthesis does not merge them, and each copy drives the word muxes and
+signs of ``TRANSFORM_GROUP_COEFS`` coefficient indices (4).
+``load_transform_r`` still holds the transform for the tag of plain mode. The
+copies and ``load_transform_r`` are reset, and an assertion checks that every
+copy equals it. The copies change no cycle of a load. With the single flop,
+before the staging register, ``make synth-ngb_kbank`` gave -4.540 ns of setup
+slack at the slow corner.
 
 Window reads. A kernel window read takes the SRAM port like any other access,
 and the lane it asks for goes through a register before it leaves for the

@@ -114,7 +114,11 @@ earlier run of it, before the harness took quad mode in reset as well, took
 ``wdma_quad_data_bmc`` and ``wdma_quad_credit_bmc`` come from
 ``FORMAL_TIMEOUT=990 formal/run_formal.sh`` with their names, side by side,
 beside two layouts and other jobs, after the write master's output mux was
-folded.
+folded. The ``kbank``, ``kbank_tag`` and ``kbank_tag_cover`` rows were
+measured again with ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 15
+formal/run_formal.sh kbank kbank_tag kbank_tag_cover``, beside two layouts,
+after the coefficient files took their halves from a staging register
+through clock gates.
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +210,7 @@ folded.
        the even half and, in a quad job, in the odd half
      - smtbmc bitwuzla
      - 4
-     - 207 s
+     - 40 s
      - PASS
    * - ``ctl_mem``
      - ``ngb_ctl``
@@ -300,7 +304,7 @@ folded.
        too in a quad job
      - smtbmc bitwuzla
      - 4
-     - 7 s
+     - 5 s
      - PASS
    * - ``kbank_tag_cover``
      - ``ngb_kbank``
@@ -308,7 +312,7 @@ folded.
        bounded cover, not a proof)
      - smtbmc bitwuzla
      - cover depth 16
-     - 16 s
+     - 17 s
      - PASS
    * - ``gabor_tag``
      - ``ngb_gabor``
@@ -533,15 +537,23 @@ legal, no tag is resident in two files, each count equals the slots that hold
 its file, a held file keeps its step's tag, a readable file is not loading and
 was last written under its step's tag, a valid file was last written under its
 own tag in each half its job uses, a running pool load has written its tag
-into each half it began, a load keeps the blend and quad modes it started in,
-a plain load targets file 0 or 1, and a plain job leaves the pool empty.
+into the even half once its even words are in, a load ends on the edge that
+writes its last half, a load keeps the blend and quad modes it started in, a
+plain load targets file 0 or 1, and a plain job leaves the pool empty.
 
-The task ``bmc`` of ``formal/kbank.sby``, a bounded search of 18 steps that
-checks steps 12 to 17, serves the deliberate test bugs of the odd halves only,
+The task ``bmc`` of ``formal/kbank.sby``, a bounded search of 26 steps that
+checks steps 12 to 25, serves the deliberate test bugs of the odd halves only,
 so that each of them ends on a trace. It leaves out the coefficients-stable
 property, the only property that reads ``o_coefficients``, so that the 13,500
-bits of coefficient flops drop out of the model. With them, beside other jobs with a
-load average near 20, one step of the search took more than 5 minutes.
+bits of coefficient flops and the 1,080 bits of the staging register drop out
+of the model. With them, beside other jobs with a load average near 20, one
+step of the search took more than 5 minutes.
+
+The kernel bank's staging register and the halves of its coefficient files sit
+behind clock gates. The kernel-bank tasks of ``formal/kbank.sby`` and
+``formal/tag.sby`` flatten the design and turn each gate into an enable on the
+flops behind it (``formalff -declockgate``), as the Gabor proofs do, so that
+one clock remains.
 
 The proof reads ``formal/ngb_formal_sram_sp.sv`` in place of the RAM model. It
 stores nothing and returns a free word on every cycle, because the 800 x 128
@@ -982,8 +994,9 @@ two-step limit of the ``kbank`` proof for these properties. The induction
 closes at depth 4 through helper invariants. They state that the contract's
 counts and tags equal the bank's own, that counts are non-zero only in a blend
 job, that a valid or loaded file was last written by a load of its tag in each
-half the job uses, that a running pool load has written its tag into each half
-it began, and that a pool load keeps the quad mode of its job. The harness
+half the job uses, that a running pool load has written its tag into the even
+half once its even words are in, that a load ends on the edge that writes its
+last half, and that a pool load keeps the quad mode of its job. The harness
 takes the job's quad mode from ``i_quad`` at the start, because the contract
 does not carry it, and assumes, as for ``i_blend``, that ``i_quad`` changes
 only with a start or an abort.
@@ -1183,17 +1196,16 @@ These are deliberate test bugs, never part of the design.
    * - a quad load ends after its even half, so the file is valid without
        its odd half
      - ``kbank.sby`` task ``bmc``
-     - counterexample at step 14, an odd word arrives outside a load
+     - counterexample at step 13, the load ends without writing its odd half
    * - the odd words of a load are written into the neighbouring file
        (``file ^ 1``)
      - ``kbank.sby`` task ``bmc``
-     - counterexample at step 14, a plain load's odd words reach the active
+     - counterexample at step 23, a plain load's odd half reaches the active
        file
    * - the odd half of a file is never written, while a quad load still
        reads its 20 words
      - ``kbank.sby`` task ``bmc``
-     - counterexample at step 16, a running load has not written its tag
-       into the odd half it began
+     - counterexample at step 23, the load ends without writing its odd half
    * - a request is accepted in the cycle of a start command
      - ``ctl_mem``
      - counterexample
@@ -1284,13 +1296,13 @@ These are deliberate test bugs, never part of the design.
      - induction fails, the bank rule on counted files
    * - a quad load ends after its even half
      - ``tag.sby`` task ``bank_bmc``
-     - counterexample at step 14, as in ``kbank.sby``
+     - counterexample at step 13, as in ``kbank.sby``
    * - the odd words of a load are written into the neighbouring file
      - ``tag.sby`` task ``bank_bmc``
-     - counterexample at step 14, as in ``kbank.sby``
+     - counterexample at step 23, as in ``kbank.sby``
    * - the odd half of a file is never written
      - ``tag.sby`` task ``bank_bmc``
-     - counterexample at step 16, as in ``kbank.sby``
+     - counterexample at step 23, as in ``kbank.sby``
    * - the plan reads its own block's record from the other strip's buffer
        (``!i_plan_strip[0]`` in ``ngb_gabor_records``)
      - ``tag.sby`` task ``lookup``
@@ -1338,14 +1350,16 @@ for each: the count bug at step 15 and the valid-bit bug at step 5.
 
 The six odd-half bugs of the kernel bank need a quad load of 20 words, deeper
 than the base case, so ``formal/run_mutants.sh`` runs them on the bounded
-tasks ``bmc`` of ``formal/kbank.sby`` and ``bank_bmc`` of ``formal/tag.sby``.
-The early end of a quad load lets an odd word arrive after the load ended
-(step 14 in both proofs), the odd words of a plain load go into the active
-file (step 14 in both), and an odd half that is never written breaks the
-helper that ties a running load to the halves it began (step 16 in both).
-Beside other jobs with a load average near 20, each took 1 to 2.5 minutes. No
-trace reaches the read of a file with a stale odd half itself, which comes
-about 10 steps later.
+tasks ``bmc`` of ``formal/kbank.sby`` and ``bank_bmc`` of ``formal/tag.sby``,
+searches of 26 steps that check steps 12 to 25. The loader writes the odd
+half in one cycle on word 19, so the two bugs that change that write show
+only at step 23. The early end of a quad load breaks the helper that a load
+ends on the edge that writes its last half (step 13 in both proofs), the odd
+half of a plain load goes into the active file (step 23 in both), and an odd
+half that is never written breaks the same helper (step 23 in both). Run
+with ``FORMAL_TIMEOUT=600 nice -n 15 formal/run_mutants.sh`` on the six
+names, beside two layouts, each took 14 s to 57 s. No trace reaches the read
+of a file with a stale odd half itself, which comes about 10 steps later.
 
 The Gabor order bugs give traces that fail at steps 17 and 22. Each of them was
 also built once by hand into the Verilator run of ``ngb_formal_gabor``, and

@@ -533,14 +533,6 @@ are not done:
        path between flops, from a macro to an odd coefficient flop, had
        +0.15 ns. The layouts of ``ngb_kbank`` and ``ngb_gabor`` in
        ``syn/README.rst`` that met 64 MHz are of their RTL before quad mode.
-   * - Area of the kernel bank
-     - The odd halves of the six coefficient files and their select grew
-       ``ngb_kbank`` from 40,029 to 122,601 cells in ``make synth-ngb_kbank``.
-       About 68,000 of them are buffers added by the mapping, and 13,500 are
-       enable muxes in front of the file flops. The transform select drives
-       the lane muxes through 29 kept copies, without which the unit missed
-       64 MHz before placement by 4.54 ns. Clock gates per file, as in
-       ``ngb_gabor``, could replace the enable muxes and were not tried.
    * - Odd row queues in flops
      - The two odd row queues of ``ngb_wdma`` are 4,096 bits of flops, which
        add 28,500 cells and 0.457 mm2 in ``make synth-ngb_wdma``. One
