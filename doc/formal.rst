@@ -210,7 +210,7 @@ through clock gates.
        the even half and, in a quad job, in the odd half
      - smtbmc bitwuzla
      - 4
-     - 40 s
+     - 52 s
      - PASS
    * - ``ctl_mem``
      - ``ngb_ctl``
@@ -312,7 +312,7 @@ through clock gates.
        bounded cover, not a proof)
      - smtbmc bitwuzla
      - cover depth 16
-     - 17 s
+     - 19 s
      - PASS
    * - ``gabor_tag``
      - ``ngb_gabor``
