@@ -36,6 +36,9 @@ export VERILOG_TOP_PARAMS ?= $(NGB_TOP_PARAMS)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Map without the Liberty wire loads, which buffer nearly every gate of a large unit
+export SYNTH_SCRIPT = $(NGB_SYN_DIR)/synth.tcl
+
 # Keep each unit of a build as its own module for the per-unit counts, and
 # the units below a unit top when NGB_KEEP_UNITS is 1
 ifneq ($(filter $(NGB_TOP),$(NGB_BUILDS)),)

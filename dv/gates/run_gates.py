@@ -29,7 +29,13 @@ SYNTH_COMMAND = (
 # Netlist the synth step writes below its WORK_HOME
 FLOW_NETLIST = "results/ihp-sg13g2/{top}/base/1_2_yosys.v"
 # Sources whose content decides the netlist
-SOURCE_PATTERNS = ("rtl/*", "syn/*.sv", "syn/config.mk", "syn/keep_units.tcl")
+SOURCE_PATTERNS = (
+    "rtl/*",
+    "syn/*.sv",
+    "syn/config.mk",
+    "syn/keep_units.tcl",
+    "syn/synth.tcl",
+)
 
 STDCELL_DIR = "ihp-sg13g2/libs.ref/sg13g2_stdcell"
 SRAM_DIR = "ihp-sg13g2/libs.ref/sg13g2_sram"
