@@ -10,6 +10,7 @@ from pathlib import Path
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
 FLOP_PATTERN = re.compile(r"sg13g2_s?df")
+BUFFER_PATTERN = re.compile(r"sg13g2_(buf|dlygate)")
 MACRO_PATTERN = re.compile(r"RM_IHPSG13_")
 
 EXIT_MET = 0
@@ -80,8 +81,8 @@ def unit_of(module, top):
 
 
 def count_cells(cells, submodules):
-    """Count standard cells, flops and macros, leaving out kept submodules."""
-    standard = flops = macros = 0
+    """Count standard cells, flops, buffers and macros, leaving out kept submodules."""
+    standard = flops = buffers = macros = 0
     for cell, count in cells.items():
         if cell in submodules:
             continue
@@ -91,13 +92,15 @@ def count_cells(cells, submodules):
             standard += count
             if FLOP_PATTERN.match(cell):
                 flops += count
+            elif BUFFER_PATTERN.match(cell):
+                buffers += count
         else:
             raise ReportError(f"unknown cell type {cell}")
-    return standard, flops, macros
+    return standard, flops, buffers, macros
 
 
 def cell_table(stat_path, top):
-    """Return rows (unit, cells, flops, macros) and the total row."""
+    """Return rows (unit, cells, flops, buffers, macros) and the total row."""
     modules = module_statistics(stat_path)
     if top not in modules:
         raise ReportError(f"{stat_path} has no section for {top}")
@@ -107,19 +110,19 @@ def cell_table(stat_path, top):
             raise ReportError(f"{stat_path} has module {module} outside {top}")
         unit = unit_of(module, top)
         counts = count_cells(cells, modules)
-        total = units.setdefault(unit, [0, 0, 0])
+        total = units.setdefault(unit, [0, 0, 0, 0])
         for index, value in enumerate(counts):
             total[index] += value
     rows = sorted(((unit, *counts) for unit, counts in units.items()), key=lambda row: -row[1])
-    total = tuple(sum(row[index] for row in rows) for index in (1, 2, 3))
+    total = tuple(sum(row[index] for row in rows) for index in (1, 2, 3, 4))
     return rows, total
 
 
 def print_cells(rows, total):
-    print(f"  {'unit':<16} {'cells':>9} {'flops':>8} {'macros':>7}")
-    for unit, cells, flops, macros in rows:
-        print(f"  {unit:<16} {cells:>9,} {flops:>8,} {macros:>7}")
-    print(f"  {'total':<16} {total[0]:>9,} {total[1]:>8,} {total[2]:>7}")
+    print(f"  {'unit':<16} {'cells':>9} {'flops':>8} {'buffers':>8} {'macros':>7}")
+    for unit, cells, flops, buffers, macros in rows:
+        print(f"  {unit:<16} {cells:>9,} {flops:>8,} {buffers:>8,} {macros:>7}")
+    print(f"  {'total':<16} {total[0]:>9,} {total[1]:>8,} {total[2]:>8,} {total[3]:>7}")
 
 
 # Timing and routing
@@ -239,7 +242,8 @@ def report_pnr(work, top):
     drc = route_drc_count(logs / "5_2_route.json")
     antennas = antenna_count(logs / "5_2_route.log")
     seconds, peak_kb = run_time_and_memory(logs)
-    log(f"{top}: synthesis {total[0]:,} cells, {total[1]:,} flops, {total[2]} macros")
+    log(f"{top}: synthesis {total[0]:,} cells, {total[1]:,} flops, {total[2]:,} buffers, "
+        f"{total[3]} macros")
     log(f"{top}: layout {final_cells:,} standard cells after the flow's buffering and repair")
     for corner in CORNERS:
         log(f"{top}: {corner} corner setup slack {slacks[(corner, 'setup')]:.3f} ns, "
