@@ -424,14 +424,19 @@ Timing and layout
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
        tied high. The flow gives each one a tie cell, about one extra cell
        per flop in the layout counts.
-   * - Synthesis buffers of three layouts
-     - The flow's mapping script adds many ``sg13g2_buf_1`` cells, which size
-       the core from utilization far larger than the placed cells need. The
-       layouts of ``ngb_orient``, ``ngb_freq_peaks`` and ``ngb_freq_fill``
-       drop these buffers at floorplan (``REMOVE_ABC_BUFFERS=1``, which the
-       flow marks as deprecated), 9,624, 2,520 and 9,299 of them, and let
-       placement and timing repair buffer again. The other units keep the
-       mapping buffers.
+   * - Layouts on netlists with wire-load buffers
+     - The flow's mapping script buffered with the wire-load models of the
+       Liberty file and put a buffer behind nearly every gate of a large
+       unit. Synthesis now maps without them (Synthesis and layout, Mapping
+       buffers), but every layout listed ran on the earlier netlists, whose
+       buffers sized the core from utilization far larger than the placed
+       cells need. The layouts of ``ngb_orient``,
+       ``ngb_freq_peaks`` and ``ngb_freq_fill`` dropped 9,624, 2,520 and
+       9,299 of them at floorplan (``REMOVE_ABC_BUFFERS=1``, which the flow
+       marks as deprecated), and so do those of ``ngb_wdma`` and
+       ``ngb_kbank``. A layout on the present mapping gets a smaller core at
+       the same utilization, for the kernel bank about a quarter less area,
+       and none has run.
    * - Frame buffer layout not finished
      - The tile port of ``ngb_fbuf`` was a full crossbar, and global route
        overflowed by about 33,600 on two floorplans. With the registered tile
@@ -536,14 +541,18 @@ are not done:
    * - Area of the kernel bank
      - The odd halves of the six coefficient files and their select grew
        ``ngb_kbank`` from 40,029 to 122,601 cells in ``make synth-ngb_kbank``.
-       About 68,000 of them are buffers added by the mapping, and 13,500 are
-       enable muxes in front of the file flops. The transform select drives
+       About 68,000 of them were buffers that the mapping added with wire
+       loads. Without them the unit has 58,633 cells and 3,960 buffers, about
+       half of them on the file read select (Synthesis and layout, Mapping
+       buffers). About 13,500 cells are enable muxes in front of the file
+       flops. The transform select drives
        the lane muxes through 29 kept copies, without which the unit missed
        64 MHz before placement by 4.54 ns. Clock gates per file, as in
        ``ngb_gabor``, could replace the enable muxes and were not tried.
    * - Odd row queues in flops
      - The two odd row queues of ``ngb_wdma`` are 4,096 bits of flops, which
-       add 28,500 cells and 0.457 mm2 in ``make synth-ngb_wdma``. One
+       added 28,500 cells and 0.457 mm2 in ``make synth-ngb_wdma`` with the
+       mapping's wire-load buffers, which are gone since. One
        64 x 64 SRAM macro behind ``ngb_sram_sp`` would hold both queues in
        about 0.05 mm2. It needs a read-ahead register and was not built.
    * - Odd coefficient -512
