@@ -147,6 +147,7 @@ above, on the committed design.
 | Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` (+0.604 ns) and `ngb_gabor` with 8 of its 112 tree pairs (+0.940 ns), the layouts of `ngb_kbank` and `ngb_gabor` being of their RTL before quad mode. `ngb_wdma` (+3.089 ns setup, +0.189 ns hold) and `ngb_csr` (+1.270 ns, +0.149 ns) also met with quad mode. The quad-mode layouts of `ngb_kbank` and `ngb_gabor` have not finished. The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. `ngb_freq_fill` has no finished layout. Both are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Setup slack at 64 MHz before placement, slow corner, with quad mode | none, layout carries the slack target | +2.490 ns (`ngb_top_mem`), +1.080 ns (`ngb_top_stream`), sources of `cf3de7e` | `make synth` |
 | Cells and flops, SRAM macros excluded, same sources | none | 579,533 and 49,058 (`ngb_top_mem`), 577,608 and 48,593 (`ngb_top_stream`), against 438,784 and 37,545, 435,845 and 37,115 before quad mode | `make synth` |
+| `ngb_top_mem` before placement, mapped without the Liberty wire loads (Synthesis and layout, Mapping buffers) | none, layout carries the slack target | +3.860 ns, 353,550 cells, 49,091 flops, 21,573 of them buffers, sources of `cb82c29`, against 579,533 cells above. `ngb_top_stream` was not run, and `make gates` has not run on netlists of this mapping | the flow command of `make synth`, `ngb_top_mem` only |
 | Setup slack of the full-size Gabor filter alone before placement, slow corner, with quad mode | none | +2.000 ns, 225,284 cells and 9,265 flops (before quad mode +2.080 ns, 224,700 and 9,037) | `make synth-ngb_gabor` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` from the sources of `cf3de7e`, with quad mode, `job_64x64` in 10,523 cycles as on the RTL, and five quad tests bit-exact on the same netlist build | `make gates GATES_FLAGS=--from-synth` |
 | Quad mode, not yet released: plain quad pass 3 of the 256 x 400 all-foreground print against 28 + the sum of P(c) per strip from the written map, plus the 663-cycle pre-pass overhead of plain mode | within 2% | 211,063 against 211,063, job 303,247 cycles, job minus fill 290,441, `LOAD_WAITS` 0, tree and normalization enables 97.4% and 6.4% | `make test` (`top/quad_budget_256x400`) |
