@@ -588,10 +588,13 @@ are not done:
        (``o_read_odd``) from one flop, which selects every one of the 1,130
        coefficient bits, and the file select now picks among 2,250 bits
        instead of 1,130. The row and add/subtract selects of the tree have
-       kept copies, these two have none. ``make synth`` times the net with
-       its whole fanout and no buffers, and neither build's worst path
-       (+2.490 ns and +1.080 ns) runs through it, but the kernel bank's layout
-       drives that port from a buffer and cannot show the net.
+       kept copies, these two have none. Neither build's worst path in
+       ``make synth`` on the sources of ``cf3de7e`` (+2.490 ns and
+       +1.080 ns) runs through the net. With the mapping without wire loads
+       the half select reaches 3,474 loads in ``u_kbank`` of ``ngb_top_mem``
+       through a tree of 386 buffers, and the worst path of that build
+       (+3.860 ns) does not run through it either. The kernel bank's
+       layout drives that port from a buffer and cannot show the net.
    * - Regions of the testbench's read model
      - The AXI read model of the top-level testbench clears its frame and
        kernel regions at reset, and drops a frame region that a new kernel
