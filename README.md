@@ -148,7 +148,7 @@ above, on the committed design.
 | Setup slack at 64 MHz before placement, slow corner, with quad mode | none, layout carries the slack target | +2.490 ns (`ngb_top_mem`), +1.080 ns (`ngb_top_stream`), sources of `cf3de7e` | `make synth` |
 | Cells and flops, SRAM macros excluded, same sources | none | 579,533 and 49,058 (`ngb_top_mem`), 577,608 and 48,593 (`ngb_top_stream`), against 438,784 and 37,545, 435,845 and 37,115 before quad mode | `make synth` |
 | `ngb_top_mem` before placement, mapped without the Liberty wire loads (Synthesis and layout, Mapping buffers) | none, layout carries the slack target | +3.860 ns, 353,550 cells, 49,091 flops, 21,573 of them buffers, sources of `cb82c29`, against 579,533 cells above. `ngb_top_stream` was not run, and `make gates` has not run on netlists of this mapping | the flow command of `make synth`, `ngb_top_mem` only |
-| Setup slack of the full-size Gabor filter alone before placement, slow corner, with quad mode | none | +2.000 ns, 225,284 cells and 9,265 flops (before quad mode +2.080 ns, 224,700 and 9,037) | `make synth-ngb_gabor` |
+| Setup slack of the full-size Gabor filter alone before placement, slow corner, with quad mode | none | +2.000 ns, 225,284 cells and 9,265 flops (before quad mode +2.080 ns, 224,700 and 9,037). Mapped without the Liberty wire loads, +3.430 ns, 131,939 cells and 9,265 flops, sources of `baf40ee`, against +2.290 ns and 224,198 cells with them on the same RTL | `make synth-ngb_gabor` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` from the sources of `cf3de7e`, with quad mode, `job_64x64` in 10,523 cycles as on the RTL, and five quad tests bit-exact on the same netlist build | `make gates GATES_FLAGS=--from-synth` |
 | Quad mode, not yet released: plain quad pass 3 of the 256 x 400 all-foreground print against 28 + the sum of P(c) per strip from the written map, plus the 663-cycle pre-pass overhead of plain mode | within 2% | 211,063 against 211,063, job 303,247 cycles, job minus fill 290,441, `LOAD_WAITS` 0, tree and normalization enables 97.4% and 6.4% | `make test` (`top/quad_budget_256x400`) |
 | Quad mode, not yet released: blend quad pass 3 of the whorl print, same formula | within 2% | 614,265 against 614,263, job 705,973 cycles, job minus fill 693,167, `LOAD_WAITS` 0, enables 99.1% and 2.2% | `make test` (`top/quad_budget_whorl`) |
