@@ -442,14 +442,19 @@ Timing and layout
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
        tied high. The flow gives each one a tie cell, about one extra cell
        per flop in the layout counts.
-   * - Synthesis buffers of three layouts
-     - The flow's mapping script adds many ``sg13g2_buf_1`` cells, which size
-       the core from utilization far larger than the placed cells need. The
-       layouts of ``ngb_orient``, ``ngb_freq_peaks`` and ``ngb_freq_fill``
-       drop these buffers at floorplan (``REMOVE_ABC_BUFFERS=1``, which the
-       flow marks as deprecated), 9,624, 2,520 and 9,299 of them, and let
-       placement and timing repair buffer again. The other units keep the
-       mapping buffers.
+   * - Layouts on netlists with wire-load buffers
+     - The flow's mapping script buffered with the wire-load models of the
+       Liberty file and put a buffer behind nearly every gate of a large
+       unit. Synthesis now maps without them (Synthesis and layout, Mapping
+       buffers), but every layout listed ran on the earlier netlists, whose
+       buffers sized the core from utilization far larger than the placed
+       cells need. The layouts of ``ngb_orient``,
+       ``ngb_freq_peaks`` and ``ngb_freq_fill`` dropped 9,624, 2,520 and
+       9,299 of them at floorplan (``REMOVE_ABC_BUFFERS=1``, which the flow
+       marks as deprecated), and so do those of ``ngb_wdma`` and
+       ``ngb_kbank``. A layout on the present mapping gets a smaller core at
+       the same utilization, for the kernel bank about a quarter less area,
+       and none has run.
    * - Frame buffer layout not finished
      - The tile port of ``ngb_fbuf`` was a full crossbar, and global route
        overflowed by about 33,600 on two floorplans. With the registered tile
@@ -553,7 +558,8 @@ are not done:
        ``syn/README.rst`` that met 64 MHz are of their RTL before quad mode.
    * - Odd row queues in flops
      - The two odd row queues of ``ngb_wdma`` are 4,096 bits of flops, which
-       add 28,500 cells and 0.457 mm2 in ``make synth-ngb_wdma``. One
+       added 28,500 cells and 0.457 mm2 in ``make synth-ngb_wdma`` with the
+       mapping's wire-load buffers, which are gone since. One
        64 x 64 SRAM macro behind ``ngb_sram_sp`` would hold both queues in
        about 0.05 mm2. It needs a read-ahead register and was not built.
    * - Odd coefficient -512
@@ -589,10 +595,13 @@ are not done:
        (``o_read_odd``) from one flop, which selects every one of the 1,130
        coefficient bits, and the file select now picks among 2,250 bits
        instead of 1,130. The row and add/subtract selects of the tree have
-       kept copies, these two have none. ``make synth`` times the net with
-       its whole fanout and no buffers, and neither build's worst path
-       (+2.490 ns and +1.080 ns) runs through it, but the kernel bank's layout
-       drives that port from a buffer and cannot show the net.
+       kept copies, these two have none. Neither build's worst path in
+       ``make synth`` on the sources of ``cf3de7e`` (+2.490 ns and
+       +1.080 ns) runs through the net. With the mapping without wire loads
+       the half select reaches 3,474 loads in ``u_kbank`` of ``ngb_top_mem``
+       through a tree of 386 buffers, and the worst path of that build
+       (+3.860 ns) does not run through it either. The kernel bank's
+       layout drives that port from a buffer and cannot show the net.
    * - Regions of the testbench's read model
      - The AXI read model of the top-level testbench clears its frame and
        kernel regions at reset, and drops a frame region that a new kernel
