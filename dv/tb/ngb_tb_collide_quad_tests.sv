@@ -44,6 +44,16 @@ package ngb_tb_collide_quad_tests_pkg;
       endcase
     endfunction
 
+    // Load both kernel sets and keep the altered sets of the reload tests
+    task automatic load_kernel_sets();
+      if (!env.board.load_kernels({env.case_directory, "/kernels.hex"})) env.finish();
+      if (!env.board.load_odd_kernels({env.case_directory, "/kernels_odd.hex"})) env.finish();
+      first_set = env.board.kernels;
+      negate_kernels();
+      odd_test_set = env.board.odd_kernels;
+      extreme_odd_kernels();
+    endtask
+
     // Dispatch on +TEST
     task automatic run();
       fork
@@ -51,12 +61,7 @@ package ngb_tb_collide_quad_tests_pkg;
         watch();
       join_none
       log.note($sformatf("test %s, seed %0d", test_name, seed));
-      if (!env.board.load_kernels({env.case_directory, "/kernels.hex"})) env.finish();
-      if (!env.board.load_odd_kernels({env.case_directory, "/kernels_odd.hex"})) env.finish();
-      first_set = env.board.kernels;
-      negate_kernels();
-      odd_test_set = env.board.odd_kernels;
-      extreme_odd_kernels();
+      load_kernel_sets();
       env.cycle_limit = 4_000_000;
       held_writes = 1'b0;
       case (test_name)

@@ -73,12 +73,7 @@ package ngb_tb_quad_access_tests_pkg;
         monitor_qchannel();
       join_none
       log.note($sformatf("test %s, seed %0d", test_name, seed));
-      if (!env.board.load_kernels({env.case_directory, "/kernels.hex"})) env.finish();
-      if (!env.board.load_odd_kernels({env.case_directory, "/kernels_odd.hex"})) env.finish();
-      first_set = env.board.kernels;
-      negate_kernels();
-      odd_test_set = env.board.odd_kernels;
-      extreme_odd_kernels();
+      load_kernel_sets();
       env.cycle_limit = 12_000_000;
       held_writes = 1'b0;
       case (test_name)
