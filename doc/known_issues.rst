@@ -416,10 +416,17 @@ Timing and layout
        reached and the setup slack that the flow estimated after global
        route, +0.25 ns for the third run of ``ngb_freq_fill``. This
        unit and the frame buffer have no sign-off slack, hold or DRC figure.
-       All four runs laid out the frequency map with decoded row reads and
-       writes. The map now rotates its rows as a shift register (see Ningbo-GFB
-       design, Ports between units), and that organization has not
-       been laid out.
+       Those four runs laid out the frequency map with decoded row reads and
+       writes. The map now rotates its rows as a shift register (Ningbo-GFB
+       design, Ports between units). A fifth run on it, with 3 cores beside
+       only the frame buffer's layout, estimated +0.71 ns after global route
+       and still left 23,663 violations after the first iteration of
+       detailed route (30,071 with the decoded map), then 13,471 and 12,418.
+       It was stopped in the fourth iteration after 1 h 51 min so that the
+       CI run could start, so the shift register has not been shown to make
+       the layout converge in the time of a session. After five runs the
+       frequency fill is listed as a missed layout target with these
+       figures.
        Each run spends 15 to 40 minutes of one core on pin access, twice or
        more, and every layout so far needed one to five extra detailed routes
        after the flow's antenna repair.
@@ -484,11 +491,21 @@ Timing and layout
        on the pin access of global route, needed extra global-route
        iterations against overflow, then had 0 antenna violations after
        global route with -0.062 ns setup estimated there, and after 3 h 25 min, 34 minutes of them stopped for a CI run, was in the first iteration of detailed route with 34,712 violations at
-       80% of it. Both runs estimated -0.06 ns after global route, which is
-       not a sign-off figure. If routing confirms it, the path must be fixed
-       in the floorplan or the register boundary at the macros. The routed power-grid check,
-       antenna count and sign-off slack are not known (Power grid of the frame
-       buffer in ``syn/README.rst``).
+       80% of it. Both runs estimated -0.06 ns after global route. A fifth
+       run showed where it came from: the gather ready is decoded from the
+       gather samples in the same cycle, and its pin sat on the right edge,
+       so the path crossed the die twice (-0.525 ns after clock tree
+       synthesis). ``syn/fbuf_pins.tcl`` now places that pin beside the
+       gather inputs, and the run estimated +0.013 ns after global route.
+       Its first detailed route reached 0 violations in 1 h 23 min, the
+       antenna check then found 423 faults, and it was stopped in the next
+       detailed route after 2 h 56 min. The worst path is still the
+       combinational gather path from the input pins to a macro address,
+       which the unit's port delays leave 40% of the period. The routed
+       power-grid check, antenna count and sign-off slack are not known
+       (Power grid of the frame buffer in ``syn/README.rst``). After five
+       runs the frame buffer is listed as a missed layout target with these
+       figures.
    * - Macros placed by script
      - The flow's macro placer had not placed the 16 frame-buffer macros after
        15 minutes, nor the 2 kernel-bank macros after 10 minutes, on a
