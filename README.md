@@ -144,7 +144,7 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (3,054 lines) and 100.0% (1,273 branches) | `make coverage` |
 | Cover points of the test plan | every point | 300 covered, 15 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 48 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` (+0.604 ns) and `ngb_gabor` with 8 of its 112 tree pairs (+0.940 ns), the layouts of `ngb_kbank` and `ngb_gabor` being of their RTL before quad mode. `ngb_wdma` (+3.089 ns setup, +0.189 ns hold) and `ngb_csr` (+1.270 ns, +0.149 ns) also met with quad mode. The quad-mode layouts of `ngb_kbank` and `ngb_gabor` have not finished. The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. Its fifth run, with the gather ready pin moved beside the gather inputs, estimated +0.013 ns after global route and reached 0 router violations in its first detailed route, then found 423 antenna faults and was stopped. `ngb_freq_fill` has no finished layout; its fifth run, on the frequency map as a shift register, estimated +0.71 ns after global route and had 12,418 violations after three detailed-route iterations when it was stopped. Both are listed as missed targets in `doc/known_issues.rst` | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` (+0.604 ns) and `ngb_gabor` with 8 of its 112 tree pairs (+0.940 ns), the layouts of `ngb_kbank` and `ngb_gabor` being of their RTL before quad mode. `ngb_wdma` (+3.089 ns setup, +0.189 ns hold) and `ngb_csr` (+1.270 ns, +0.149 ns) also met with quad mode. The quad-mode layouts of `ngb_kbank` and `ngb_gabor` have not finished. The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. Its fifth run, with the gather ready pin moved beside the gather inputs, estimated +0.013 ns after global route and reached 0 router violations in its first detailed route, then found 423 antenna faults and was stopped. `ngb_freq_fill` has no finished layout. Its fifth run, on the frequency map as a shift register, estimated +0.71 ns after global route and had 12,418 violations after three detailed-route iterations when it was stopped. Both are listed as missed targets in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Kernel bank before placement, slow corner, coefficient-file halves written through clock gates from a staging register, mapped without wire loads | none, layout carries the slack target | +4.610 ns, 38,390 cells, 16,044 flops, against 123,690 cells and 14,964 flops with enable muxes and wire loads | `make synth-ngb_kbank` |
 | Setup slack at 64 MHz before placement, slow corner, with quad mode | none, layout carries the slack target | +2.490 ns (`ngb_top_mem`), +1.080 ns (`ngb_top_stream`), sources of `cf3de7e` | `make synth` |
 | Cells and flops, SRAM macros excluded, same sources | none | 579,533 and 49,058 (`ngb_top_mem`), 577,608 and 48,593 (`ngb_top_stream`), against 438,784 and 37,545, 435,845 and 37,115 before quad mode | `make synth` |
