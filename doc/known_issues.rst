@@ -438,12 +438,9 @@ Timing and layout
        The full tree is timed only in ``make synth-ngb_gabor``, before
        placement, at +2.080 ns, and its wiring is not laid out.
    * - CI time
-     - The quad-mode tests made the test lane of the last ``.ci/run`` take
-       1,798 s on 8 cores with the layouts stopped, just over the half-hour
-       aim, and the mutant lane 1,588 s. No run on 2 cores was measured. The
-       proofs run with a time limit of 990 s, and the longest,
-       ``gabor_tag_cover``, took 259 s in that run and about 1,000 s on a
-       machine loaded with layouts and other builds.
+     - The last ``.ci/run`` took 2,332 s on 8 cores with no layout running,
+       over the half-hour aim. The test lane took 2,274 s, the mutant lane
+       1,914 s and the proofs 1,272 s. No run on 2 cores was measured.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is

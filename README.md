@@ -93,20 +93,20 @@ lint then elab. It ends with a line `N passed, N failed` over the targets and
 fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
-The last whole `.ci/run` was on a fresh clone of `a2790d8`, with an empty
-HOME and an empty compiler cache, on this 8-core machine. The two layouts in
-progress were stopped with SIGSTOP for the whole run, so no layout ran beside
-it. It took 1,793 s, just within the half-hour aim, and all six targets
-passed. A run with 2 cores was not measured.
+The last whole `.ci/run` was on a fresh clone of `452b434`, with an empty
+HOME and an empty compiler cache, on this 8-core machine, with no layout
+running. It took 2,332 s, over the half-hour aim (listed in
+`doc/known_issues.rst`), and all six targets passed. A run with 2 cores was
+not measured. Only documents changed after that commit.
 
 | Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 27 s | pass |
-| `make elab` | 33 s | pass |
-| `make test` | 1,765 s | pass, 259 tests, 244 top-level runs among them, 9 of these failing as listed known issues |
-| `make coverage` | 25 s | pass |
-| `make formal` | 998 s | pass, 24 proofs and 7 Verilator runs |
-| `make mutants` | 1,532 s | pass, 48 killed, 1 waived |
+| `make lint` | 33 s | pass |
+| `make elab` | 43 s | pass |
+| `make test` | 2,274 s | pass, 283 tests, 5 top-level runs among them failing as listed known issues |
+| `make coverage` | 39 s | pass, 100.0% of lines and branches |
+| `make formal` | 1,272 s | pass |
+| `make mutants` | 1,914 s | pass, 48 killed, 1 waived |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
