@@ -14,9 +14,8 @@ Missed targets and failing tests
 Four top-level tests fail and stay in the suite, all for one reason (LOAD_WAITS
 no longer reached below). One target is missed: not every unit has a
 finished layout at 64 MHz, see Layouts not finished and Frame buffer layout
-not finished below. Quad mode is built and tested but not yet released, and
-the Gabor filter, after two runs, and the kernel bank, after one, have no
-finished layout with it, see Quad mode below.
+not finished below. The kernel bank and the Gabor filter with quad mode met
+64 MHz in layout (``make pnr-ngb_kbank``, ``make pnr-ngb_gabor``).
 
 Weaknesses
 ----------
@@ -533,8 +532,11 @@ Quad mode
 ---------
 
 Quad mode (``MODE.QUAD``) is in the RTL of both builds, the C model and the
-tests, and its tests pass. It is not yet released, because these parts of it
-are not done:
+tests, and its tests pass. The kernel bank (+0.947 ns setup, +0.162 ns
+hold) and the Gabor filter with 8 tree pairs (+1.707 ns, +0.158 ns) met
+64 MHz in layout with it on the sources of ``e4bcfff``, in their third and
+second runs on the quad RTL. The row below gives the runs before. Its other
+weaknesses follow.
 
 .. list-table::
    :header-rows: 1

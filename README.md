@@ -9,13 +9,7 @@ enhanced image and a 32-bit record per block over AXI4.
 
 Not every unit has a finished layout at 64 MHz yet. `doc/known_issues.rst`
 lists these misses with the other known weaknesses, and no known issue
-corrupts data or hangs the block. A quad mode that also writes the odd
-(sine-phase) Gabor response as a second image is in the RTL, the model and
-the tests, and `make synth` and `make gates` of both builds include it. The
-write master and the register block with quad mode meet 64 MHz in layout,
-but the layouts of the kernel bank and the Gabor filter with it are not
-finished, so it is not yet part of the block that this README describes
-(Quad mode in `doc/known_issues.rst`).
+corrupts data or hangs the block.
 
 ```
             APB4 ──► ngb_csr ◄──► ngb_ctl (sequencer, abort, clock enables, Q-channel)
@@ -60,6 +54,11 @@ finished, so it is not yet part of the block that this README describes
   so the filter no longer changes abruptly at block edges. A pool of six
   coefficient files holds the kernels of neighbouring blocks, and a column
   step with K distinct kernels takes 2K cycles.
+- Quad mode, selected per job by `MODE.QUAD`, which also writes the odd
+  (sine-phase) Gabor response as a second signed image from `ODD_BASE`, in
+  plain and in blend mode, for ridge phase. The odd kernel set is loaded with
+  the command KLOAD_ODD. With `MODE.QUAD` clear the block writes the same
+  bytes and records in the same cycles as without the mode.
 - AMBA LPI Q-channel for power-down between captures.
 
 The register header for software is `sw/ngb_regs.h`. The ports, registers and
@@ -144,17 +143,17 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (3,054 lines) and 100.0% (1,273 branches) | `make coverage` |
 | Cover points of the test plan | every point | 300 covered, 15 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 48 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` (+0.604 ns) and `ngb_gabor` with 8 of its 112 tree pairs (+0.940 ns), the layouts of `ngb_kbank` and `ngb_gabor` being of their RTL before quad mode. `ngb_wdma` (+3.089 ns setup, +0.189 ns hold) and `ngb_csr` (+1.270 ns, +0.149 ns) also met with quad mode. The quad-mode layouts of `ngb_kbank` and `ngb_gabor` have not finished. The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. Its fifth run, with the gather ready pin moved beside the gather inputs, estimated +0.013 ns after global route and reached 0 router violations in its first detailed route, then found 423 antenna faults and was stopped. `ngb_freq_fill` has no finished layout. Its fifth run, on the frequency map as a shift register, estimated +0.71 ns after global route and had 12,418 violations after three detailed-route iterations when it was stopped. Both are listed as missed targets in `doc/known_issues.rst` | `make pnr-<unit>` |
-| Kernel bank before placement, slow corner, coefficient-file halves written through clock gates from a staging register, mapped without wire loads | none, layout carries the slack target | +4.610 ns, 38,390 cells, 16,044 flops, against 123,690 cells and 14,964 flops with enable muxes and wire loads | `make synth-ngb_kbank` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` and `ngb_gabor` with 8 of its 112 tree pairs. The four units that quad mode changed met with it: `ngb_kbank` (+0.947 ns setup, +0.162 ns hold) and `ngb_gabor` (+1.707 ns, +0.158 ns) on the sources of `e4bcfff`, `ngb_wdma` (+3.089 ns, +0.189 ns) on sources that `syn/equiv.sh` proves equivalent to the present RTL, and `ngb_csr` (+1.270 ns, +0.149 ns) on its present RTL. The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. Its fifth run, with the gather ready pin moved beside the gather inputs, estimated +0.013 ns after global route and reached 0 router violations in its first detailed route, then found 423 antenna faults and was stopped. `ngb_freq_fill` has no finished layout. Its fifth run, on the frequency map as a shift register, estimated +0.71 ns after global route and had 12,418 violations after three detailed-route iterations when it was stopped. Both are listed as missed targets in `doc/known_issues.rst` | `make pnr-<unit>` |
+| Kernel bank before placement, slow corner, coefficient-file halves written through clock gates from a staging register, mapped without wire loads | none, layout carries the slack target | +4.610 ns, 38,390 cells, 16,044 flops, against 123,690 cells and 14,964 flops with enable muxes and wire loads. Its layout is in the row above | `make synth-ngb_kbank` |
 | Setup slack at 64 MHz before placement, slow corner, with quad mode | none, layout carries the slack target | +2.490 ns (`ngb_top_mem`), +1.080 ns (`ngb_top_stream`), sources of `cf3de7e` | `make synth` |
 | Cells and flops, SRAM macros excluded, same sources | none | 579,533 and 49,058 (`ngb_top_mem`), 577,608 and 48,593 (`ngb_top_stream`), against 438,784 and 37,545, 435,845 and 37,115 before quad mode | `make synth` |
 | `ngb_top_mem` before placement, mapped without the Liberty wire loads (Synthesis and layout, Mapping buffers) | none, layout carries the slack target | +3.860 ns, 353,550 cells, 49,091 flops, 21,573 of them buffers, sources of `cb82c29`, against 579,533 cells above. `ngb_top_stream` was not run, and `make gates` has not run on netlists of this mapping | the flow command of `make synth`, `ngb_top_mem` only |
 | Setup slack of the full-size Gabor filter alone before placement, slow corner, with quad mode | none | +2.000 ns, 225,284 cells and 9,265 flops (before quad mode +2.080 ns, 224,700 and 9,037). Mapped without the Liberty wire loads, +3.430 ns, 131,939 cells and 9,265 flops, sources of `baf40ee`, against +2.290 ns and 224,198 cells with them on the same RTL | `make synth-ngb_gabor` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` from the sources of `cf3de7e`, with quad mode, `job_64x64` in 10,523 cycles as on the RTL, and five quad tests bit-exact on the same netlist build | `make gates GATES_FLAGS=--from-synth` |
-| Quad mode, not yet released: plain quad pass 3 of the 256 x 400 all-foreground print against 28 + the sum of P(c) per strip from the written map, plus the 663-cycle pre-pass overhead of plain mode | within 2% | 211,063 against 211,063, job 303,247 cycles, job minus fill 290,441, `LOAD_WAITS` 0, tree and normalization enables 97.4% and 6.4% | `make test` (`top/quad_budget_256x400`) |
-| Quad mode, not yet released: blend quad pass 3 of the whorl print, same formula | within 2% | 614,265 against 614,263, job 705,973 cycles, job minus fill 693,167, `LOAD_WAITS` 0, enables 99.1% and 2.2% | `make test` (`top/quad_budget_whorl`) |
-| Quad mode, not yet released: `LOAD_WAITS` of a blend job whose block rows start with six background blocks under a foreground row, QUAD clear and set | 0 | 0 and 0 | `make test` (`top/quad_lead`) |
-| Quad mode, not yet released: odd-image error against `scipy.ndimage.correlate` with unquantized odd kernels built from each bin's own direction, foreground pixels, plain on 23 prints and blend on 4 | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.059 LSB (plain), 1 LSB, mean 0.050 LSB (blend) | `make test` (accuracy targets) |
+| Quad mode: plain quad pass 3 of the 256 x 400 all-foreground print against 28 + the sum of P(c) per strip from the written map, plus the 663-cycle pre-pass overhead of plain mode | within 2% | 211,063 against 211,063, job 303,247 cycles, job minus fill 290,441, `LOAD_WAITS` 0, tree and normalization enables 97.4% and 6.4% | `make test` (`top/quad_budget_256x400`) |
+| Quad mode: blend quad pass 3 of the whorl print, same formula | within 2% | 614,265 against 614,263, job 705,973 cycles, job minus fill 693,167, `LOAD_WAITS` 0, enables 99.1% and 2.2% | `make test` (`top/quad_budget_whorl`) |
+| Quad mode: `LOAD_WAITS` of a blend job whose block rows start with six background blocks under a foreground row, QUAD clear and set | 0 | 0 and 0 | `make test` (`top/quad_lead`) |
+| Quad mode: odd-image error against `scipy.ndimage.correlate` with unquantized odd kernels built from each bin's own direction, foreground pixels, plain on 23 prints and blend on 4 | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.059 LSB (plain), 1 LSB, mean 0.050 LSB (blend) | `make test` (accuracy targets) |
 
 Pass 3 stays 663 cycles over the specification's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
