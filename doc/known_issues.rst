@@ -112,12 +112,17 @@ Weaknesses
        rerun. After a change to ``ngb_gabor_prenorm.sv`` you rerun it with
        ``dv/mutants/eqy/run_eqy.sh 32``.
    * - Gate-level runs
-     - ``make gates GATES_FLAGS=--from-synth`` passed on the netlists of
-       ``make synth`` from the sources of commit ``f34e152``, the RTL of
-       this release. ``make gates`` with its own synthesis last ran from
-       start to end on the sources of ``e4e5a94``. The Verilator step needs
-       about 8 to 11 GB of memory. The runs check the synthesis netlist with
-       zero delay, not a routed netlist with its timing.
+     - ``make gates GATES_FLAGS=--from-synth`` passed, ``13 passed, 0
+       failed``, on the netlists of ``make synth`` from the sources of
+       commit ``4595cda``, mapped without the Liberty wire loads. The reset
+       check from X passed on both builds, and ``job_64x64`` passed
+       bit-exact on the ``ngb_top_mem`` netlist in 10,523 cycles, as on the
+       RTL. Five quad tests then passed on the same Verilator build, and the
+       ``ngb_top_stream`` netlist runs the reset check only. ``make gates``
+       with its own synthesis last ran from start to end on the sources of
+       ``e4e5a94``. The Verilator step needs about 8 to 11 GB of memory. The
+       runs check the synthesis netlist with zero delay, not a routed
+       netlist with its timing.
    * - Error log lost between read and clear
      - Any write to ``ERR_CAUSE`` clears the whole log, so an error logged on
        the edge that ends your read of ``ERR_CAUSE``, or on a later edge
