@@ -1826,6 +1826,21 @@ package ngb_tb_collide_tests_pkg;
       return {23'b0, overflow, 4'b0, cause};
     endfunction
 
+    // Fill the log with SIZE from a START that fails its checks, with the interrupts disabled,
+    // add that error to errors and clear IRQ_STATUS
+    task automatic fill_log_with_size(ref log_entry_t errors[$]);
+      log_entry_t entry;
+      env.write(REG_IRQ_ENABLE, 0);
+      env.write(REG_WIDTH, 48);
+      env.write(REG_CTRL, CMD_START);
+      env.wait_cycles(4);
+      entry.log_edge = log.cycle;
+      entry.cause = CAUSE_SIZE;
+      entry.address = 0;
+      errors.push_back(entry);
+      env.write(REG_IRQ_STATUS, 32'hF);
+    endtask
+
     // Release the held channel for edge release_edge. With gap above 1, hold it again after
     // edge first_edge, so that the next handshake comes gap edges after it.
     task automatic release_twice(channel_e channel, int unsigned release_edge,
@@ -1906,17 +1921,7 @@ package ngb_tb_collide_tests_pkg;
       env.reader.clear_fault();
 
       // Fill the log with SIZE from a START that fails its checks
-      if (log_full) begin
-        env.write(REG_IRQ_ENABLE, 0);
-        env.write(REG_WIDTH, 48);
-        env.write(REG_CTRL, CMD_START);
-        env.wait_cycles(4);
-        entry.log_edge = log.cycle;
-        entry.cause = CAUSE_SIZE;
-        entry.address = 0;
-        errors.push_back(entry);
-        env.write(REG_IRQ_STATUS, 32'hF);
-      end
+      if (log_full) fill_log_with_size(errors);
 
       // Arm the job or the kernel load
       if (kernel) begin

@@ -380,6 +380,31 @@ package ngb_tb_quad_command_tests_pkg;
           env.reader.unread_kernel_bytes();
     endfunction
 
+    // Name of a case of a failing KLOAD_ODD from KVALID kvalid_before: the fault before and the
+    // detail after the KVALID, and the access offset edges after the anchor
+    function string kload_odd_name(string fault, bit [31:0] kvalid_before, string detail,
+                                   string access, int offset, string anchor);
+      return $sformatf(
+          "KLOAD_ODD%s from KVALID %0d%s, %s %0d edges after %s",
+          fault,
+          kvalid_before,
+          detail,
+          access,
+          offset,
+          anchor
+      );
+    endfunction
+
+    // Clear the status and the read faults, set KVALID to kvalid_before and arm a KLOAD_ODD of
+    // the odd test set
+    task automatic kload_odd_start(ngb_job_t job, bit [31:0] kvalid_before);
+      clear_status();
+      env.reader.error_ranges.delete();
+      env.reader.clear_fault();
+      env.write(REG_KVALID, kvalid_before);
+      arm_odd_reload(job, 1'b0);
+    endtask
+
     // Edges from the command to the edge that sets KLOAD_DONE
     task automatic measure_load(ngb_job_t job, bit [31:0] command, bit failing,
                                 output int unsigned length);
@@ -791,14 +816,15 @@ package ngb_tb_quad_command_tests_pkg;
     // after it. With log_full the log holds SIZE from an earlier START.
     task automatic align_case(ngb_job_t job, align_access_e access, int offset, bit log_full,
                               bit [31:0] kvalid_before);
-      string what = $sformatf(
-          "KLOAD_ODD misaligned from KVALID %0d%s, %s %0d edges after it",
+      string what = kload_odd_name(
+          " misaligned",
           kvalid_before,
           log_full != 0 ? string'(", log full") : string'(""),
           align_access_name(
               access
           ),
-          offset
+          offset,
+          "it"
       );
       log_entry_t errors[$];
       log_entry_t entry;
@@ -818,15 +844,7 @@ package ngb_tb_quad_command_tests_pkg;
       bit error;
       clear_status();
       if (log_full) begin
-        env.write(REG_IRQ_ENABLE, 0);
-        env.write(REG_WIDTH, 48);
-        env.write(REG_CTRL, CMD_START);
-        env.wait_cycles(4);
-        entry.log_edge = log.cycle;
-        entry.cause = CAUSE_SIZE;
-        entry.address = 0;
-        errors.push_back(entry);
-        env.write(REG_IRQ_STATUS, 32'hF);
+        fill_log_with_size(errors);
         env.write_job(job);
       end
       env.write(REG_KVALID, kvalid_before);
@@ -932,12 +950,13 @@ package ngb_tb_quad_command_tests_pkg;
     // or without SLVERR, and a read or clear of ERR_CAUSE offset edges after that beat
     task automatic stray_case(ngb_job_t job, bit with_slverr, int offset, bit clear,
                               bit [31:0] kvalid_before);
-      string what = $sformatf(
-          "KLOAD_ODD from KVALID %0d, stray beat%s, %s %0d edges after it",
+      string what = kload_odd_name(
+          "",
           kvalid_before,
-          with_slverr ? string'(" with SLVERR") : string'(""),
+          with_slverr ? string'(", stray beat with SLVERR") : string'(", stray beat"),
           clear ? string'("clear") : string'("read"),
-          offset
+          offset,
+          "it"
       );
       int unsigned release_edge;
       int unsigned access_edge;
@@ -948,11 +967,7 @@ package ngb_tb_quad_command_tests_pkg;
       bit [31:0] address;
       bit logged;
       bit error;
-      clear_status();
-      env.reader.error_ranges.delete();
-      env.reader.clear_fault();
-      env.write(REG_KVALID, kvalid_before);
-      arm_odd_reload(job, 1'b0);
+      kload_odd_start(job, kvalid_before);
       env.reader.arm_fault(READ_FAULT_STRAY_BEAT, job.odd_kernel_base, 0, with_slverr);
       env.write(REG_IRQ_ENABLE, IRQ_ERROR);
       clear_events();
@@ -1033,14 +1048,18 @@ package ngb_tb_quad_command_tests_pkg;
     // Read or clear ERR_CAUSE offset edges after the first failing beat. Return the read value.
     task automatic burst_case(ngb_job_t job, bit one_burst, int unsigned gap, int offset, bit clear,
                               bit [31:0] kvalid_before, output bit [31:0] read_value);
-      string what = $sformatf(
-          "KLOAD_ODD from KVALID %0d, %s %0d edges after the first, %s %0d edges after the first",
+      string what = kload_odd_name(
+          "",
           kvalid_before,
-          one_burst ? string'("second failing beat of the burst") :
-              string'("failing beat of the next burst"),
-          gap,
+          $sformatf(
+              ", %s %0d edges after the first",
+              one_burst ? string'("second failing beat of the burst") :
+                  string'("failing beat of the next burst"),
+              gap
+          ),
           clear ? string'("clear") : string'("read"),
-          offset
+          offset,
+          "the first"
       );
       log_entry_t errors[$];
       log_entry_t entry;
@@ -1061,11 +1080,7 @@ package ngb_tb_quad_command_tests_pkg;
       bit [31:0] expected_address;
       bit error;
       read_value = 0;
-      clear_status();
-      env.reader.error_ranges.delete();
-      env.reader.clear_fault();
-      env.write(REG_KVALID, kvalid_before);
-      arm_odd_reload(job, 1'b0);
+      kload_odd_start(job, kvalid_before);
       env.write(REG_IRQ_ENABLE, IRQ_ERROR);
       clear_events();
 
