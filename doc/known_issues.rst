@@ -539,8 +539,8 @@ Quad mode
 Quad mode (``MODE.QUAD``) is in the RTL of both builds, the C model and the
 tests, and its tests pass. The kernel bank (+0.947 ns setup, +0.162 ns
 hold) and the Gabor filter with 8 tree pairs (+1.707 ns, +0.158 ns) met
-64 MHz in layout with it on the sources of ``e4bcfff``, in their third and
-second runs on the quad RTL. The row below gives the runs before. Its other
+64 MHz in layout with it on the sources of ``e4bcfff``, the kernel bank in
+its second run on the quad RTL and the Gabor filter in its third. The row below gives the runs before. Its other
 weaknesses follow.
 
 .. list-table::
