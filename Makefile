@@ -199,6 +199,8 @@ PNR_VARIABLES_ngb_fbuf := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_macros.tcl
 PNR_VARIABLES_ngb_fbuf += NGB_CORE_WIDTH=6570 NGB_CORE_HEIGHT=1150
 PNR_VARIABLES_ngb_fbuf += PRE_IO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_pins.tcl IO_PLACER_H='Metal3 Metal5'
 PNR_VARIABLES_ngb_fbuf += POST_MACRO_PLACE_TCL=$(CURDIR)/syn/fbuf_channel.tcl
+# Put diodes on the frame buffer's long macro input nets before global route
+PNR_VARIABLES_ngb_fbuf += PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/fbuf_diodes.tcl
 PNR_VARIABLES_ngb_kbank += MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 PNR_VARIABLES_ngb_bmap := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 # Keep the kernel bank's 1,400 pins off the bottom edge, where the macro row leaves a 20 um margin
