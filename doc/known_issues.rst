@@ -438,9 +438,10 @@ Timing and layout
      - The Gabor filter is past 40,000 cells, so its layout sets
        ``TREE_PAIRS`` to 8 and the tree has 9 of its 113 multiply terms, with
        the planner, issue point, weight stage and normalization at full size.
-       That layout meets 64 MHz with +0.940 ns setup slack at the slow corner.
-       The full tree is timed only in ``make synth-ngb_gabor``, before
-       placement, at +2.080 ns, and its wiring is not laid out.
+       That layout with quad mode meets 64 MHz with +1.707 ns setup slack at
+       the slow corner (``make pnr-ngb_gabor``). The full tree is timed only
+       in ``make synth-ngb_gabor``, before placement, at +3.430 ns, and its
+       wiring is not laid out.
    * - CI time
      - The last ``.ci/run`` took 2,332 s on 8 cores with no layout running,
        over the half-hour aim. The test lane took 2,274 s, the mutant lane
@@ -454,15 +455,15 @@ Timing and layout
      - The flow's mapping script buffered with the wire-load models of the
        Liberty file and put a buffer behind nearly every gate of a large
        unit. Synthesis now maps without them (Synthesis and layout, Mapping
-       buffers), but every layout listed ran on the earlier netlists, whose
+       buffers), but every layout listed except the quad-mode layouts of
+       ``ngb_kbank`` and ``ngb_gabor`` ran on the earlier netlists, whose
        buffers sized the core from utilization far larger than the placed
        cells need. The layouts of ``ngb_orient``,
        ``ngb_freq_peaks`` and ``ngb_freq_fill`` dropped 9,624, 2,520 and
        9,299 of them at floorplan (``REMOVE_ABC_BUFFERS=1``, which the flow
        marks as deprecated), and so do those of ``ngb_wdma`` and
        ``ngb_kbank``. A layout on the present mapping gets a smaller core at
-       the same utilization, for the kernel bank about a quarter less area,
-       and none has run.
+       the same utilization, for the kernel bank about a quarter less area.
    * - Frame buffer layout not finished
      - The tile port of ``ngb_fbuf`` was a full crossbar, and global route
        overflowed by about 33,600 on two floorplans. With the registered tile
@@ -537,11 +538,7 @@ Quad mode
 ---------
 
 Quad mode (``MODE.QUAD``) is in the RTL of both builds, the C model and the
-tests, and its tests pass. The kernel bank (+0.947 ns setup, +0.162 ns
-hold) and the Gabor filter with 8 tree pairs (+1.707 ns, +0.158 ns) met
-64 MHz in layout with it on the sources of ``e4bcfff``, the kernel bank in
-its second run on the quad RTL and the Gabor filter in its third. The row below gives the runs before. Its other
-weaknesses follow.
+tests, and its tests pass. Its layouts and its weaknesses follow.
 
 .. list-table::
    :header-rows: 1
@@ -550,33 +547,23 @@ weaknesses follow.
    * - Item
      - What happens
    * - Layouts
-     - ``make synth`` of both builds with quad mode met 64 MHz before
-       placement (+2.490 ns and +1.080 ns). The layouts of ``ngb_wdma`` and
-       ``ngb_csr`` with quad mode met 64 MHz at both corners (+3.089 ns and
-       +1.270 ns setup, +0.189 ns and +0.149 ns hold, ``make pnr-ngb_wdma``
-       and ``make pnr-ngb_csr``). The write master's run is of the sources of
-       ``dd1485e``, which ``syn/equiv.sh`` proves equivalent to the present
-       RTL. ``ngb_gabor`` with 8 tree pairs has had two runs on the quad RTL,
-       and neither finished. The first reached 0 router violations in each
-       of three detailed routes, still had 1 antenna net after the third,
-       and was stopped in the fourth round of antenna repair, with +1.003 ns
-       estimated after global route. The second went on from the first's
-       global route with 4 cores, reached 0 router violations in its first
-       detailed route, found 46 antenna faults after it, and was stopped in
-       the pin access of its second detailed route when the time available
-       ran out. ``ngb_kbank`` has had
-       one run on the quad RTL, before its window read data was registered.
-       After global route the flow estimated -0.442 ns of setup slack at the
-       slow corner (-4.45 ns in all), on the path from a kernel SRAM macro
-       through the window read mux to ``o_window_read_data``. The clock of
-       the macro arrives 2.0 ns late there, behind the clock tree of the
-       coefficient-file flops, and the port's output delay is 30% of the
-       period. The run was stopped in the third iteration of its first
-       detailed route, after 58,635 and 26,122 violations in the first two. The present RTL puts the window read data through a
-       register, and its layout has not run. In the same estimate the worst
-       path between flops, from a macro to an odd coefficient flop, had
-       +0.15 ns. The layouts of ``ngb_kbank`` and ``ngb_gabor`` in
-       ``syn/README.rst`` that met 64 MHz are of their RTL before quad mode.
+     - ``make synth`` of both builds with quad mode meets 64 MHz before
+       placement (+3.860 ns and +4.000 ns, sources of ``4595cda``). The
+       layouts of ``ngb_kbank``, ``ngb_gabor`` with 8 tree pairs,
+       ``ngb_wdma`` and ``ngb_csr`` with quad mode meet 64 MHz with every net
+       routed and no router DRC violation or antenna net (``make
+       pnr-<unit>``). Their setup slack at the slow corner is +0.947 ns,
+       +1.707 ns, +3.089 ns and +1.270 ns, and their hold slack +0.162 ns,
+       +0.158 ns, +0.189 ns and +0.149 ns. The kernel bank and the Gabor
+       filter ran on the sources of ``e4bcfff`` and the register block on
+       those of ``b213876``, and the RTL of these units has not changed
+       since. The write master ran on the sources of ``dd1485e``, which
+       ``syn/equiv.sh`` proves equivalent to the present RTL. The write
+       master and the register block met at both corners. Of the kernel bank
+       and the Gabor filter only one setup and one hold slack were kept, so
+       their setup slack at the fast corner and the corner of their hold
+       slack are not known. ``ngb_ctl`` and ``ngb_fill_axi`` gained
+       quad-mode logic after their layouts and have not been laid out since.
    * - Odd row queues in flops
      - The two odd row queues of ``ngb_wdma`` are 4,096 bits of flops, which
        added 28,500 cells and 0.457 mm2 in ``make synth-ngb_wdma`` with the
