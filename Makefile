@@ -185,13 +185,14 @@ PNR_VARIABLES_ngb_segm := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_freq_peaks += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_orient += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_grad := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
-PNR_VARIABLES_ngb_freq_fill += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.60
-# Keep free sites between the fill's cells and move its routes off Metal2, where detailed route did not converge
-PNR_VARIABLES_ngb_freq_fill += CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1
-PNR_VARIABLES_ngb_freq_fill += FASTROUTE_TCL=$(CURDIR)/syn/fill_fastroute.tcl
 PNR_VARIABLES_ngb_kbank += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_gabor := NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
 PNR_VARIABLES_ngb_wdma += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.50
+# Pad the fill's cells and reserve Metal2 in global route, where its detailed
+# route ran out of Metal2 beside the pins. The padded cells need density 0.60.
+PNR_VARIABLES_ngb_freq_fill += NGB_CORE_UTILIZATION=30 NGB_PLACE_DENSITY=0.60
+PNR_VARIABLES_ngb_freq_fill += CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1
+PNR_VARIABLES_ngb_freq_fill += FASTROUTE_TCL=$(CURDIR)/syn/fill_fastroute.tcl
 # Lay out the Gabor filter with 8 of the tree's 113 coefficient pairs
 PNR_VARIABLES_ngb_gabor += NGB_TOP_PARAMS='TREE_PAIRS 8'
 # Give the smallest unit the 100 um core that the power ring needs

@@ -1,13 +1,13 @@
 # Frame buffer macro pin diodes
-#
-# Puts an antenna diode beside every SRAM macro input pin of ngb_fbuf whose
+
+# Put an antenna diode beside every SRAM macro input pin of ngb_fbuf whose
 # net spans more than NGB_DIODE_SPAN um, before global route. A macro input
 # has a gate area of 0.2 um2, so with the limit ratio of 200 a net may carry
 # only about 40 um2 of metal to it, and the bank write nets run along the
 # whole 6.57 mm channel. The check after global route did not see these
 # faults, and detailed route found them each time (423 in two runs), so each
 # run needed a second detailed route. With a diode of 2 um2 on the net the
-# limit ratio rises from 200 to over 3,200. The flow's repair after global
+# limit ratio rises from 200 to about 40,000. The flow's repair after global
 # route still runs on what is left.
 
 set span_limit [expr { [info exists ::env(NGB_DIODE_SPAN)] ? $::env(NGB_DIODE_SPAN) : 100 }]
@@ -94,7 +94,7 @@ proc net_span { net } {
   return [expr { ($x_max - $x_min) + ($y_max - $y_min) }]
 }
 
-# Place one diode at the channel edge under each long macro input net
+# Place one diode at the channel edge beside each long macro input pin
 set added 0
 set skipped 0
 foreach macro $macros {
