@@ -205,6 +205,8 @@ PNR_VARIABLES_ngb_fbuf += PRE_IO_PLACEMENT_TCL=$(CURDIR)/syn/fbuf_pins.tcl IO_PL
 PNR_VARIABLES_ngb_fbuf += POST_MACRO_PLACE_TCL=$(CURDIR)/syn/fbuf_channel.tcl
 # Put diodes on the frame buffer's long macro input nets before global route
 PNR_VARIABLES_ngb_fbuf += PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/fbuf_diodes.tcl
+# Take surplus hold delay cells off the frame buffer's critical paths after global route
+PNR_VARIABLES_ngb_fbuf += POST_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/fbuf_eco.tcl
 PNR_VARIABLES_ngb_kbank += MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 PNR_VARIABLES_ngb_bmap := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_rows.tcl
 # Keep the kernel bank's 1,400 pins off the bottom edge, where the macro row leaves a 20 um margin
