@@ -200,6 +200,14 @@ Weaknesses
        trailing its port event by exactly one cycle. This holds for the read
        master, the stream capture and the write master today, and a unit
        that reports an error later would move the boundary.
+   * - Reset case of the frequency unit test
+     - The case "reset in the fill-in writes" of ``make unit-freq`` waits for
+       the fill-in flag and asserts reset 120 cycles later. Its frame of
+       96 x 80 pixels ends the fill-in, final-bin writes included, after 52
+       cycles, so the reset reaches an idle unit and the case does not test
+       a reset during the writes that its name gives. This was found by
+       comparing the unit test's logs against a changed fill-in, not by a
+       test of its own.
 
 Blend mode
 ----------
@@ -402,35 +410,22 @@ Timing and layout
        ``TREE_PAIRS`` below 112 the unused row select copies stay in the
        netlist. The orientation copies were checked against the old read by
        comparing the unit test's trace cycle by cycle, not by a proof.
-   * - Layouts not finished
-     - Fourteen of the 16 flow tops of ``make pnr`` have a finished layout
-       with every net routed, no router DRC violation and positive setup and
-       hold slack at both corners: ``ngb_ctl``, ``ngb_csr``, ``ngb_bmap``,
-       ``ngb_fill_axi``, ``ngb_fill_stream``, ``ngb_freq_walk``,
-       ``ngb_freq_sequencer``, ``ngb_freq_peaks``, ``ngb_segm``,
-       ``ngb_wdma``, ``ngb_orient``, ``ngb_grad``, ``ngb_kbank`` and
-       ``ngb_gabor`` (at reduced tree size). ``ngb_freq_fill`` has had two
-       runs, both on a machine loaded with other layouts and at the default
-       density, and a third and a fourth at the lower density that let
-       ``ngb_orient`` and ``ngb_grad`` finish, neither of which finished
-       detailed route in the time available. The fourth ran from synthesis
-       with 3 cores, beside the frame buffer's layout and a loaded machine,
-       and after 3 h 25 min, 34 minutes of them stopped for a CI run, was in the second iteration of detailed route,
-       having left 30,071 violations after the first. ``syn/README.rst`` gives the stage each run
-       reached and the setup slack that the flow estimated after global
-       route, +0.25 ns for the third run of ``ngb_freq_fill``. This
-       unit and the frame buffer have no sign-off slack, hold or DRC figure.
-       Those four runs laid out the frequency map with decoded row reads and
-       writes. The map now rotates its rows as a shift register (Ningbo-GFB
-       design, Ports between units). A fifth run on it, with 3 cores beside
-       only the frame buffer's layout, estimated +0.71 ns after global route
-       and still left 23,663 violations after the first iteration of
-       detailed route (30,071 with the decoded map), then 13,471 and 12,418.
-       It was stopped in the fourth iteration after 1 h 51 min so that the
-       CI run could start, so the shift register has not been shown to make
-       the layout converge in the time of a session. After five runs the
-       frequency fill is listed as a missed layout target with these
-       figures.
+   * - Layouts of older RTL
+     - Fifteen of the 16 flow tops of ``make pnr`` have a finished layout
+       with every net routed, no router DRC violation, no antenna net and no
+       negative setup or hold slack at either corner, all but the frame
+       buffer (Frame buffer layout below). ``ngb_freq_fill`` finished in its
+       seventh run, on the sources of ``a087544``, after its detailed route
+       had not converged in five runs (Detailed route of the frequency fill
+       in ``syn/README.rst``). Five of the finished layouts are of RTL that
+       changed after them, and none of the five was laid out again or proved
+       equivalent with ``syn/equiv.sh``. ``ngb_ctl`` and ``ngb_fill_axi``
+       gained the quad-mode logic (the KLOAD_ODD command, and the odd kernel
+       set in kernel SRAM words 400 to 799), ``ngb_fill_stream`` holds TREADY
+       low in the cycle a capture is aborted, and ``ngb_orient`` and
+       ``ngb_segm`` gained input bits that they do not use. These are small
+       units (under 11,000 cells each), but their sign-off figures stand for
+       the older RTL only.
        Each run spends 15 to 40 minutes of one core on pin access, twice or
        more, and every layout so far needed one to five extra detailed routes
        after the flow's antenna repair.
