@@ -4,11 +4,10 @@
 # net spans more than NGB_DIODE_SPAN um, before global route. A macro input
 # has a gate area of 0.2 um2, so with the limit ratio of 200 a net may carry
 # only about 40 um2 of metal to it, and the bank write nets run along the
-# whole 6.57 mm channel. The check after global route did not see these
-# faults, and detailed route found them each time (423 in two runs), so each
-# run needed a second detailed route. With a diode of 2 um2 on the net the
-# limit ratio rises from 200 to about 40,000. The flow's repair after global
-# route still runs on what is left.
+# whole 6.57 mm channel. With a diode of 2 um2 on the net the limit ratio
+# rises from 200 to about 40,000. Detailed route still left 391 faults in the
+# first run with these diodes, against 423 before, most of them on long nets
+# between cells, so the flow's repair after detailed route still runs.
 
 set span_limit [expr { [info exists ::env(NGB_DIODE_SPAN)] ? $::env(NGB_DIODE_SPAN) : 100 }]
 set diode_master_name sg13g2_antennanp
