@@ -12,10 +12,10 @@ Missed targets and failing tests
 --------------------------------
 
 Four top-level tests fail and stay in the suite, all for one reason (LOAD_WAITS
-no longer reached below). One target is missed: not every unit has a
-finished layout at 64 MHz, see Layouts not finished and Frame buffer layout
-not finished below. The kernel bank and the Gabor filter with quad mode met
-64 MHz in layout (``make pnr-ngb_kbank``, ``make pnr-ngb_gabor``).
+no longer reached below). One target is missed: not every unit has a layout
+that meets 64 MHz on its present RTL. The frame buffer misses it
+(Frame buffer misses 64 MHz in layout below), and five units were laid out
+on RTL that changed after them (Layouts of older RTL below).
 
 Weaknesses
 ----------
@@ -459,50 +459,34 @@ Timing and layout
        marks as deprecated), and so do those of ``ngb_wdma`` and
        ``ngb_kbank``. A layout on the present mapping gets a smaller core at
        the same utilization, for the kernel bank about a quarter less area.
-   * - Frame buffer layout not finished
-     - The tile port of ``ngb_fbuf`` was a full crossbar, and global route
-       overflowed by about 33,600 on two floorplans. With the registered tile
-       port and its rotator of four 2:1 levels, global route on the floorplan
-       of two rows of eight macros around one channel (``syn/fbuf_macros.tcl``,
-       ``syn/fbuf_pins.tcl``) converges, and the second run from that global
-       route routed every net with no router DRC violation after six detailed
-       routes (3 h 28 min), five of them after antenna repair. It still
-       missed the sign-off in two ways, and the report stopped before its
-       slack. The best slack figure is the +0.017 ns setup estimated after
-       global route. First, the final report's power-grid check found more
-       than 1,000 cells with no VSS connection, in the gap between the sixth
-       and seventh macro columns of both rows (x = 4.92 to 4.94 mm). There
-       a VSS stripe covers only the last 0.70 um of the rails, too little for
-       a via, and pdngen counts it as a connection and adds no stripe.
-       ``syn/pdn.tcl`` now puts a VDD and a VSS stripe into every gap of this
-       floorplan. Second, ``net35593`` kept an antenna violation on Metal4,
-       driven by a buffer that sat in the rows above the top macro row.
-       ``syn/fbuf_channel.tcl`` now blocks both macro rows for placement, so
-       cells go only into the channel. On the placed database of the second
-       run the old grid fails ``syn/fbuf_pdn_check.tcl`` on VSS and the new
-       grid passes it on both nets. A third run with both changes reached
-       detailed route with 0 global-route overflow, 0 antenna violations
-       after global route and -0.06 ns setup estimated there, and had not
-       finished when the time available ran out. A fourth run from synthesis
-       with the same settings, 3 cores and a loaded machine spent 58 minutes
-       on the pin access of global route, needed extra global-route
-       iterations against overflow, then had 0 antenna violations after
-       global route with -0.062 ns setup estimated there, and after 3 h 25 min, 34 minutes of them stopped for a CI run, was in the first iteration of detailed route with 34,712 violations at
-       80% of it. Both runs estimated -0.06 ns after global route. A fifth
-       run showed where it came from: the gather ready is decoded from the
-       gather samples in the same cycle, and its pin sat on the right edge,
-       so the path crossed the die twice (-0.525 ns after clock tree
-       synthesis). ``syn/fbuf_pins.tcl`` now places that pin beside the
-       gather inputs, and the run estimated +0.013 ns after global route.
-       Its first detailed route reached 0 violations in 1 h 23 min, the
-       antenna check then found 423 faults, and it was stopped in the next
-       detailed route after 2 h 56 min. The worst path is still the
-       combinational gather path from the input pins to a macro address,
-       which the unit's port delays leave 40% of the period. The routed
-       power-grid check, antenna count and sign-off slack are not known
-       (Power grid of the frame buffer in ``syn/README.rst``). After five
-       runs the frame buffer is listed as a missed layout target with these
-       figures.
+   * - Frame buffer misses 64 MHz in layout
+     - ``ngb_fbuf`` is the one unit without a layout that meets 64 MHz. Its
+       sixth run, on the sources of ``bce1e60``, finished every step of the
+       flow with every net routed, no router DRC violation, no antenna net
+       and a passing power-grid check, but missed setup at the slow corner
+       by 0.995 ns (+3.639 ns at the fast corner, hold +0.510 ns and
+       +0.207 ns). Its eleven failing endpoints are macro addresses and
+       enables fed from the gather ports in the same cycle, and
+       ``o_gather_ready``. Hold repair had put up to ten delay cells on each
+       of these paths (8.4 ns at the slow corner on the worst), most of
+       which the hold slack of +1.97 ns through the worst pin shows were not
+       needed, and the routed wires took about 1.4 ns more than global
+       route had estimated. The seventh run removed 45 of those cells after
+       global route (``syn/fbuf_eco.tcl``) and missed by 0.267 ns on the
+       path from the gather inputs to ``o_gather_ready``, and its last
+       antenna repair left 1 net. After
+       seven runs, two of them to the final report, the frame buffer is
+       listed as a missed layout target with -0.267 ns as its best figure
+       (Layouts of the frame buffer in ``syn/README.rst``). The paths run from the gather
+       ports through the bank decode to the macros in one cycle, and the
+       unit's port delays leave them 40% of the period. Registering the
+       gather requests first would take them off the port delays but add a
+       cycle to the gather port between the frequency unit and the frame
+       buffer.
+       The two runs needed four and five extra detailed routes after
+       antenna repair (391 and 376 faults after the first), most of them on
+       long nets between cells, which the diodes that
+       ``syn/fbuf_diodes.tcl`` puts on the macro inputs did not prevent.
    * - Macros placed by script
      - The flow's macro placer had not placed the 16 frame-buffer macros after
        15 minutes, nor the 2 kernel-bank macros after 10 minutes, on a
@@ -521,7 +505,8 @@ Timing and layout
        Metal1 rails, the rows that its final report found (Frame buffer
        layout not finished). ``syn/fbuf_pdn_check.tcl`` runs the same check
        on a placed database with its grid built again. The final reports of
-       the other finished units ran the same check and passed it.
+       the other finished units, and of the sixth and seventh frame-buffer
+       runs, ran the same check and passed it.
        ``syn/pdn.tcl`` places stripes into the gaps between macro columns
        only when the gaps are under 40 um and the columns share one pitch.
        Rows in a wider gap still get a net from pdngen's channel repair,

@@ -7,9 +7,9 @@ segments the print from the background, and filters every foreground pixel
 with one of 128 Gabor kernels (15 x 15) chosen by its block. It writes the
 enhanced image and a 32-bit record per block over AXI4.
 
-Not every unit has a finished layout at 64 MHz yet. `doc/known_issues.rst`
-lists these misses with the other known weaknesses, and no known issue
-corrupts data or hangs the block.
+Not every unit has a layout that meets 64 MHz on its present RTL yet.
+`doc/known_issues.rst` lists these misses with the other known weaknesses,
+and no known issue corrupts data or hangs the block.
 
 ```
             APB4 ──► ngb_csr ◄──► ngb_ctl (sequencer, abort, clock enables, Q-channel)
@@ -143,7 +143,7 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (3,054 lines) and 100.0% (1,273 branches) | `make coverage` |
 | Cover points of the test plan | every point | 300 covered, 15 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 48 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 14 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` and `ngb_gabor` with 8 of its 112 tree pairs. The four units that quad mode changed met with it: `ngb_kbank` (+0.947 ns setup, +0.162 ns hold) and `ngb_gabor` (+1.707 ns, +0.158 ns) on the sources of `e4bcfff`, `ngb_wdma` (+3.089 ns, +0.189 ns) on sources that `syn/equiv.sh` proves equivalent to the present RTL, and `ngb_csr` (+1.270 ns, +0.149 ns) on its present RTL. The frame buffer's second run routed every net with no router DRC violation but left one antenna net and failed the power-grid check, with cells in one band of rows not connected to VSS. Its fifth run, with the gather ready pin moved beside the gather inputs, estimated +0.013 ns after global route and reached 0 router violations in its first detailed route, then found 423 antenna faults and was stopped. `ngb_freq_fill` has no finished layout. Its fifth run, on the frequency map as a shift register, estimated +0.71 ns after global route and had 12,418 violations after three detailed-route iterations when it was stopped. Both are listed as missed targets in `doc/known_issues.rst` | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 15 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_freq_fill`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` and `ngb_gabor` with 8 of its 112 tree pairs. `ngb_freq_fill` met in its seventh run (+1.126 ns setup, +0.192 ns hold, sources of `a087544`), with padded cells and Metal2 reserved in global route. The four units that quad mode changed met with it: `ngb_kbank` (+0.947 ns setup, +0.162 ns hold) and `ngb_gabor` (+1.707 ns, +0.158 ns) on the sources of `e4bcfff`, `ngb_wdma` (+3.089 ns, +0.189 ns) on sources that `syn/equiv.sh` proves equivalent to the present RTL, and `ngb_csr` (+1.270 ns, +0.149 ns) on its present RTL. The layouts of `ngb_ctl`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_orient` and `ngb_segm` are of RTL that changed after them. `ngb_fbuf` routes with no router DRC violation and a passing power-grid check, but its best run, the seventh on the sources of `4c78287`, missed setup at the slow corner by 0.267 ns on the path from the gather inputs to `o_gather_ready` and kept 1 antenna net. These misses are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Kernel bank before placement, slow corner, coefficient-file halves written through clock gates from a staging register, mapped without wire loads | none, layout carries the slack target | +4.610 ns, 38,390 cells, 16,044 flops, against 123,690 cells and 14,964 flops with enable muxes and wire loads. Its layout is in the row above | `make synth-ngb_kbank` |
 | Setup slack at 64 MHz before placement, slow corner, with quad mode | none, layout carries the slack target | +2.490 ns (`ngb_top_mem`), +1.080 ns (`ngb_top_stream`), sources of `cf3de7e` | `make synth` |
 | Cells and flops, SRAM macros excluded, same sources | none | 579,533 and 49,058 (`ngb_top_mem`), 577,608 and 48,593 (`ngb_top_stream`), against 438,784 and 37,545, 435,845 and 37,115 before quad mode | `make synth` |
@@ -158,9 +158,9 @@ above, on the committed design.
 Pass 3 stays 663 cycles over the specification's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
 normalized before the first strip, one cycle more per tile since the tile
-port takes two cycles. Fourteen of the 16 unit layouts of `make pnr` have
-finished, and `syn/README.rst` gives the figures of each and the stage that
-each of the others reached. Two prints miss the analytic
+port takes two cycles. Fifteen of the 16 unit layouts of `make pnr` meet
+64 MHz, five of them on RTL that changed after them, and the frame buffer
+misses it by 0.267 ns. `syn/README.rst` gives the figures of each. Two prints miss the analytic
 orientation figure on their own. These and the other known weaknesses are
 listed in `doc/known_issues.rst`.
 
