@@ -58,39 +58,27 @@ set site_width [[[lindex [$block getRows] 0] getSite] getWidth]
 
 # Measure the span of a net over its pins
 proc net_span { net } {
-  set x_min {}
+  set boxes {}
   foreach iterm [$net getITerms] {
-    set box [$iterm getBBox]
-    set x [expr { ([$box xMin] + [$box xMax]) / 2 }]
-    set y [expr { ([$box yMin] + [$box yMax]) / 2 }]
-    if { $x_min == "" } {
-      lassign [list $x $x $y $y] x_min x_max y_min y_max
-    } else {
-      set x_min [expr { min($x_min, $x) }]
-      set x_max [expr { max($x_max, $x) }]
-      set y_min [expr { min($y_min, $y) }]
-      set y_max [expr { max($y_max, $y) }]
-    }
+    lappend boxes [$iterm getBBox]
   }
   foreach bterm [$net getBTerms] {
     foreach pin [$bterm getBPins] {
-      set box [$pin getBBox]
-      set x [expr { ([$box xMin] + [$box xMax]) / 2 }]
-      set y [expr { ([$box yMin] + [$box yMax]) / 2 }]
-      if { $x_min == "" } {
-        lassign [list $x $x $y $y] x_min x_max y_min y_max
-      } else {
-        set x_min [expr { min($x_min, $x) }]
-        set x_max [expr { max($x_max, $x) }]
-        set y_min [expr { min($y_min, $y) }]
-        set y_max [expr { max($y_max, $y) }]
-      }
+      lappend boxes [$pin getBBox]
     }
   }
-  if { $x_min == "" } {
+  if { $boxes == "" } {
     return 0
   }
-  return [expr { ($x_max - $x_min) + ($y_max - $y_min) }]
+  set xs {}
+  set ys {}
+  foreach box $boxes {
+    lappend xs [expr { ([$box xMin] + [$box xMax]) / 2 }]
+    lappend ys [expr { ([$box yMin] + [$box yMax]) / 2 }]
+  }
+  set xs [lsort -integer $xs]
+  set ys [lsort -integer $ys]
+  return [expr { ([lindex $xs end] - [lindex $xs 0]) + ([lindex $ys end] - [lindex $ys 0]) }]
 }
 
 # Place one diode at the channel edge beside each long macro input pin
