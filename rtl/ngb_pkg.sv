@@ -64,6 +64,16 @@ package ngb_pkg;
   localparam int ORIENT_BIN_WIDTH = 4;
   localparam int FREQ_BIN_WIDTH = 3;
 
+  // Binarization and thinning store, one bank per row parity
+  localparam int THIN_BANKS = 2;
+  localparam int THIN_WORD_WIDTH = 64;
+  localparam int THIN_ROW_WORDS = MAX_FRAME_WIDTH / THIN_WORD_WIDTH;
+  localparam int THIN_WORD_INDEX_WIDTH = 2;
+  localparam int THIN_BANK_DEPTH = MAX_FRAME_HEIGHT / THIN_BANKS * THIN_ROW_WORDS;
+  localparam int THIN_ADDR_WIDTH = 10;
+  localparam int THIN_ITERATION_WIDTH = 4;
+  localparam int THIN_MAX_ITERATIONS = 15;
+
   // Output and odd output shifts
   localparam int SHIFT_FIELD_WIDTH = 5;
 
@@ -107,7 +117,8 @@ package ngb_pkg;
     PHASE_PASS3  = 4'd7,
     PHASE_DRAIN  = 4'd8,
     PHASE_ABORT  = 4'd9,
-    PHASE_KLOAD  = 4'd10
+    PHASE_KLOAD  = 4'd10,
+    PHASE_PASS4  = 4'd11
   } phase_e;
 
   // Error causes
@@ -134,12 +145,19 @@ package ngb_pkg;
     UNIT_KBANK  = 4'd6,
     UNIT_GABOR  = 4'd7,
     UNIT_WDMA   = 4'd8,
-    UNIT_BMAP   = 4'd9
+    UNIT_BMAP   = 4'd9,
+    UNIT_THIN   = 4'd10
   } unit_e;
-  localparam int UNIT_COUNT = 10;
+  localparam int UNIT_COUNT = 11;
 
   // Shadowed job configuration
   typedef struct packed {
+    logic                         thin;
+    logic [PIXEL_WIDTH-1:0]       thin_threshold;
+    logic                         thin_polarity;
+    logic [THIN_ITERATION_WIDTH-1:0] thin_max_iterations;
+    logic [AXI_ADDR_WIDTH-1:0]    bin_base;
+    logic [AXI_ADDR_WIDTH-1:0]    skel_base;
     logic                         quad;
     logic                         blend;
     logic [SIZE_WIDTH-1:0]        width;
