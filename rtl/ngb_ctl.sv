@@ -151,7 +151,9 @@ module ngb_ctl
     end
   end
 
-  assign unused_inputs = ^{i_config.blend, i_config.odd_shift, i_config.variance_threshold,
+  assign unused_inputs = ^{i_config.thin, i_config.thin_threshold, i_config.thin_polarity,
+                           i_config.thin_max_iterations, i_config.bin_base, i_config.skel_base,
+                           i_config.blend, i_config.odd_shift, i_config.variance_threshold,
                            i_config.coherence_threshold,
                            i_config.target_deviation, i_config.default_frequency,
                            i_config.output_shift, i_config.output_offset, i_config.fill_value,

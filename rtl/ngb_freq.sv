@@ -140,6 +140,12 @@ module ngb_freq
   // Ignore the configuration fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{
+    i_config.thin,
+    i_config.thin_threshold,
+    i_config.thin_polarity,
+    i_config.thin_max_iterations,
+    i_config.bin_base,
+    i_config.skel_base,
     i_config.blend,
     i_config.quad,
     i_config.odd_shift,

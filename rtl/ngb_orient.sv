@@ -667,7 +667,9 @@ module ngb_orient
 
   // Inputs used by other units, the sign of a magnitude and the angle below the bin
   logic unused_inputs;
-  assign unused_inputs = ^{i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base,
+  assign unused_inputs = ^{i_config.thin, i_config.thin_threshold, i_config.thin_polarity,
+                           i_config.thin_max_iterations, i_config.bin_base, i_config.skel_base,
+                           i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base,
                            i_config.width[3:0], i_config.height[3:0], i_config.variance_threshold,
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,

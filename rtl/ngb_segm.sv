@@ -472,7 +472,9 @@ module ngb_segm
 
   // Inputs used by other units and the fraction of the variance
   logic unused_inputs;
-  assign unused_inputs = ^{i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base,
+  assign unused_inputs = ^{i_config.thin, i_config.thin_threshold, i_config.thin_polarity,
+                           i_config.thin_max_iterations, i_config.bin_base, i_config.skel_base,
+                           i_config.blend, i_config.quad, i_config.odd_shift, i_config.odd_base,
                            i_config.width[3:0], i_config.height[3:0], i_config.default_frequency,
                            i_config.output_shift, i_config.output_offset, i_config.fill_value,
                            i_config.frame_base, i_config.image_base, i_config.map_base,

@@ -667,7 +667,9 @@ module ngb_wdma
 
   // Inputs not used by the write master
   logic unused_inputs;
-  assign unused_inputs = ^{i_bid, i_bresp[0], i_config.blend, i_config.variance_threshold,
+  assign unused_inputs = ^{i_config.thin, i_config.thin_threshold, i_config.thin_polarity,
+                           i_config.thin_max_iterations, i_config.bin_base, i_config.skel_base,
+                           i_bid, i_bresp[0], i_config.blend, i_config.variance_threshold,
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.frame_base,

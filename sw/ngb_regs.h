@@ -67,6 +67,7 @@ typedef uint32_t ngb_reg_t;
 #define NGB_PHASE_DRAIN       8u
 #define NGB_PHASE_ABORT       9u
 #define NGB_PHASE_KLOAD       10u
+#define NGB_PHASE_PASS4       11u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define NGB_IRQ_DONE          (1u << 0)
@@ -138,6 +139,7 @@ typedef uint32_t ngb_reg_t;
 #define NGB_UNIT_GABOR        7u
 #define NGB_UNIT_WDMA         8u
 #define NGB_UNIT_BMAP         9u
+#define NGB_UNIT_THIN         10u
 #define NGB_ENABLES_TREE      0x0E8u
 #define NGB_ENABLES_NORM      0x0ECu
 
