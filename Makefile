@@ -30,6 +30,7 @@ UNIT_TESTS += orient
 UNIT_TESTS += segm
 UNIT_TESTS += ctl
 UNIT_TESTS += csr
+UNIT_TESTS += thin
 
 # Reference checks: C model self tests, Python self tests, model against Python
 CHECK_TESTS := model py crosscheck
