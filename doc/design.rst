@@ -641,6 +641,174 @@ One ``RM_IHPSG13_1P_64x64`` macro (784.5 µm by 64.4 µm, 0.05 mm²) would hold
 both odd queues, at the cost of a read-ahead register for the data channel and
 a write port shared with the reads.
 
+Thinning unit
+-------------
+
+``ngb_thin`` binarizes the enhanced image in pass 3, keeps the binary image in
+a store of its own and thins it in place in pass 4. It contains the binarizer
+``ngb_thin_pack``, the pass engine ``ngb_thin_pass`` with the 64-pixel
+decision ``ngb_thin_decide``, and the store. It runs on the clock of unit 10,
+which the sequencer enables in pass 3 and pass 4 of a job with ``MODE.THIN``
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``i_pass3_start``
+     - first cycle of pass 3, restarts the binarizer
+   * - ``i_pixel_valid``, ``i_pixel``, ``i_pixel_foreground``
+     - the even byte lane of ``ngb_gabor`` and the foreground bit of the
+       byte's block
+   * - ``i_start``
+     - first cycle of pass 4
+   * - ``i_abort``
+     - stops the unit in the same cycle
+   * - ``o_busy``
+     - high from the cycle after ``i_start`` until the last skeleton word is
+       taken, low the cycle after an abort
+   * - ``o_status_valid``, ``o_iterations``, ``o_converged``
+     - one-cycle pulse with the status when pass 4 ends normally
+   * - ``o_bin_valid``, ``o_bin_data``, ``i_bin_ready``
+     - binary image words in address order
+   * - ``o_skel_valid``, ``o_skel_data``, ``i_skel_ready``
+     - skeleton words in address order
+
+Store. The store has two banks of 800 words of 64 bits, one per row parity,
+each behind one ``ngb_sram_sp`` that maps to an ``RM_IHPSG13_1P_1024x64``
+macro. Row ``y`` lives in bank ``y mod 2`` at word ``(y / 2) * 4 + x / 64``,
+with pixel ``x`` at bit ``x mod 64``. A row takes ``ceil(W / 64)`` words and
+the bits past ``W`` are 0. The binarizer owns the banks in pass 3 and the pass
+engine in pass 4. The store is not reset, because pass 3 writes every word that
+pass 4 of the same job reads.
+
+Binarizer. A pixel is 1 when its block is foreground and its byte ``e`` is
+below ``THRESHOLD`` with ``POLARITY`` 0, or above it with ``POLARITY`` 1. The
+binarizer follows the lane order of a strip, the byte of row ``2s`` and then
+that of row ``2s + 1`` for each column, and collects each row's bits in a
+64-bit register. At column ``c`` it writes the row's word when ``c mod 64 =
+63`` or ``c = W - 1`` and starts the next word from zero, so the bits past
+``W`` stay 0. The write is registered, at most one word is written per cycle
+and nothing else uses the store in pass 3, so the binarizer never holds the
+filter back. Pass 4 waits inside the unit until the last word is written.
+
+Passes. One pass over the store reads every word once and, in a subiteration
+pass, writes every word once. The read stream of a pass feeds at most one
+image.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MAX_ITER``
+     - Passes
+     - Images fed
+   * - 0
+     - two passes that only read
+     - the binary image from the first, the skeleton from the second
+   * - 1 to 15
+     - subiteration 1 and 2 of each iteration, then one pass that only reads
+     - the binary image from the first pass, the skeleton from the last
+
+A removal in either subiteration sets the iteration's flag. After the second
+subiteration the engine stops when the flag is clear (``CONVERGED`` 1) or when
+``MAX_ITER`` iterations have removed pixels, and otherwise starts the next
+iteration. ``ITERATIONS`` counts the iterations that removed at least one
+pixel, so a job runs ``2 * (ITERATIONS + CONVERGED) + 1`` passes.
+
+Pass engine. A pass moves in steps, and each step handles one word position
+``(r, k)``, word ``k`` of row ``r``, in row order. Rows 0 to ``H - 1`` are read
+from the store. The engine then steps through ``L`` more rows without reading,
+whose words are 0, which gives the zero row below the frame and the time to
+write the last rows. ``L`` is 3, or 5 when a row has one word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Step
+     - Action
+   * - read
+     - ``s``
+     - read word ``k`` of row ``r``
+   * - capture
+     - ``s + 1``
+     - put the word into line register ``r mod 4`` and into the buffer of the
+       fed stream
+   * - decide
+     - ``s + 3``
+     - decide word ``k`` of row ``r - 1`` from line registers ``r - 2``,
+       ``r - 1`` and ``r`` and put the kept pixels into decided-row register
+       ``(r - 1) mod 2``
+   * - write
+     - ``s``
+     - write word ``k`` of row ``r - L`` from decided-row register
+       ``(r - L) mod 2``
+
+The line registers hold four rows of 256 bits. They are cleared when a pass
+begins, so row -1 and the words past the row end read as 0, and the edge bits
+of the neighbouring words come from the same registers. The capture of row
+``y + 3`` replaces row ``y - 1`` only after the last decision of row ``y`` has
+used it.
+
+Decided rows. Row ``y`` shares its bank with row ``y + 2``. Its last word can
+be decided only after the last word of row ``y + 1`` is in, when the reads have
+moved on to row ``y + 2``. The engine therefore holds a decided row in one of
+two decided-row registers and writes it while row ``y + 3`` is read, word
+``k`` in the step that reads word ``k``. When a row has one word, the decision
+of row ``y`` falls in the step that reads row ``y + 3``, so the row is written
+with row ``y + 5`` instead. ``L`` is odd, so a write is always on the other
+bank from the read of its step, and no idle cycle is needed. Every row is read
+``L`` rows before it is rewritten, so each decision sees the image at the
+start of the subiteration.
+
+Stalls. A step happens in every cycle of a pass unless the 2-word buffer of
+the fed stream is full. When the fed stream is not ready the whole pass stalls,
+with no read, write, capture or decision. The macro keeps its read data while
+it is not enabled, so the word read in the last step is captured in the next
+one. The other stream's buffer drains on its own.
+
+Timing. The read data of a bank goes through the bank select into the line
+registers and the stream buffer. The decision is one stage of logic between the
+line registers and the decided-row registers: the word select, the neighbour
+and step counts and the subiteration's products. Store writes come from the
+decided-row registers. Bank selects, addresses and enables come from the step
+counters, and ``i_abort`` gates the step so that no store access happens in
+the abort cycle.
+
+Cycle bound. A pass takes ``(H + L) * ceil(W / 64)`` steps and one cycle to
+choose the next pass. The first pass adds the start cycle and the last adds
+the drain of the skeleton buffer and the status cycle. Every pass stays within
+the specification's bound of ``H * (ceil(W / 64) + 1) + 32`` cycles. The table
+gives the cycles of each pass with the streams always ready, as measured by
+``make unit-thin``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Cycles per pass, first / middle / last
+     - Bound
+   * - 64 x 64
+     - 71 / 70 / 73
+     - 160
+   * - 80 x 80
+     - 168 / 167 / 170
+     - 272
+   * - 144 x 96
+     - 299 / 298 / 301
+     - 416
+   * - 256 x 400
+     - 1,614 / 1,613 / 1,616
+     - 2,032
+
+Checks. The unit carries concurrent assertions for the store and the streams.
+The signal ``bank_conflict`` in ``ngb_thin`` is high in a cycle that reads and
+writes the same bank, and an assertion requires it low in every cycle. Other
+assertions hold the stream words stable until taken, keep store writes to pass
+3 and pass 4 and store addresses below 800, and drop ``o_busy`` the cycle after
+an abort.
+
 Budgets
 -------
 

@@ -99,6 +99,9 @@ module tb_thin;
   int expected_iterations;
   int expected_converged;
   int expected_passes;
+  int removed_at_bit_0;
+  int removed_at_bit_63;
+  int removed_at_frame_edge;
 
   // Observed streams, status and passes
   longint unsigned cycle;
@@ -213,6 +216,10 @@ module tb_thin;
         if (ridges >= 2 && ridges <= 6 && steps == 1 && !keep) begin
           skeleton[y][x] = 1'b0;
           removed++;
+          // Count removals at word and frame edges
+          if (x % THIN_WORD_WIDTH == 0) removed_at_bit_0++;
+          if (x % THIN_WORD_WIDTH == THIN_WORD_WIDTH - 1) removed_at_bit_63++;
+          if (x == 0 || x == width - 1 || y == 0 || y == height - 1) removed_at_frame_edge++;
         end
       end
     end
@@ -220,9 +227,12 @@ module tb_thin;
   endfunction
 
   task automatic reference_thin();
-    expected_iterations = 0;
-    expected_converged  = 0;
-    expected_passes     = 2;
+    expected_iterations   = 0;
+    expected_converged    = 0;
+    expected_passes       = 2;
+    removed_at_bit_0      = 0;
+    removed_at_bit_63     = 0;
+    removed_at_frame_edge = 0;
     if (max_iterations == 0) return;
     for (int iteration = 0; iteration < max_iterations; iteration++) begin
       int removed;
@@ -384,7 +394,6 @@ module tb_thin;
 
   // Compare both images, the status and the pass cycles
   task automatic check_job(input string name, input bit check_cycles);
-    int word_errors = 0;
     int longest = 0;
     int pass_cycles[$];
     string detail;
@@ -400,7 +409,6 @@ module tb_thin;
       for (int word = 0; word < row_words; word++) begin
         int index = y * row_words + word;
         if (index < bin_words.size() && bin_words[index] !== image_word(1'b0, y, word)) begin
-          word_errors++;
           errors.add($sformatf(
                      "binary row %0d word %0d is %h expected %h",
                      y,
@@ -412,7 +420,6 @@ module tb_thin;
                      ));
         end
         if (index < skel_words.size() && skel_words[index] !== image_word(1'b1, y, word)) begin
-          word_errors++;
           errors.add($sformatf(
                      "skeleton row %0d word %0d is %h expected %h",
                      y,
@@ -461,7 +468,7 @@ module tb_thin;
       detail = {detail, $sformatf(", longest pass %0d of bound %0d cycles", longest, pass_bound())};
     end
     tally.judge(name, errors.count == 0, detail, $sformatf("%s, %0d errors", detail, errors.count));
-    if (check_cycles && width == 256 && height == 400) begin
+    if (check_cycles) begin
       string list = "";
       foreach (pass_cycles[pass]) list = {list, $sformatf(" %0d", pass_cycles[pass])};
       $display("  cycles per pass:%s", list);
@@ -485,6 +492,13 @@ module tb_thin;
     errors.clear();
     make_frame(pattern, foreground_percent, density, period);
     reference_thin();
+    if (pattern == PATTERN_EDGES) begin
+      $display("  reference removals: %0d at bit 0, %0d at bit 63, %0d at the frame edge",
+               removed_at_bit_0, removed_at_bit_63, removed_at_frame_edge);
+      if (removed_at_bit_0 == 0 || removed_at_bit_63 == 0 || removed_at_frame_edge == 0) begin
+        errors.add("test setup: no removal at a word or frame edge");
+      end
+    end
     run_job(ABORT_NONE, 0, timed_out, aborted);
     if (timed_out) tally.abandon($sformatf("%s did not finish", name));
     check_job(name, job_ready == 100);
