@@ -529,6 +529,41 @@ module tb_thin;
     test_job({name, "_then_job"}, 144, 80, PATTERN_NOISE, 80, 45, 8, 3, 128, 1, 60);
   endtask
 
+  // Reset the unit in pass 4, check it is idle, then run a job to completion
+  task automatic test_reset(input string name, input int delay);
+    bit idle_ok = 1'b1;
+    width = 80;
+    height = 64;
+    row_words = 2;
+    max_iterations = 15;
+    threshold = 128;
+    polarity = 0;
+    ready_percent = 70;
+    errors.clear();
+    make_frame(PATTERN_STRIPES, 100, 5, 9);
+    job_config = '0;
+    job_config.thin = 1'b1;
+    job_config.width = SIZE_WIDTH'(width);
+    job_config.height = SIZE_WIDTH'(height);
+    job_config.thin_threshold = PIXEL_WIDTH'(threshold);
+    job_config.thin_max_iterations = THIN_ITERATION_WIDTH'(max_iterations);
+    drive_pass3(-1);
+    repeat (3) @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    repeat (delay) @(negedge clk);
+    u_clock.reset(3);
+    // Check every output idle after reset
+    repeat (2) begin
+      if (busy || bin_valid || skel_valid || status_valid) idle_ok = 1'b0;
+      @(negedge clk);
+    end
+    tally.judge(name, idle_ok && errors.count == 0, "idle after a reset in pass 4",
+                "output active after reset");
+    test_job({name, "_then_job"}, 144, 80, PATTERN_NOISE, 80, 45, 8, 3, 128, 1, 60);
+  endtask
+
   initial begin
     image_random = new(SEED);
     ready_random = new(SEED, 1);
@@ -595,6 +630,10 @@ module tb_thin;
     test_abort("abort_second_subiteration", ABORT_SECOND_SUBITERATION, 15, 3);
     test_abort("abort_later_iteration", ABORT_LATER_ITERATION, 15, 77);
     test_abort("abort_skeleton_pass", ABORT_SKELETON_PASS, 15, 30);
+
+    $display("Reset in pass 4");
+    test_reset("reset_in_first_pass", 40);
+    test_reset("reset_in_later_pass", 600);
 
     tally.finish();
   end
