@@ -10,15 +10,15 @@
 module ngb_formal_thin_decide
   import ngb_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_subiteration,
-    input  logic [THIN_WORD_WIDTH+1:0]   i_above,
-    input  logic [THIN_WORD_WIDTH+1:0]   i_center,
-    input  logic [THIN_WORD_WIDTH+1:0]   i_below,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_subiteration,
+    input  logic [THIN_WORD_WIDTH+1:0] i_above,
+    input  logic [THIN_WORD_WIDTH+1:0] i_center,
+    input  logic [THIN_WORD_WIDTH+1:0] i_below,
     // Seen by the Verilator testbench
-    output logic [THIN_WORD_WIDTH-1:0]   o_remove,
-    output logic [THIN_WORD_WIDTH-1:0]   o_reference
+    output logic [THIN_WORD_WIDTH-1:0] o_remove,
+    output logic [THIN_WORD_WIDTH-1:0] o_reference
 );
 
   localparam int PIXELS = THIN_WORD_WIDTH;
