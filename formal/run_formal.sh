@@ -34,6 +34,10 @@ proofs=(
   "kbank_tag_cover tag.sby bank_cover"
   "gabor_tag tag.sby filter"
   "gabor_tag_cover tag.sby cover"
+  "thin_decide thin.sby decide"
+  "thin_bank thin.sby bank"
+  "thin_bank_bmc thin.sby bank_bmc"
+  "thin_bank_cover thin.sby bank_cover"
 )
 
 # Pick proofs by name when names are given

@@ -49,6 +49,11 @@ mutants=(
   "kbank_tag_quad_valid_early|tag.sby|bank_bmc|ngb_kbank.sv|assign load_done = word_valid_r \&\& (word_index_r == load_words - 1'b1);|assign load_done = word_valid_r \&\& (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));"
   "kbank_tag_odd_other_file|tag.sby|bank_bmc|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = file_write[file^1] \&\& word_odd;"
   "kbank_tag_odd_unwritten|tag.sby|bank_bmc|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = 1'b0;"
+  "thin_decide_count_seven|thin.sby|decide|ngb_thin_decide.sv|ridge_count <= COUNT_WIDTH'(6)|ridge_count <= COUNT_WIDTH'(7)"
+  "thin_decide_products_swapped|thin.sby|decide|ngb_thin_decide.sv|!(i_subiteration ? keep_second : keep_first);|!(i_subiteration ? keep_first : keep_second);"
+  "thin_write_row_early|thin.sby|bank|ngb_thin_pass.sv|localparam int WRITE_LAG = 3;|localparam int WRITE_LAG = 2;"
+  "thin_write_row_early_bmc|thin.sby|bank_bmc|ngb_thin_pass.sv|localparam int WRITE_LAG = 3;|localparam int WRITE_LAG = 2;"
+  "thin_short_row_early_bmc|thin.sby|bank_bmc|ngb_thin_pass.sv|localparam int WRITE_LAG_SHORT = 5;|localparam int WRITE_LAG_SHORT = 4;"
 )
 
 # Pick bugs by name when names are given
