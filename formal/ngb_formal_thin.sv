@@ -164,6 +164,9 @@ module ngb_formal_thin
   // Prove no cycle reads and writes one bank
   assert property (@(posedge i_clk) !i_rst_n || !u_thin.bank_conflict);
 
+  // Prove the binarizer writes only in pass 3
+  assert property (@(posedge i_clk) !i_rst_n || !u_thin.pack_write || (job_state_r == JOB_PASS3));
+
   // Strengthen the induction, the unit is busy only in pass 4
   assert property (@(posedge i_clk) !i_rst_n || !o_busy || (job_state_r == JOB_PASS4));
 
@@ -171,6 +174,44 @@ module ngb_formal_thin
   cover property (@(posedge i_clk) i_rst_n && u_thin.pass_read && u_thin.pass_write);
   cover property (@(posedge i_clk) i_rst_n && u_thin.pass_read && u_thin.pass_write &&
                   (job_config_r.width == SIZE_WIDTH'(MIN_FRAME_WIDTH)));
+`else
+  // The environment rules serve the proof only
+  logic unused_environment;
+  assign unused_environment = ^{frame_pixels, pixels_r, legal_size(i_config)};
+
+  // Count property failures and the cycles that exercise each property
+  `include "ngb_formal_checks.svh"
+  `NGB_FORMAL_CHECK_COUNTER(3)
+
+  initial begin
+    u_checks.name[0] = "no read and write on one bank";
+    u_checks.name[1] = "busy only in pass 4";
+    u_checks.name[2] = "binarizer writes only in pass 3";
+  end
+
+  // Mark the cycles in which each property is exercised
+  assign check_triggered[0] = u_thin.pass_read && u_thin.pass_write;
+  assign check_triggered[1] = o_busy;
+  assign check_triggered[2] = u_thin.pack_write;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !u_thin.bank_conflict)
+  else begin
+    u_checks.count_failure(0);
+    $error("thin harness: read and write on one bank");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> (job_state_r == JOB_PASS4))
+  else begin
+    u_checks.count_failure(1);
+    $error("thin harness: busy outside pass 4");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   u_thin.pack_write |-> (job_state_r == JOB_PASS3))
+  else begin
+    u_checks.count_failure(2);
+    $error("thin harness: binarizer write outside pass 3");
+  end
 `endif
 
 endmodule
