@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-Five units carry SymbiYosys proofs: the write master ``ngb_wdma``, the kernel
-bank ``ngb_kbank``, the sequencer ``ngb_ctl``, the Gabor filter ``ngb_gabor``
-and its blend weight stage ``ngb_gabor_blend``. The kernel bank and the Gabor
+Six units carry SymbiYosys proofs: the write master ``ngb_wdma``, the kernel
+bank ``ngb_kbank``, the sequencer ``ngb_ctl``, the Gabor filter ``ngb_gabor``,
+its blend weight stage ``ngb_gabor_blend`` and the thinning unit ``ngb_thin``
+with its decision logic ``ngb_thin_decide``. The kernel bank and the Gabor
 filter also share a proof split in two halves, one per unit, that shows that
 each blend-mode tree pass reads a coefficient file loaded for its kernel, in
 the half of its own pass, even or odd, and that every claim on a file is
@@ -17,10 +18,11 @@ Verilator, and a short random testbench runs them.
 All proofs are unbounded. They use k-induction in SymbiYosys prove mode with
 the smtbmc engine, and the Gabor filter's order is proved a second time with
 the abc pdr engine. The Gabor filter is proved in plain mode and in blend mode.
-The Gabor, blend and tag harnesses also have cover tasks, bounded searches
-from reset that must reach each of their cover points. Two bounded tasks of the
-write master search a narrowed environment for the deliberate test bugs of
-its odd image and must find no trace on the design. A proof that neither passes
+The Gabor, blend, tag and thinning harnesses also have cover tasks, bounded
+searches from reset that must reach each of their cover points. Two bounded
+tasks of the write master search a narrowed environment for the deliberate
+test bugs of its odd image, and one of the thinning unit does the same for
+pass 4. Each must find no trace on the design. A proof that neither passes
 nor fails within its time limit counts as a failure.
 
 Running the proofs
@@ -118,7 +120,10 @@ folded. The ``kbank``, ``kbank_tag`` and ``kbank_tag_cover`` rows were
 measured again with ``FORMAL_JOBS=1 FORMAL_TIMEOUT=990 nice -n 15
 formal/run_formal.sh kbank kbank_tag kbank_tag_cover``, beside two layouts,
 after the coefficient files took their halves from a staging register
-through clock gates.
+through clock gates. The four thinning rows come from ``FORMAL_JOBS=1 nice
+-n 10 formal/run_formal.sh thin_decide thin_bank thin_bank_bmc
+thin_bank_cover``, beside other jobs with a load average near 3, which took
+39 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -334,6 +339,38 @@ through clock gates.
      - smtbmc yices
      - cover depth 58
      - 801 s
+     - PASS
+   * - ``thin_decide``
+     - ``ngb_thin_decide``
+     - each of the 64 removal bits equals the specification's per-pixel rule
+       for every subiteration and every value of the three rows
+     - smtbmc yices
+     - 1, no state
+     - 7 s
+     - PASS
+   * - ``thin_bank``
+     - ``ngb_thin``
+     - no cycle reads and writes one bank of the store, and the binarizer
+       writes the store only in pass 3, at every legal frame size
+     - smtbmc bitwuzla
+     - 2
+     - 3 s
+     - PASS
+   * - ``thin_bank_bmc``
+     - ``ngb_thin``
+     - no trace of 20 steps, with pass 4 started from reset without pass 3,
+       reads and writes one bank in a cycle
+     - smtbmc bitwuzla
+     - none, bounded
+     - 14 s
+     - PASS
+   * - ``thin_bank_cover``
+     - ``ngb_thin``
+     - a cycle of pass 4 that reads one bank and writes the other, also in a
+       frame 64 pixels wide (a bounded cover, not a proof)
+     - smtbmc bitwuzla
+     - cover depth 16
+     - 15 s
      - PASS
 
 Write master
@@ -1101,6 +1138,93 @@ limit at step 55. The task ``bank_bmc``, a bounded search of the bank half that
 checks steps 12 to 17, serves the odd-half bugs of the bank, as the task
 ``bmc`` of ``formal/kbank.sby`` does.
 
+Thinning unit
+-------------
+
+Pass 4 thins the binary image in the two-bank store of ``ngb_thin``, one pass
+over the store per subiteration. The pass engine reads a 64-pixel word per
+step, decides each word with ``ngb_thin_decide`` once the row below it is in,
+and writes the decided row back while the reads are 3 rows further on, or 5
+rows for rows of one word. Two proofs cover it. The first shows that the
+decision logic follows the specification's rule for every pixel, and the
+second that no cycle reads and writes one bank.
+
+The harness ``ngb_formal_thin_decide`` leaves the subiteration and the three
+rows of 66 pixels free and decides each of the 64 pixels a second time, from
+the rule as the specification writes it. B is counted over the ring of
+neighbours P2 to P9, A as the 0-to-1 steps around the ring back to P2, and the
+two products of each subiteration are checked apart. One assertion per pixel
+states that the removal bit of ``ngb_thin_decide`` equals the rule. The logic
+has no state, so the proof at depth 1 covers every value of the 199 input bits,
+not a sample.
+
+The harness ``ngb_formal_thin`` drives the whole unit as the sequencer, the
+Gabor filter and the write master do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - How the harness drives it
+   * - ``i_pass3_start``
+     - only while no job runs and ``o_busy`` is low, with ``thin`` set and a
+       legal frame size, a width of 64 to 256 and a height of 64 to 400, both
+       multiples of 16
+   * - ``i_config``
+     - free between jobs, held from the pass-3 pulse to the end of the job
+   * - ``i_pixel_valid``, ``i_pixel``, ``i_pixel_foreground``
+     - valid only in pass 3 and at most W x H times, with free gaps, bytes and
+       foreground bits
+   * - ``i_start``
+     - once per job, after the last byte of pass 3
+   * - ``i_abort``
+     - free, except in a cycle that starts pass 3 or pass 4
+   * - ``i_bin_ready``, ``i_skel_ready``
+     - free
+   * - ``i_rst_n``
+     - low in the first cycle, free after it
+
+A job ends when the unit drops ``o_busy`` after pass 4 starts, or at an abort
+or a reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - no bank conflict
+     - the signal ``bank_conflict`` of ``ngb_thin``, a read and a write on one
+       bank in one cycle, never rises
+   * - binarizer in pass 3
+     - the binarizer writes the store only while the job is in pass 3
+   * - busy in pass 4 (helper)
+     - ``o_busy`` is high only while the job is in pass 4
+
+``ngb_thin`` asserts the same ``bank_conflict`` expression itself, but Yosys
+reads the RTL with ``SYNTHESIS`` defined, so the unit's own assertions are not
+part of the proof and the harness states the property again. The induction
+closes at depth 2 through the helper. The reads and writes of the pass engine
+lie an odd number of rows apart, so they are always on different banks. The
+binarizer writes one cycle after it takes a byte, bytes come only in pass 3,
+and the pass engine runs only while the unit is busy, which the helper ties to
+pass 4.
+
+The proof reads ``formal/ngb_formal_sram_sp.sv`` in place of the RAM model, so
+every word read from the store is free. The removal decisions, and with them
+the number of iterations up to the limit, are therefore free as well. The
+frame size is not narrowed, every legal size is covered.
+
+Pass 3 delivers at least 4,096 bytes, so no trace from reset reaches pass 4
+within a depth the tools can search. The tasks ``bank_bmc`` and
+``bank_cover`` of ``formal/thin.sby`` therefore read the harness with
+``NGB_FORMAL_PASS4_ONLY``, which never starts pass 3 and lets pass 4 start from
+idle with a legal frame size. The pass engine sees only its start, the frame
+size, the iteration limit, the abort, the ready inputs and the free store, and
+gets every value of these in this environment too. ``bank_cover`` reaches a
+cycle that reads one bank and writes the other at step 9, also in a frame 64
+pixels wide. ``bank_bmc`` checks the bank property for 20 steps and serves the
+deliberate test bugs.
+
 Verilator runs
 --------------
 
@@ -1319,6 +1443,24 @@ These are deliberate test bugs, never part of the design.
        (``ISSUE_TO_RELEASE`` is ``ISSUE_TO_TREE + 3``)
      - ``tag.sby`` task ``filter``
      - induction fails, the release is not on time
+   * - a pixel with seven ridge neighbours may be removed (``B <= 7`` in
+       ``ngb_thin_decide``)
+     - ``thin_decide``
+     - counterexample
+   * - the two subiterations use each other's products
+     - ``thin_decide``
+     - counterexample
+   * - a decided row of two or more words is written one row early
+       (``WRITE_LAG`` is 2 in ``ngb_thin_pass``)
+     - ``thin_bank``
+     - induction fails, the bank property
+   * - the same bug
+     - ``thin.sby`` task ``bank_bmc``
+     - counterexample at step 8, the bank property
+   * - a decided row of one word is written one row early
+       (``WRITE_LAG_SHORT`` is 4)
+     - ``thin.sby`` task ``bank_bmc``
+     - counterexample at step 8, the bank property
 
 Most write-master bugs show up only after hundreds of cycles, deeper than the
 base case, so they make the induction fail instead of giving a trace. A row
@@ -1406,6 +1548,14 @@ the induction fail. In a run by hand, not repeated by the script, the filter
 half without the foreground, count and release properties passed on the two
 lookup bugs and on the first release bug, and its induction failed on the
 late release.
+
+The two decision bugs fail the per-pixel assertion at once, since the proof
+has no state. The row bugs put a read and a write on one bank as soon as the
+writes of the first pass begin, which no trace from reset reaches in the full
+environment, because pass 3 comes first. The task ``bank_bmc`` finds each of
+them in a few seconds. The first row bug was also built once by hand into a
+Verilator run of ``ngb_formal_thin`` with its testbench, which stopped at the
+unit's own bank assertion. ``formal/run_mutants.sh`` does not repeat that.
 
 Limits
 ------
@@ -1507,3 +1657,13 @@ Limits
   the issue point never does. It says nothing about the tree before the
   stage or the choice between the tree's bytes and the stage's bytes in
   ``ngb_gabor``.
+- The thinning decision proof covers ``ngb_thin_decide`` alone. Which rows
+  and edge bits the pass engine gives it, and the zero pixels outside the
+  frame, are left to the unit test ``make unit-thin``, which compares the
+  skeleton with its own reference thinning.
+- The bank proof abstracts the store, so it says nothing about the words
+  written or read. It does not show that a row is read before it is
+  rewritten, or that pass 4 ends within its cycle bound.
+- No trace of the full thinning environment reaches pass 4. That the bank
+  proof is not vacuous there rests on the free environment, which allows every
+  job, and on the cover trace of the narrowed environment.
