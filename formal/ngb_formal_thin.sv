@@ -11,7 +11,11 @@
 // inputs are free. The store is read through the RAM abstraction, so every
 // word read from it is free.
 //
-// The proof shows that no cycle reads and writes one bank of the store.
+// The proof reads this file with FORMAL defined and shows that no cycle reads
+// and writes one bank of the store and that the binarizer writes only in pass
+// 3. With NGB_FORMAL_PASS4_ONLY also defined, the bounded tasks never start
+// pass 3 and let pass 4 start from idle. Verilator reads the file without
+// FORMAL and runs the same properties as concurrent assertions.
 module ngb_formal_thin
   import ngb_pkg::*;
 (
