@@ -13,7 +13,10 @@ pass 3 mixes the kernels of the four blocks around each pixel instead. In quad
 mode, also selected per job and combinable with blend mode, pass 3 also
 correlates each pixel with the odd (sine-phase) kernel of the same orientation
 and frequency and writes a second image, the odd image, from which a minutiae
-extractor takes the ridge phase.
+extractor takes the ridge phase. In thin mode, a third per-job choice that
+combines with both, pass 3 also turns each enhanced pixel into ridge or valley,
+and a fourth pass thins the resulting binary image to ridges one pixel wide. The
+binary image and the skeleton are written beside the other outputs.
 
 This document specifies what you see at the ports and in the registers, and the
 algorithm bit for bit. The C model and the tests are written from it. Where the
@@ -428,7 +431,7 @@ Commands for the edges).
    * - 0x000
      - ``ID``
      - RO
-     - 0x4E474232
+     - 0x4E474233
      - identification
    * - 0x004
      - ``CTRL``
@@ -535,7 +538,9 @@ Commands for the edges).
      - RW, S
      - 0
      - 0 BLEND, filter with kernels blended per pixel (blend mode, see Pass 3),
-       1 QUAD, also write the odd image (quad mode, see Pass 3)
+       1 QUAD, also write the odd image (quad mode, see Pass 3),
+       2 THIN, also write the binary image and the skeleton (thin mode, see
+       Binarization and thinning)
    * - 0x058
      - ``ODD_BASE``
      - RW, S
@@ -551,6 +556,26 @@ Commands for the edges).
      - RW
      - 0
      - 31:0 odd kernel address, memory-attached build only, reads 0 in the other
+   * - 0x064
+     - ``THIN_CTRL``
+     - RW, S
+     - 0
+     - 7:0 THRESHOLD, 8 POLARITY, 19:16 MAX_ITER (0 to 15)
+   * - 0x068
+     - ``BIN_BASE``
+     - RW, S
+     - 0
+     - 31:0 binary image address
+   * - 0x06C
+     - ``SKEL_BASE``
+     - RW, S
+     - 0
+     - 31:0 skeleton address
+   * - 0x070
+     - ``THIN_STATUS``
+     - RO
+     - 0
+     - 3:0 ITERATIONS, 8 CONVERGED, of the last job with ``MODE.THIN`` set
    * - 0x080 to 0x09C
      - ``CYCLES``
      - RO
@@ -561,11 +586,21 @@ Commands for the edges).
      - RO
      - 0
      - pass 3 cycles spent waiting for a coefficient load, see below
+   * - 0x0A4
+     - ``CYCLES``
+     - RO
+     - 0
+     - pass 4 cycle counter, see below
    * - 0x0C0 to 0x0EC
      - ``ENABLES``
      - RO
      - 0
      - clock-enable counters, see below
+   * - 0x0F0
+     - ``ENABLES``
+     - RO
+     - 0
+     - clock-enable counter of the thinning unit, see below
    * - 0x2000 to 0x38FC
      - kernel window
      - RW
@@ -583,8 +618,11 @@ state and in every state of the block, and a write there changes nothing.
 Below 0x4000 the rule for unmapped addresses above holds, so 0x3900 to 0x3FFC
 read as 0 and ignore writes.
 
-The low byte of ``ID`` counts the revision of the block as an ASCII digit,
-and revision 2 ("NGB2") and later have ``MODE.QUAD``.
+The low byte of ``ID`` counts the revision of the block as an ASCII digit.
+Revision 2 ("NGB2") and later have ``MODE.QUAD``, and revision 3 ("NGB3") and
+later have ``MODE.THIN`` with ``THIN_CTRL``, ``BIN_BASE``, ``SKEL_BASE``,
+``THIN_STATUS`` and the counters at 0x0A4 and 0x0F0. On an earlier revision
+these offsets read as 0 and ignore writes.
 
 ``STATUS.BUSY`` is high while a job runs and ``STATUS.KLOAD_BUSY`` while a
 kernel load of either set runs, from the edge that accepts the command. A
@@ -599,7 +637,8 @@ while ``o_qacceptn`` is low.
 ``STATUS.PHASE`` holds the phase code of the running job or kernel load of
 either set, with the timing of BUSY: 0 idle, 1 check, 2 fill, 3 pass 1,
 4 field, 5 pass 2, 6 fill-in, 7 pass 3, 8 drain, 9 abort drain, 10 kernel
-load.
+load, 11 pass 4. Phase 11 appears only in a job with ``MODE.THIN`` set, between
+pass 3 and the drain.
 
 ``MODE.BLEND`` chooses how pass 3 filters the job. With BLEND clear, plain
 mode, every pixel is filtered with the kernel of its own block, and the output
@@ -618,6 +657,25 @@ Pass 3 then takes longer (see Counters), and the cycle counters and clock
 enables differ from those of the job with QUAD clear. All four combinations of
 BLEND and QUAD work. QUAD is shadowed at START like BLEND.
 
+``MODE.THIN`` adds binarization and thinning to a job in any combination of
+BLEND and QUAD (thin mode, see Binarization and thinning). With THIN clear the
+job writes exactly what it writes without the bit, with the same cycle and
+clock-enable counters. ``THIN_CTRL``, ``BIN_BASE`` and ``SKEL_BASE`` are then
+not used, their alignment is not checked, the counters at 0x0A4 and 0x0F0 read
+0 after the job, and ``THIN_STATUS`` keeps its value. With THIN set the
+enhanced image, the odd image and the map are byte for byte those of the same
+job with THIN clear, and pass 3 takes the same number of cycles. Pass 4 then
+follows pass 3, and the binary image and the skeleton are written beside the
+other outputs. THIN is shadowed at START like BLEND, and so are the fields of
+``THIN_CTRL``, ``BIN_BASE`` and ``SKEL_BASE``.
+
+``THIN_STATUS`` reports the last job with THIN set. It is cleared on the edge
+that accepts a START with ``MODE.THIN`` set, also when that job then fails its
+checks, and written on the edge described in Pass 4 status when pass 4 ends
+normally. A START with THIN clear, an abort, an error and a pass 4 that is
+stopped leave it as it is, so a job with THIN set that ends before its pass 4
+is over leaves it at zero. Reset clears it.
+
 Commands
 ~~~~~~~~
 
@@ -633,7 +691,8 @@ nothing.
      - Effect
    * - START
      - no job or kernel load is active and the Q-channel is in run or denied
-     - shadows the job registers, clears the counters and starts a job
+     - shadows the job registers, clears the counters, clears ``THIN_STATUS``
+       when ``MODE.THIN`` is set, and starts a job
    * - ABORT
      - always
      - ends a running job as aborted, and is ignored when no job runs
@@ -681,8 +740,8 @@ A job runs until the edge that sets DONE in ``IRQ_STATUS``. An ABORT accepted
 on any earlier edge ends the job as ABORTED, even when the last write response
 has already been taken and the image and map are complete in memory. An ABORT
 accepted on the edge that sets DONE, or later, is ignored and the job ends with
-DONE. Only DONE tells you that the image and map, and in quad mode the odd
-image, are complete.
+DONE. Only DONE tells you that the image and map, in quad mode the odd
+image, and in thin mode the binary image and the skeleton, are complete.
 
 No job runs from the edge that sets DONE, ERROR or ABORTED on. A START, KLOAD
 or KLOAD_ODD whose access phase ends on that edge or later meets no running
@@ -779,9 +838,11 @@ clear.
 
 The checks at START run in the order SIZE, ALIGN, KERNELS, and the first that
 fails is the cause. The used base addresses are ``FRAME_BASE`` (memory-attached
-build only), ``IMAGE_BASE``, ``MAP_BASE`` and, when ``MODE.QUAD`` is set,
-``ODD_BASE``. A failed check ends the job two
-cycles after START with ERROR and no bus traffic.
+build only), ``IMAGE_BASE``, ``MAP_BASE``, ``ODD_BASE`` when ``MODE.QUAD`` is
+set, and ``BIN_BASE`` and ``SKEL_BASE`` when ``MODE.THIN`` is set. A failed
+check ends the job two cycles after START with ERROR and no bus traffic. A
+START with THIN set that fails its checks has cleared ``THIN_STATUS`` on the
+edge that accepted it, so ``THIN_STATUS`` reads 0 after that job.
 
 Counters
 ~~~~~~~~
@@ -791,7 +852,8 @@ after the job. They count cycles while ``STATUS.BUSY`` is high, so a kernel
 load neither clears nor advances them. A START that fails its checks is
 accepted and clears them, and a refused START clears nothing. A job that leaves
 pass 3 for the abort drain stops counting pass 3 cycles and ``LOAD_WAITS``, so
-both keep the count up to the ABORT or error. A read of a counter returns its
+both keep the count up to the ABORT or error. A job that leaves pass 4 for the
+abort drain likewise stops counting pass 4 cycles. A read of a counter returns its
 value in the access phase, without a cycle counted on the edge that ends the
 access, so reads on successive edges differ by at most one.
 
@@ -826,13 +888,27 @@ access, so reads on successive edges differ by at most one.
      - with the clock enable of unit u high: 0 fill, 1 frame buffer,
        2 grad, 3 orient, 4 segm, 5 freq, 6 kernel bank, 7 gabor, 8 write DMA,
        9 block map
+   * - 0x0A4
+     - in pass 4 (phase 11). Always 0 with ``MODE.THIN`` clear
    * - 0x0E8
      - with the gabor adder-tree clock enable high
    * - 0x0EC
      - with the gabor normalization clock enable high
+   * - 0x0F0
+     - with the clock enable of unit 10, the thinning unit, high. Always 0
+       with ``MODE.THIN`` clear
 
 The job cycle count minus the fill count is the figure of the cycle target,
-which is measured with ``MODE.QUAD`` clear.
+which is measured with ``MODE.QUAD`` and ``MODE.THIN`` clear.
+
+With ``MODE.THIN`` set the pass 3 count equals that of the same job with THIN
+clear. The thinning unit's clock is enabled in every cycle of pass 3 and of
+pass 4, and in the first cycle of an abort drain that the job enters from pass
+4 before ``THIN_STATUS`` is written. The counter at 0x0F0 is therefore the sum
+of the pass 3 and pass 4 counts, plus 1 when the job left pass 4 for the abort
+drain with ``THIN_STATUS`` still 0. The write DMA clock (unit 8) is
+also enabled in every cycle of pass 4. Pass 4 cycles are bounded in Pass 4
+cycles.
 
 Pass 3 begins with a normalization pre-pass. It normalizes each tile of 16 rows
 by 8 columns that a foreground output reads, in about 19 cycles per tile,
@@ -910,8 +986,12 @@ A job runs these phases in order. Each starts when the one before has ended.
      - normalization of block row 0 written back to the frame buffer, then
        Gabor filter and image writes (in quad mode of both images), with the
        later block rows normalized beside the strips
+   * - pass 4
+     - with ``MODE.THIN`` set only, thinning passes over the binary image,
+       with the writes of the binary image and the skeleton
    * - drain
-     - image bursts still in the write buffer, map writes, last write responses
+     - image and bit-image bursts still in the write buffer, map writes, last
+       write responses
 
 When a read or write error occurs, or ABORT is written, the job leaves its
 phase for the abort drain. No new AXI burst is issued, issued write bursts get
@@ -922,7 +1002,8 @@ log, and an ABORT written during the drain that follows an error is ignored,
 so that job ends with ERROR.
 
 A job that ends with DONE has written every byte of the image and the map,
-and in quad mode of the odd image, exactly once and nothing else.
+in quad mode of the odd image, and in thin mode of the binary image and the
+skeleton, exactly once and nothing else.
 
 Memory formats
 --------------
@@ -939,9 +1020,22 @@ Image
 
 The enhanced image has the same layout from ``IMAGE_BASE``. In quad mode the
 odd image has the same layout from ``ODD_BASE``, one two's complement byte per
-pixel. The images, the map and, in the memory-attached build, the frame must
-not overlap and must not wrap past the top of the 32-bit address space. The
-block does not check this.
+pixel. The images, the bit images of thin mode, the map and, in the
+memory-attached build, the frame must not overlap and must not wrap past the
+top of the 32-bit address space. The block does not check this.
+
+Bit images
+~~~~~~~~~~
+
+In thin mode the binary image is written from ``BIN_BASE`` and the skeleton
+from ``SKEL_BASE``. Both hold 1 bit per pixel, 1 for ridge and 0 for valley or
+background. A row takes ``R = 8 * ceil(W / 64)`` bytes, so 8, 16, 24 or 32.
+Row ``y`` starts at ``base + y * R`` with no gap between rows, and pixel ``x``
+of the row is bit ``x mod 8`` of byte ``x / 8``. A 64-bit little-endian beat
+therefore holds 64 pixels, pixel ``x`` at bit ``x mod 64``. The bits past
+``W`` in the last beat of a row are 0, and they are written. Each bit image is
+``H * ceil(W / 64)`` beats long. At 80 x 80, for example, a row is one full
+beat and one beat with pixels 64 to 79 in bits 15:0 and zeros above.
 
 Map
 ~~~
@@ -1025,12 +1119,20 @@ Write master
 Image rows, odd image rows and the map are written in INCR bursts of at most
 16 beats that never cross a 4 KB boundary or the end of a row. Beats of both
 images have all strobes set. At most 4 bursts are outstanding (address issued,
-response not yet received), shared by the image, the odd image and the map. An
-address is issued only when all the data of its burst is in the write buffer,
-so every issued burst completes. Write data may appear before its address. The
-order of bursts is free, between the two images and the map as well as within
-each, but every burst's data follows the order of the addresses. ``o_bready``
-is high whenever the write master is active.
+response not yet received), shared by the image, the odd image, the bit images
+and the map, all with ID 0. An address is issued only when all the data of its
+burst is in the write buffer, so every issued burst completes. Write data may
+appear before its address. The order of bursts is free, between the two images
+and the map as well as within each, but every burst's data follows the order of
+the addresses. ``o_bready`` is high whenever the write master is active.
+
+In thin mode the binary image and the skeleton are written under the same rules
+in INCR bursts of 1 to 16 beats that never cross a 4 KB boundary. Their rows
+are contiguous, so a bit-image burst may span rows. Every beat has all strobes
+set. The bursts of each bit image are issued in address order, and their order
+relative to the bursts of the other images is free. The map keeps its place in
+the job. Its bursts start in the drain phase, after pass 4, as they do after
+pass 3 with THIN clear. A full write channel stalls pass 4 and never pass 3.
 On SLVERR or DECERR the burst address is logged, no further address is issued,
 the issued bursts complete and their responses are collected, and the job ends
 with ERROR. Every failing response is an error of its own, so a second one sets
@@ -1504,6 +1606,257 @@ sign -1. So ``S_o`` = 736 x 576,837 - 288 x (-594,363) = 595,728,576,
 ``r_o`` = (595,728,576 + 2^22) >> 23 = 71, and the odd byte is 71. With
 ``sigma_j = +1`` on every term the two kernels would nearly cancel and give
 30. Plain mode gives 70 for the same pixel, from (576,837 + 2^12) >> 13.
+
+Binarization and thinning
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In thin mode (``MODE.THIN``, register 0x054, bit 2, shadowed) the job also
+writes a binary image of ridges and valleys and its skeleton, ridges one pixel
+wide, for a minutiae extractor that follows ridges and finds endings and
+bifurcations by the crossing number. Pass 3 binarizes each enhanced pixel as it
+is written. Pass 4 then thins the binary image in place with the
+two-subiteration rule of Zhang and Suen and writes both bit images (see Bit
+images). The enhanced image, the odd image and the map do not change, and pass
+3 takes the cycles it takes with THIN clear.
+
+Binarization
+^^^^^^^^^^^^
+
+Let ``e`` be the enhanced byte of pixel ``(y, x)``, the blended byte in blend
+mode. With ``T`` = ``THIN_CTRL.THRESHOLD``, the binary pixel is::
+
+    b(y, x) = 0        if the pixel's block is a background block
+    b(y, x) = e < T    if the block is foreground and POLARITY = 0
+    b(y, x) = e > T    if the block is foreground and POLARITY = 1
+
+The block is that of the pixel itself, with the final foreground bit of the
+map record. A background pixel is 0 whatever ``FILL_VALUE`` holds. The odd
+image plays no part. With POLARITY 0 and ``T`` = 0, or POLARITY 1 and ``T`` =
+255, the binary image is all 0.
+
+Thinning rule
+^^^^^^^^^^^^^
+
+For a pixel ``P1`` at ``(y, x)`` the eight neighbours are named:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Position
+     - Direction
+   * - ``P2``
+     - ``(y - 1, x)``
+     - north
+   * - ``P3``
+     - ``(y - 1, x + 1)``
+     - north-east
+   * - ``P4``
+     - ``(y, x + 1)``
+     - east
+   * - ``P5``
+     - ``(y + 1, x + 1)``
+     - south-east
+   * - ``P6``
+     - ``(y + 1, x)``
+     - south
+   * - ``P7``
+     - ``(y + 1, x - 1)``
+     - south-west
+   * - ``P8``
+     - ``(y, x - 1)``
+     - west
+   * - ``P9``
+     - ``(y - 1, x - 1)``
+     - north-west
+
+A neighbour outside the frame is 0. ``B`` is the number of neighbours that are
+1, and ``A`` is the number of 0-to-1 steps in the cyclic sequence ``P2, P3,
+P4, P5, P6, P7, P8, P9, P2``. A pixel that is 1 is removed (set to 0):
+
+- in the first subiteration when ``2 <= B <= 6``, ``A = 1``,
+  ``P2 P4 P6 = 0`` and ``P4 P6 P8 = 0``,
+- in the second subiteration when ``2 <= B <= 6``, ``A = 1``,
+  ``P2 P4 P8 = 0`` and ``P2 P6 P8 = 0``.
+
+A pixel that is 0 stays 0. Every decision of a subiteration is taken on the
+image as it was at the start of that subiteration, so the pixels removed in a
+subiteration do not change the other decisions of the same subiteration. An
+iteration is the first subiteration followed by the second. It removes a pixel
+when either of its subiterations does.
+
+With ``M`` = ``THIN_CTRL.MAX_ITER``, iterations are run one after another
+until an iteration removes no pixel or ``M`` iterations have run, whichever
+comes first. The image after the last iteration is the skeleton. With ``M`` =
+0 no iteration runs and the skeleton equals the binary image. An isolated
+pixel (``B = 0``) and the end of a line one pixel wide (``B = 1``) are never
+removed. A 2 x 2 square loses three pixels in the first iteration. A
+horizontal bar 3 pixels high and at least 3 pixels long, away from the frame
+edge, thins to the one-pixel line of its middle row.
+
+Pass 4 status
+^^^^^^^^^^^^^
+
+When pass 4 ends normally, ``THIN_STATUS`` is written with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ITERATIONS (3:0)
+     - the number of iterations that removed at least one pixel
+   * - CONVERGED (8)
+     - 1 when the last iteration run removed no pixel, else 0
+
+With ``n`` iterations run, ITERATIONS is ``n - 1`` and CONVERGED 1 when the
+last one removed nothing, and ITERATIONS is ``n`` and CONVERGED 0 when all
+``n = M`` iterations removed pixels. With ``M`` = 0 both fields are 0. A binary
+image that is all 0 with ``M`` >= 1 gives ITERATIONS 0 and CONVERGED 1. An
+image that still changes in iteration ``M`` gives CONVERGED 0 even when
+iteration ``M + 1`` would have removed nothing.
+
+``THIN_STATUS`` is written on the edge before the one that ends pass 4 (the
+edge on which ``STATUS.PHASE`` turns from 11 to 8, or to 9 when an ABORT is
+accepted on it), provided the job is still in pass 4 in the cycle that this
+edge ends. Otherwise it keeps the 0 that the
+START gave it.
+
+Pass 4 passes
+^^^^^^^^^^^^^
+
+Pass 3 writes the binary image into an internal store of 1 bit per pixel, and
+pass 4 runs a number of passes over the store, one word of 64 pixels per cycle.
+Each pass feeds at most one bit image to the write master, because both share
+the one write channel. Every pixel of the binary image comes from pass 3 of the
+same job, so no earlier job shows through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MAX_ITER``
+     - Passes
+     - What each pass does and feeds
+   * - 0
+     - 2
+     - pass A reads the store and feeds the binary image, pass B reads it and
+       feeds the skeleton, and neither writes the store
+   * - 1 to 15
+     - ``2 n + 1``, for ``n`` iterations run
+     - passes 1 to ``2 n`` are the subiterations in order (odd passes the
+       first subiteration of an iteration, even passes the second). Pass 1
+       feeds the binary image from the pixels it reads, before its removals.
+       The last pass only reads and feeds the skeleton
+
+So pass 4 runs 2 passes with ``MAX_ITER`` 0, at least 3 otherwise, and at most
+31 at ``MAX_ITER`` 15. Verification reads the pass count from the C model (see
+the model's ``passes``).
+
+Pass 4 cycles
+^^^^^^^^^^^^^
+
+With the write channel always ready, one pass over the store takes at most::
+
+    B_pass = H * (ceil(W / 64) + 1) + 32
+
+cycles. When pass 4 begins, up to a strip of image beats from pass 3 can still
+be waiting in the write master, and they go out on the W channel first. With
+``Q`` such beats of the enhanced and odd images still to be sent when pass 4
+begins, the pass 4 count (counter 0x0A4) is at most ``P * B_pass + Q`` for
+``P`` passes. At 256 x 400, for example, ``B_pass`` = 2,032, and a job with 4
+iterations run (9 passes) is bounded by 18,288 + ``Q`` cycles. These figures
+are not part of the cycle target.
+
+A write channel that is not ready stalls pass 4 until the bit-image words can
+be taken, and stalls neither pass 3 nor any result. The bit images are then
+written later but are the same.
+
+Pass 4 under errors, abort, reset and power
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Pass 4 is a running phase like pass 3, and the rules of Commands and Job
+sequence apply to it. The table gives the outcome of each event in pass 3 and
+in pass 4 of a job with THIN set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - In pass 3
+     - In pass 4
+   * - write error (SLVERR or DECERR), on any burst including one of a bit
+       image
+     - logged with cause WRITE and the burst address, no new AW, issued
+       bursts completed, pass 4 does not start, job ends with ERROR
+     - logged the same way, no new AW, issued bursts completed, pass 4 stops
+       at once and the job goes to the abort drain on the next edge, ends with
+       ERROR
+   * - ABORT
+     - pass 3 stops, pass 4 does not start, issued bursts completed, job ends
+       as ABORTED
+     - pass 4 stops, issued bursts completed, job ends as ABORTED
+   * - ABORT and a write error on the same edge
+     - job ends with ERROR
+     - job ends with ERROR
+   * - reset
+     - job abandoned, as in any phase
+     - job abandoned, as in any phase, ``THIN_STATUS`` cleared
+   * - Q-channel request
+     - denied, a job is active
+     - denied, a job is active
+   * - register write
+     - changes the register, not the running job
+     - changes the register, not the running job
+
+A job that leaves pass 3 for the abort drain, or pass 4 before
+``THIN_STATUS`` is written, leaves ``THIN_STATUS`` at 0. Bit-image bursts issued before the stop complete. What was written of
+either bit image stays in memory, and the rest is not written. The pass 4
+counter keeps the cycles up to the stop, and stays 0 when pass 4 did not start.
+
+Where requests meet at the end of pass 4, the outcomes are these, with ``E``
+the edge that writes ``THIN_STATUS`` and ``E + 1`` the edge that ends pass 4:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ABORT accepted on the edge that ends pass 3
+     - the ABORT wins, pass 4 does not start and its counter stays 0, job
+       ends ABORTED, ``THIN_STATUS`` 0
+   * - write response with an error taken on the edge that ends pass 3
+     - the job stops in the first cycle of pass 4, so the pass 4 counter
+       reads 1, job ends with ERROR, ``THIN_STATUS`` 0
+   * - ABORT accepted in pass 4 before ``E``
+     - job ends ABORTED, ``THIN_STATUS`` 0, the counter at 0x0F0 counts the
+       first abort drain cycle
+   * - ABORT accepted on ``E`` or on ``E + 1``
+     - the ABORT wins over the end of pass 4, job ends ABORTED from pass 4,
+       ``THIN_STATUS`` holds the result, the counter at 0x0F0 does not count
+       the abort drain
+   * - ABORT accepted in the drain, before the edge that sets DONE
+     - job ends ABORTED, ``THIN_STATUS`` holds the result
+   * - write response with an error taken on ``E - 2`` or earlier
+     - job ends with ERROR, ``THIN_STATUS`` 0
+   * - write response with an error taken on ``E - 1`` or later
+     - job ends with ERROR, ``THIN_STATUS`` holds the result
+   * - error response on the last skeleton burst
+     - job ends with ERROR and cause WRITE with that burst's address.
+       ``THIN_STATUS`` holds the result, because that burst's address is
+       issued only after its last word has been handed over, so its
+       response is taken after ``E``
+   * - START with THIN set that fails its checks
+     - ``THIN_STATUS`` cleared on the accepting edge, job ends with ERROR,
+       no pass 4, nothing written
+   * - START with THIN clear after a job with THIN set
+     - ``THIN_STATUS`` keeps the earlier job's result
+   * - Q-channel request in the cycle pass 4 ends
+     - denied, the job still runs until DONE
+
+A write error acts one edge after it is taken, as described in Commands, while
+an ABORT acts on the edge that accepts it. An ABORT and an error response on
+the same edge ``E - 1`` therefore end the job with ERROR and leave
+``THIN_STATUS`` at 0.
 
 Kernel set used by the tests
 ----------------------------
