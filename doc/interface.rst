@@ -1690,9 +1690,13 @@ until an iteration removes no pixel or ``M`` iterations have run, whichever
 comes first. The image after the last iteration is the skeleton. With ``M`` =
 0 no iteration runs and the skeleton equals the binary image. An isolated
 pixel (``B = 0``) and the end of a line one pixel wide (``B = 1``) are never
-removed. A 2 x 2 square loses three pixels in the first iteration. A
-horizontal bar 3 pixels high and at least 3 pixels long, away from the frame
-edge, thins to the one-pixel line of its middle row.
+removed, and a line one pixel wide with a right-angle corner is kept whole.
+Note that a 2 x 2 square is removed completely in the first subiteration,
+because each of its four pixels has ``B = 3`` and ``A = 1``. A bar 3 pixels
+high and 7 long, away from the frame edge, loses 10 pixels in the first
+subiteration and 7 in the second, and leaves its middle row without the first
+pixel and the last two. The next iteration removes nothing, so ITERATIONS is 1
+and CONVERGED 1.
 
 Pass 4 status
 ^^^^^^^^^^^^^
