@@ -950,3 +950,184 @@ int ngb_run_quad_job(const ngb_config_t *config, const uint8_t *frame,
   free(state);
   return NGB_OK;
 }
+
+int ngb_bit_row_bytes(int width) {
+  return 8 * ((width + NGB_THIN_WORD_PIXELS - 1) / NGB_THIN_WORD_PIXELS);
+}
+
+uint32_t ngb_thin_pass_bound(int width, int height) {
+  int words = (width + NGB_THIN_WORD_PIXELS - 1) / NGB_THIN_WORD_PIXELS;
+  return (uint32_t)(height * (words + 1) + NGB_THIN_PASS_OVERHEAD);
+}
+
+void ngb_binarize(const uint8_t *image, const uint8_t *final_mask, int width, int height,
+                  uint32_t threshold, uint32_t polarity, uint8_t *binary) {
+  int bw = (width + NGB_BLOCK_SIZE - 1) / NGB_BLOCK_SIZE;
+  uint32_t level = threshold & 0xFF;
+  int y;
+  int x;
+
+  for (y = 0; y < height; y++) {
+    for (x = 0; x < width; x++) {
+      uint32_t e = image[y * width + x];
+      int foreground = final_mask[(y / NGB_BLOCK_SIZE) * bw + x / NGB_BLOCK_SIZE] != 0;
+      int ridge = (polarity & 1) ? e > level : e < level;
+      binary[y * width + x] = (uint8_t)(foreground && ridge);
+    }
+  }
+}
+
+/* Pixel of an image, 0 outside the frame */
+static int bit_at(const uint8_t *pixels, int width, int height, int y, int x) {
+  if (y < 0 || y >= height || x < 0 || x >= width) {
+    return 0;
+  }
+  return pixels[y * width + x] != 0;
+}
+
+int ngb_thin_subiteration(uint8_t *pixels, int width, int height, int subiteration) {
+  /* Neighbour offsets P2 to P9: N, NE, E, SE, S, SW, W, NW */
+  static const int row_step[8] = {-1, -1, 0, 1, 1, 1, 0, -1};
+  static const int column_step[8] = {0, 1, 1, 1, 0, -1, -1, -1};
+  uint8_t *old;
+  int removed = 0;
+  int y;
+  int x;
+
+  /* Decide every pixel from the image at the start */
+  old = (uint8_t *)malloc((size_t)width * (size_t)height);
+  if (!old) {
+    return -1;
+  }
+  memcpy(old, pixels, (size_t)width * (size_t)height);
+  for (y = 0; y < height; y++) {
+    for (x = 0; x < width; x++) {
+      int p[10];
+      int neighbours = 0;
+      int steps = 0;
+      int k;
+      int keep;
+
+      if (!old[y * width + x]) {
+        continue;
+      }
+      for (k = 0; k < 8; k++) {
+        p[k + 2] = bit_at(old, width, height, y + row_step[k], x + column_step[k]);
+        neighbours += p[k + 2];
+      }
+      for (k = 2; k <= 9; k++) {
+        int next = k == 9 ? p[2] : p[k + 1];
+        steps += !p[k] && next;
+      }
+      if (subiteration == 0) {
+        keep = (p[2] && p[4] && p[6]) || (p[4] && p[6] && p[8]);
+      } else {
+        keep = (p[2] && p[4] && p[8]) || (p[2] && p[6] && p[8]);
+      }
+      if (neighbours >= 2 && neighbours <= 6 && steps == 1 && !keep) {
+        pixels[y * width + x] = 0;
+        removed++;
+      }
+    }
+  }
+  free(old);
+  return removed;
+}
+
+ngb_thin_status_t ngb_thin(uint8_t *pixels, int width, int height, uint32_t max_iterations) {
+  ngb_thin_status_t status;
+  uint32_t limit = max_iterations & NGB_THIN_MAX_ITERATIONS;
+  uint32_t run = 0;
+
+  status.iterations = 0;
+  status.converged = 0;
+  while (run < limit) {
+    int removed = ngb_thin_subiteration(pixels, width, height, 0);
+    removed += ngb_thin_subiteration(pixels, width, height, 1);
+    run++;
+    if (removed == 0) {
+      status.converged = 1;
+      break;
+    }
+    status.iterations++;
+  }
+
+  /* Two read-only passes without iterations, else a read-out pass after them */
+  status.passes = limit == 0 ? 2 : 2 * run + 1;
+  return status;
+}
+
+void ngb_pack_bits(const uint8_t *pixels, int width, int height, uint8_t *bytes) {
+  int row_bytes = ngb_bit_row_bytes(width);
+  int y;
+  int x;
+
+  memset(bytes, 0, (size_t)row_bytes * (size_t)height);
+  for (y = 0; y < height; y++) {
+    for (x = 0; x < width; x++) {
+      if (pixels[y * width + x]) {
+        bytes[y * row_bytes + x / 8] |= (uint8_t)(1u << (x % 8));
+      }
+    }
+  }
+}
+
+int ngb_run_thin_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t *kernel_bytes,
+                     const uint8_t *odd_kernel_bytes, uint32_t *records, uint8_t *image,
+                     uint8_t *odd_image, int64_t *odd_sums, uint8_t *binary_bytes,
+                     uint8_t *skeleton_bytes, ngb_thin_status_t *status, ngb_trace_t *trace) {
+  ngb_trace_t *values = trace;
+  uint8_t *pixels;
+  ngb_thin_status_t result = {0, 0, 0};
+  size_t image_bytes;
+  int w;
+  int h;
+  int code;
+
+  /* Run the job, keeping the final mask */
+  if (!values) {
+    values = (ngb_trace_t *)calloc(1, sizeof(ngb_trace_t));
+    if (!values) {
+      return -1;
+    }
+  }
+  code = ngb_run_quad_job(config, frame, kernel_bytes, odd_kernel_bytes, records, image,
+                          odd_image, odd_sums, values);
+  w = (int)(config->width & 0x1FF);
+  h = (int)(config->height & 0x1FF);
+  image_bytes = code == NGB_OK ? (size_t)ngb_bit_row_bytes(w) * (size_t)h : 0;
+
+  /* Fill the outputs of a job with THIN clear or a failed job with 0 */
+  if (binary_bytes && image_bytes) {
+    memset(binary_bytes, 0, image_bytes);
+  }
+  if (skeleton_bytes && image_bytes) {
+    memset(skeleton_bytes, 0, image_bytes);
+  }
+
+  /* Binarize, pack, thin and pack again */
+  if (code == NGB_OK && (config->thin & 1)) {
+    pixels = (uint8_t *)malloc((size_t)w * (size_t)h);
+    if (!pixels) {
+      code = -1;
+    } else {
+      ngb_binarize(image, values->final_mask, w, h, config->thin_threshold,
+                   config->thin_polarity, pixels);
+      if (binary_bytes) {
+        ngb_pack_bits(pixels, w, h, binary_bytes);
+      }
+      result = ngb_thin(pixels, w, h, config->thin_max_iterations);
+      if (skeleton_bytes) {
+        ngb_pack_bits(pixels, w, h, skeleton_bytes);
+      }
+      free(pixels);
+    }
+  }
+  if (status) {
+    *status = result;
+  }
+  if (values != trace) {
+    free(values);
+  }
+  return code;
+}

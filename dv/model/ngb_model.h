@@ -47,6 +47,12 @@ extern "C" {
 #define NGB_ODD_MIN (-128)
 #define NGB_ODD_MAX 127
 
+/* Thin mode: bit images of 64-pixel words, at most 15 iterations */
+#define NGB_THIN_WORD_PIXELS 64
+#define NGB_THIN_MAX_ITERATIONS 15
+#define NGB_THIN_PASS_OVERHEAD 32
+#define NGB_THIN_STATUS_CONVERGED_SHIFT 8
+
 /* Record fields */
 #define NGB_RECORD_ORIENTATION_SHIFT 0
 #define NGB_RECORD_FREQUENCY_SHIFT 4
@@ -58,6 +64,13 @@ extern "C" {
 /* Results of ngb_run_job, numbered like the error causes */
 #define NGB_OK 0
 #define NGB_ERROR_SIZE 1
+
+/* THIN_STATUS of a job and the passes of its pass 4 */
+typedef struct {
+  uint32_t iterations;
+  uint32_t converged;
+  uint32_t passes;
+} ngb_thin_status_t;
 
 typedef struct {
   uint32_t gxx;
@@ -83,6 +96,11 @@ typedef struct {
   /* MODE.QUAD and ODD_SHIFT */
   uint32_t quad;
   uint32_t odd_shift;
+  /* MODE.THIN and THIN_CTRL */
+  uint32_t thin;
+  uint32_t thin_threshold;
+  uint32_t thin_polarity;
+  uint32_t thin_max_iterations;
 } ngb_config_t;
 
 /* Intermediate values of every block, in raster block order */
@@ -211,6 +229,31 @@ int ngb_run_quad_job(const ngb_config_t *config, const uint8_t *frame,
                      const uint8_t *kernel_bytes, const uint8_t *odd_kernel_bytes,
                      uint32_t *records, uint8_t *image, uint8_t *odd_image, int64_t *odd_sums,
                      ngb_trace_t *trace);
+
+/* Binarization and thinning. Pixel images hold one byte per pixel, 0 or 1, in raster order.
+ * ngb_binarize takes the enhanced image and the final mask of (W / 16) x (H / 16) blocks, rounded
+ * up for a size that is not a multiple of 16, and the bits of THRESHOLD and POLARITY. */
+void ngb_binarize(const uint8_t *image, const uint8_t *final_mask, int width, int height,
+                  uint32_t threshold, uint32_t polarity, uint8_t *binary);
+/* One subiteration in place, 0 the first and 1 the second. Returns the pixels removed. */
+int ngb_thin_subiteration(uint8_t *pixels, int width, int height, int subiteration);
+/* Iterations in place up to MAX_ITER (its 4 field bits), with THIN_STATUS and the pass count */
+ngb_thin_status_t ngb_thin(uint8_t *pixels, int width, int height, uint32_t max_iterations);
+/* Bytes per bit-image row, 8 * ceil(W / 64) */
+int ngb_bit_row_bytes(int width);
+/* Pack a pixel image into the memory layout, height * ngb_bit_row_bytes(width) bytes */
+void ngb_pack_bits(const uint8_t *pixels, int width, int height, uint8_t *bytes);
+/* Cycle bound of one pass over the store, H * (ceil(W / 64) + 1) + 32 */
+uint32_t ngb_thin_pass_bound(int width, int height);
+
+/* Whole job as ngb_run_quad_job and, with MODE.THIN set, the binary image and the skeleton in
+ * the memory layout, height * ngb_bit_row_bytes(width) bytes each, and the status. With THIN
+ * clear both images are filled with 0 and the status is 0. binary_bytes, skeleton_bytes,
+ * status and trace may be NULL. */
+int ngb_run_thin_job(const ngb_config_t *config, const uint8_t *frame, const uint8_t *kernel_bytes,
+                     const uint8_t *odd_kernel_bytes, uint32_t *records, uint8_t *image,
+                     uint8_t *odd_image, int64_t *odd_sums, uint8_t *binary_bytes,
+                     uint8_t *skeleton_bytes, ngb_thin_status_t *status, ngb_trace_t *trace);
 
 #ifdef __cplusplus
 }

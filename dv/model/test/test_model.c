@@ -1525,6 +1525,344 @@ static void test_random_jobs(void) {
   }
 }
 
+/* Pixel image from rows of '#' and '.' */
+static void draw(uint8_t *pixels, int width, int height, const char *const *rows) {
+  int y;
+  int x;
+
+  for (y = 0; y < height; y++) {
+    for (x = 0; x < width; x++) {
+      pixels[y * width + x] = (uint8_t)(rows[y][x] == '#');
+    }
+  }
+}
+
+/* Compare a pixel image with rows of '#' and '.', printing the first difference */
+static int same_image(const uint8_t *pixels, int width, int height, const char *const *rows) {
+  int y;
+  int x;
+
+  for (y = 0; y < height; y++) {
+    for (x = 0; x < width; x++) {
+      if (pixels[y * width + x] != (rows[y][x] == '#')) {
+        printf("  pixel (%d, %d) is %d\n", y, x, pixels[y * width + x]);
+        return 0;
+      }
+    }
+  }
+  return 1;
+}
+
+static int count_pixels(const uint8_t *pixels, int count) {
+  int total = 0;
+  int i;
+
+  for (i = 0; i < count; i++) {
+    total += pixels[i] != 0;
+  }
+  return total;
+}
+
+static void check_status(const char *what, ngb_thin_status_t status, uint32_t iterations,
+                         uint32_t converged, uint32_t passes) {
+  char name[128];
+
+  snprintf(name, sizeof(name), "%s iterations", what);
+  CHECK_EQUAL(name, status.iterations, iterations);
+  snprintf(name, sizeof(name), "%s converged", what);
+  CHECK_EQUAL(name, status.converged, converged);
+  snprintf(name, sizeof(name), "%s passes", what);
+  CHECK_EQUAL(name, status.passes, passes);
+}
+
+static void test_binarize(void) {
+  /* 32 x 16 pixels, block 0 foreground and block 1 background */
+  static uint8_t image[32 * 16];
+  static uint8_t binary[32 * 16];
+  uint8_t mask[2] = {1, 0};
+  int i;
+
+  section("binarization");
+  for (i = 0; i < 32 * 16; i++) {
+    image[i] = (uint8_t)(i % 32 < 16 ? 100 + i % 16 : 0);
+  }
+
+  /* Take e < 105 with POLARITY 0 */
+  ngb_binarize(image, mask, 32, 16, 105, 0, binary);
+  CHECK_EQUAL("e 104 below 105 is ridge", binary[4], 1);
+  CHECK_EQUAL("e 105 not below 105", binary[5], 0);
+  CHECK_EQUAL("background byte 0 is 0", binary[20], 0);
+  CHECK_EQUAL("ridge pixels, 5 per row", count_pixels(binary, 32 * 16), 5 * 16);
+
+  /* Take e > 105 with POLARITY 1, threshold field bits only */
+  ngb_binarize(image, mask, 32, 16, 0x100 + 105, 3, binary);
+  CHECK_EQUAL("e 106 above 105 is ridge", binary[6], 1);
+  CHECK_EQUAL("e 105 not above 105", binary[5], 0);
+  CHECK_EQUAL("ridge pixels, 10 per row", count_pixels(binary, 32 * 16), 10 * 16);
+
+  /* Check the empty thresholds */
+  ngb_binarize(image, mask, 32, 16, 0, 0, binary);
+  CHECK_EQUAL("threshold 0, polarity 0 is empty", count_pixels(binary, 32 * 16), 0);
+  memset(image, 255, sizeof(image));
+  ngb_binarize(image, mask, 32, 16, 255, 1, binary);
+  CHECK_EQUAL("threshold 255, polarity 1 is empty", count_pixels(binary, 32 * 16), 0);
+  mask[1] = 1;
+  ngb_binarize(image, mask, 32, 16, 0, 1, binary);
+  CHECK_EQUAL("all foreground above 0", count_pixels(binary, 32 * 16), 32 * 16);
+}
+
+static void test_thin_cases(void) {
+  /* Isolated pixel, B = 0 */
+  static const char *const isolated[] = {".....", ".....", "..#..", ".....", "....."};
+  /* 2 x 2 square: every pixel has B = 3, A = 1 and passes the first subiteration */
+  static const char *const square[] = {"....", ".##.", ".##.", "...."};
+  static const char *const empty4[] = {"....", "....", "....", "...."};
+  /* L one pixel wide: line pixels have B = 2, A = 2, the ends B = 1 */
+  static const char *const thin_l[] = {"......", ".#....", ".#....", ".#....", ".####.", "......"};
+  /* Bar 3 x 7, worked pixel by pixel from the rule */
+  static const char *const bar[] = {".........", ".#######.", ".#######.", ".#######.",
+                                    "........."};
+  static const char *const bar_first[] = {".........", "..#####..", ".######..", ".........",
+                                          "........."};
+  static const char *const bar_skeleton[] = {".........", ".........", "..####...", ".........",
+                                             "........."};
+  /* L two pixels wide, from a separate Python transcription of the rule */
+  static const char *const thick_l[] = {".......", ".##....", ".##....", ".##....",
+                                        ".#####.", ".#####.", "......."};
+  static const char *const thick_l_skeleton[] = {".......", ".......", ".#.....", ".#.....",
+                                                 ".####..", ".......", "......."};
+  uint8_t pixels[9 * 5];
+  uint8_t copy[9 * 5];
+  ngb_thin_status_t status;
+  int removed;
+
+  section("thinning of small cases");
+  draw(pixels, 5, 5, isolated);
+  status = ngb_thin(pixels, 5, 5, 15);
+  CHECK_EQUAL("isolated pixel kept", same_image(pixels, 5, 5, isolated), 1);
+  check_status("isolated pixel", status, 0, 1, 3);
+
+  draw(pixels, 4, 4, square);
+  removed = ngb_thin_subiteration(pixels, 4, 4, 0);
+  CHECK_EQUAL("square, first subiteration removes 4", removed, 4);
+  CHECK_EQUAL("square is gone", same_image(pixels, 4, 4, empty4), 1);
+  draw(pixels, 4, 4, square);
+  removed = ngb_thin_subiteration(pixels, 4, 4, 1);
+  CHECK_EQUAL("square, second subiteration removes 4", removed, 4);
+  draw(pixels, 4, 4, square);
+  status = ngb_thin(pixels, 4, 4, 15);
+  check_status("square", status, 1, 1, 5);
+
+  draw(pixels, 6, 6, thin_l);
+  removed = ngb_thin_subiteration(pixels, 6, 6, 0);
+  CHECK_EQUAL("thin L, first subiteration removes none", removed, 0);
+  removed = ngb_thin_subiteration(pixels, 6, 6, 1);
+  CHECK_EQUAL("thin L, second subiteration removes none", removed, 0);
+  status = ngb_thin(pixels, 6, 6, 15);
+  CHECK_EQUAL("thin L kept whole", same_image(pixels, 6, 6, thin_l), 1);
+  check_status("thin L", status, 0, 1, 3);
+
+  section("thinning of a 3-wide bar");
+  draw(pixels, 9, 5, bar);
+  removed = ngb_thin_subiteration(pixels, 9, 5, 0);
+  CHECK_EQUAL("bar, first subiteration removes 10", removed, 10);
+  CHECK_EQUAL("bar after the first subiteration", same_image(pixels, 9, 5, bar_first), 1);
+  removed = ngb_thin_subiteration(pixels, 9, 5, 1);
+  CHECK_EQUAL("bar, second subiteration removes 7", removed, 7);
+  CHECK_EQUAL("bar after the first iteration", same_image(pixels, 9, 5, bar_skeleton), 1);
+  draw(pixels, 9, 5, bar);
+  status = ngb_thin(pixels, 9, 5, 15);
+  CHECK_EQUAL("bar skeleton one pixel wide", same_image(pixels, 9, 5, bar_skeleton), 1);
+  check_status("bar", status, 1, 1, 5);
+
+  /* Stop at MAX_ITER 0 and 1 */
+  section("thinning with MAX_ITER 0 and 1");
+  draw(pixels, 9, 5, bar);
+  memcpy(copy, pixels, sizeof(copy));
+  status = ngb_thin(pixels, 9, 5, 0);
+  CHECK_EQUAL("MAX_ITER 0 keeps the binary image", memcmp(pixels, copy, sizeof(copy)), 0);
+  check_status("MAX_ITER 0", status, 0, 0, 2);
+  draw(pixels, 9, 5, bar);
+  status = ngb_thin(pixels, 9, 5, 1);
+  CHECK_EQUAL("MAX_ITER 1 skeleton", same_image(pixels, 9, 5, bar_skeleton), 1);
+  check_status("MAX_ITER 1", status, 1, 0, 3);
+  draw(pixels, 9, 5, bar);
+  status = ngb_thin(pixels, 9, 5, 16);
+  check_status("MAX_ITER 16 takes field bits, 0", status, 0, 0, 2);
+  draw(pixels, 4, 4, empty4);
+  status = ngb_thin(pixels, 4, 4, 1);
+  check_status("empty image", status, 0, 1, 3);
+
+  section("thinning of a 2-wide L");
+  {
+    uint8_t shape[7 * 7];
+    draw(shape, 7, 7, thick_l);
+    status = ngb_thin(shape, 7, 7, 15);
+    CHECK_EQUAL("2-wide L skeleton", same_image(shape, 7, 7, thick_l_skeleton), 1);
+    check_status("2-wide L", status, 1, 1, 5);
+  }
+}
+
+static void test_thin_blob(void) {
+  /* 60 x 60 square loses about one ring per iteration, so 15 are not enough */
+  static uint8_t pixels[64 * 64];
+  ngb_thin_status_t status;
+  int y;
+  int x;
+
+  section("wide blob not converged in 15 iterations");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      pixels[y * 64 + x] = (uint8_t)(y >= 2 && y < 62 && x >= 2 && x < 62);
+    }
+  }
+  status = ngb_thin(pixels, 64, 64, 15);
+  check_status("blob", status, 15, 0, 31);
+  CHECK_EQUAL("blob pixels left, separate Python transcription", count_pixels(pixels, 64 * 64),
+              899);
+  CHECK_EQUAL("blob ring 15 removed", pixels[16 * 64 + 16], 0);
+  CHECK_EQUAL("blob centre kept", pixels[32 * 64 + 32], 1);
+}
+
+static void test_pack_bits(void) {
+  static uint8_t pixels[80 * 2];
+  uint8_t bytes[2 * 16];
+  int i;
+
+  section("bit image layout");
+  CHECK_EQUAL("row bytes at W 64", ngb_bit_row_bytes(64), 8);
+  CHECK_EQUAL("row bytes at W 80", ngb_bit_row_bytes(80), 16);
+  CHECK_EQUAL("row bytes at W 144", ngb_bit_row_bytes(144), 24);
+  CHECK_EQUAL("row bytes at W 256", ngb_bit_row_bytes(256), 32);
+  CHECK_EQUAL("pass bound 256 x 400", ngb_thin_pass_bound(256, 400), 2032);
+  CHECK_EQUAL("pass bound 80 x 80", ngb_thin_pass_bound(80, 80), 272);
+  CHECK_EQUAL("pass bound 64 x 64", ngb_thin_pass_bound(64, 64), 160);
+
+  /* Fill row 0, then pixels 0, 9 and 65 of row 1 */
+  memset(pixels, 0, sizeof(pixels));
+  memset(pixels, 1, 80);
+  pixels[80 + 0] = 1;
+  pixels[80 + 9] = 1;
+  pixels[80 + 65] = 1;
+  memset(bytes, 0xA5, sizeof(bytes));
+  ngb_pack_bits(pixels, 80, 2, bytes);
+  for (i = 0; i < 10; i++) {
+    CHECK_EQUAL("full row byte", bytes[i], 0xFF);
+  }
+  for (i = 10; i < 16; i++) {
+    CHECK_EQUAL("bits past W are 0", bytes[i], 0);
+  }
+  CHECK_EQUAL("row 1 byte 0, pixel 0 in bit 0", bytes[16], 0x01);
+  CHECK_EQUAL("row 1 byte 1, pixel 9 in bit 1", bytes[17], 0x02);
+  CHECK_EQUAL("row 1 byte 8, pixel 65 in bit 1", bytes[24], 0x02);
+  CHECK_EQUAL("row 1 byte 9 empty", bytes[25], 0);
+}
+
+static void test_thin_job(void) {
+  static uint8_t frame[64 * 64];
+  static uint8_t image[64 * 64];
+  static uint8_t plain_image[64 * 64];
+  static uint8_t bytes[NGB_KERNEL_BYTES];
+  static uint8_t binary[64 * 8];
+  static uint8_t skeleton[64 * 8];
+  static uint8_t pixels[64 * 64];
+  static uint8_t packed[64 * 8];
+  static ngb_trace_t trace;
+  uint32_t records[16];
+  uint32_t plain_records[16];
+  ngb_config_t config;
+  ngb_thin_status_t status;
+  int code;
+  int y;
+  int x;
+
+  /* Flat frame, all foreground, every pixel the offset 77 */
+  section("thin job on a flat frame");
+  memset(frame, 128, sizeof(frame));
+  memset(bytes, 0, sizeof(bytes));
+  memset(&config, 0, sizeof(config));
+  config.width = 64;
+  config.height = 64;
+  config.target_deviation = 40;
+  config.output_offset = 77;
+  config.thin = 1;
+  config.thin_threshold = 78;
+  config.thin_max_iterations = 0;
+  code = ngb_run_thin_job(&config, frame, bytes, NULL, records, image, NULL, NULL, binary,
+                          skeleton, &status, &trace);
+  CHECK_EQUAL("thin job runs", code, NGB_OK);
+  CHECK_EQUAL("77 below 78 fills the binary image", count_pixels(binary, sizeof(binary)), 512);
+  CHECK_EQUAL("binary byte is 0xFF", binary[100], 0xFF);
+  CHECK_EQUAL("MAX_ITER 0 skeleton equals binary", memcmp(binary, skeleton, sizeof(binary)), 0);
+  check_status("flat MAX_ITER 0", status, 0, 0, 2);
+
+  config.thin_threshold = 77;
+  ngb_run_thin_job(&config, frame, bytes, NULL, records, image, NULL, NULL, binary, skeleton,
+                   &status, NULL);
+  CHECK_EQUAL("77 not below 77 leaves it empty", count_pixels(binary, sizeof(binary)), 0);
+  config.thin_polarity = 1;
+  config.thin_threshold = 76;
+  config.thin_max_iterations = 15;
+  ngb_run_thin_job(&config, frame, bytes, NULL, records, image, NULL, NULL, binary, skeleton,
+                   &status, NULL);
+  CHECK_EQUAL("77 above 76 fills the binary image", count_pixels(binary, sizeof(binary)), 512);
+  check_status("full frame, separate Python transcription", status, 15, 0, 31);
+
+  /* Stripes with the pair kernel, the skeleton against the steps */
+  section("thin job on stripes against the steps");
+  for (y = 0; y < 64; y++) {
+    for (x = 0; x < 64; x++) {
+      frame[y * 64 + x] = (uint8_t)((y % 8 < 3 ? 200 : 50) + (x % 3));
+    }
+  }
+  for (x = 0; x < NGB_KERNEL_COUNT; x++) {
+    pack_coefficient(bytes, x, 111, 1);
+  }
+  config.output_offset = 128;
+  config.thin_threshold = 150;
+  config.thin_polarity = 1;
+  config.thin_max_iterations = 15;
+  config.blend = 1;
+  ngb_run_thin_job(&config, frame, bytes, NULL, records, image, NULL, NULL, binary, skeleton,
+                   &status, &trace);
+  ngb_binarize(image, trace.final_mask, 64, 64, 150, 1, pixels);
+  ngb_pack_bits(pixels, 64, 64, packed);
+  CHECK_EQUAL("binary bytes are the packed binarization", memcmp(binary, packed, 512), 0);
+  CHECK_EQUAL("stripes give ridge pixels", count_pixels(pixels, 64 * 64) > 0, 1);
+  {
+    ngb_thin_status_t steps = ngb_thin(pixels, 64, 64, 15);
+    ngb_pack_bits(pixels, 64, 64, packed);
+    CHECK_EQUAL("skeleton bytes are the packed thinning", memcmp(skeleton, packed, 512), 0);
+    check_status("stripes job status against the steps", status, steps.iterations,
+                 steps.converged, steps.passes);
+  }
+
+  /* Images and map equal those of the job with THIN clear */
+  config.thin = 0;
+  ngb_run_quad_job(&config, frame, bytes, NULL, plain_records, plain_image, NULL, NULL, NULL);
+  CHECK_EQUAL("image unchanged by THIN", memcmp(image, plain_image, sizeof(image)), 0);
+  CHECK_EQUAL("map unchanged by THIN", memcmp(records, plain_records, sizeof(records)), 0);
+
+  /* THIN clear gives zero bit images and status */
+  section("job with THIN clear");
+  memset(binary, 0xA5, sizeof(binary));
+  memset(skeleton, 0xA5, sizeof(skeleton));
+  status.iterations = 9;
+  status.converged = 1;
+  status.passes = 9;
+  ngb_run_thin_job(&config, frame, bytes, NULL, records, image, NULL, NULL, binary, skeleton,
+                   &status, NULL);
+  CHECK_EQUAL("THIN clear, binary image zero", count_pixels(binary, sizeof(binary)), 0);
+  CHECK_EQUAL("THIN clear, skeleton zero", count_pixels(skeleton, sizeof(skeleton)), 0);
+  check_status("THIN clear", status, 0, 0, 0);
+  CHECK_EQUAL("THIN clear image", memcmp(image, plain_image, sizeof(image)), 0);
+
+  config.width = 48;
+  code = ngb_run_thin_job(&config, frame, bytes, NULL, records, image, NULL, NULL, binary,
+                          skeleton, &status, NULL);
+  CHECK_EQUAL("thin job size check", code, NGB_ERROR_SIZE);
+}
+
 int main(void) {
   test_shift_right();
   test_cordic();
@@ -1546,6 +1884,11 @@ int main(void) {
   test_quad_job();
   test_quad_seam();
   test_random_jobs();
+  test_binarize();
+  test_thin_cases();
+  test_thin_blob();
+  test_pack_bits();
+  test_thin_job();
   printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
