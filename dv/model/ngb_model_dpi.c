@@ -47,7 +47,9 @@ static ngb_config_t make_config(unsigned int width, unsigned int height,
                                 unsigned int target_deviation, unsigned int default_frequency,
                                 unsigned int output_shift, unsigned int output_offset,
                                 unsigned int fill_value, unsigned int blend, unsigned int quad,
-                                unsigned int odd_shift) {
+                                unsigned int odd_shift, unsigned int thin,
+                                unsigned int thin_threshold, unsigned int thin_polarity,
+                                unsigned int thin_max_iterations) {
   ngb_config_t config;
   config.width = width;
   config.height = height;
@@ -61,7 +63,40 @@ static ngb_config_t make_config(unsigned int width, unsigned int height,
   config.blend = blend;
   config.quad = quad;
   config.odd_shift = odd_shift;
+  config.thin = thin;
+  config.thin_threshold = thin_threshold;
+  config.thin_polarity = thin_polarity;
+  config.thin_max_iterations = thin_max_iterations;
   return config;
+}
+
+/* Bit images, status and size of the last job of any of the three job calls */
+#define BIT_IMAGE_BYTES (NGB_MAX_HEIGHT * NGB_MAX_WIDTH / 8)
+static uint8_t staged_binary[BIT_IMAGE_BYTES];
+static uint8_t staged_skeleton[BIT_IMAGE_BYTES];
+static ngb_thin_status_t staged_thin_status;
+static int staged_bit_bytes;
+
+/* Run the whole job and keep its bit images */
+static int run_staged_job(const ngb_config_t *config, const uint8_t *frame,
+                          const uint8_t *kernel_bytes, const uint8_t *odd_kernel_bytes,
+                          uint32_t *records, uint8_t *image, uint8_t *odd_image,
+                          int64_t *odd_sums) {
+  int status;
+
+  memset(staged_binary, 0, sizeof(staged_binary));
+  memset(staged_skeleton, 0, sizeof(staged_skeleton));
+  staged_bit_bytes = 0;
+  status = ngb_run_thin_job(config, frame, kernel_bytes, odd_kernel_bytes, records, image,
+                            odd_image, odd_sums, staged_binary, staged_skeleton,
+                            &staged_thin_status, last_trace);
+  if (status != NGB_OK) {
+    memset(&staged_thin_status, 0, sizeof(staged_thin_status));
+  } else if (config->thin & 1) {
+    staged_bit_bytes = ngb_bit_row_bytes((int)(config->width & 0x1FF)) *
+                       (int)(config->height & 0x1FF);
+  }
+  return status;
 }
 
 /* Odd kernels of the element-wise calls, and the odd image and odd sums of the last job */
@@ -118,8 +153,8 @@ static int run_open_job(const char *function, const ngb_config_t *config,
   status = NGB_ERROR_SIZE;
   if (open_length(frame) >= pixels) {
     copy_bytes_in(frame, frame_bytes, pixels);
-    status = ngb_run_quad_job(config, frame_bytes, kernel_bytes, odd_kernel_bytes, record_words,
-                              image_bytes, staged_odd_image, staged_odd_sums, last_trace);
+    status = run_staged_job(config, frame_bytes, kernel_bytes, odd_kernel_bytes, record_words,
+                            image_bytes, staged_odd_image, staged_odd_sums);
   }
 
   /* Return the records and the images */
@@ -155,11 +190,13 @@ NGB_DPI int ngb_dpi_run_job(unsigned int width, unsigned int height,
                             unsigned int fill_value, const svOpenArrayHandle frame,
                             const svOpenArrayHandle kernels, const svOpenArrayHandle records,
                             const svOpenArrayHandle image, unsigned int blend, unsigned int quad,
-                            unsigned int odd_shift) {
+                            unsigned int odd_shift, unsigned int thin,
+                            unsigned int thin_threshold, unsigned int thin_polarity,
+                            unsigned int thin_max_iterations) {
   ngb_config_t config =
       make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
                   default_frequency, output_shift, output_offset, fill_value, blend, quad,
-                  odd_shift);
+                  odd_shift, thin, thin_threshold, thin_polarity, thin_max_iterations);
   return run_open_job("ngb_dpi_run_job", &config, frame, kernels, NULL, records, image, NULL);
 }
 
@@ -172,11 +209,13 @@ NGB_DPI int ngb_dpi_run_quad_job(unsigned int width, unsigned int height,
                                  const svOpenArrayHandle odd_kernels,
                                  const svOpenArrayHandle records, const svOpenArrayHandle image,
                                  const svOpenArrayHandle odd_image, unsigned int blend,
-                                 unsigned int odd_shift) {
+                                 unsigned int odd_shift, unsigned int thin,
+                                 unsigned int thin_threshold, unsigned int thin_polarity,
+                                 unsigned int thin_max_iterations) {
   ngb_config_t config =
       make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
                   default_frequency, output_shift, output_offset, fill_value, blend, 1,
-                  odd_shift);
+                  odd_shift, thin, thin_threshold, thin_polarity, thin_max_iterations);
   return run_open_job("ngb_dpi_run_quad_job", &config, frame, kernels, odd_kernels, records,
                       image, odd_image);
 }
@@ -492,20 +531,21 @@ NGB_DPI int ngb_dpi_run_set_job(unsigned int width, unsigned int height,
                                 unsigned int target_deviation, unsigned int default_frequency,
                                 unsigned int output_shift, unsigned int output_offset,
                                 unsigned int fill_value, unsigned int blend, unsigned int quad,
-                                unsigned int odd_shift) {
+                                unsigned int odd_shift, unsigned int thin,
+                                unsigned int thin_threshold, unsigned int thin_polarity,
+                                unsigned int thin_max_iterations) {
   ngb_config_t config =
       make_config(width, height, variance_threshold, coherence_threshold, target_deviation,
                   default_frequency, output_shift, output_offset, fill_value, blend, quad,
-                  odd_shift);
+                  odd_shift, thin, thin_threshold, thin_polarity, thin_max_iterations);
   if (!last_trace) {
     last_trace = (ngb_trace_t *)calloc(1, sizeof(ngb_trace_t));
     if (!last_trace) {
       return -1;
     }
   }
-  return ngb_run_quad_job(&config, staged_frame, staged_kernels, staged_odd_kernels,
-                          staged_records, staged_image, staged_odd_image, staged_odd_sums,
-                          last_trace);
+  return run_staged_job(&config, staged_frame, staged_kernels, staged_odd_kernels,
+                        staged_records, staged_image, staged_odd_image, staged_odd_sums);
 }
 
 NGB_DPI unsigned char ngb_dpi_get_image_byte(unsigned int index) {
@@ -559,4 +599,57 @@ NGB_DPI int ngb_dpi_trace_fill_round(int block) {
     return -2;
   }
   return source[block];
+}
+
+/* Thin mode results of the last job of any of the three job calls. A byte index counts from
+ * BIN_BASE or SKEL_BASE in the memory layout, and bytes past the image, or of a job with THIN
+ * clear, are 0. */
+NGB_DPI unsigned char ngb_dpi_get_binary_byte(unsigned int index) {
+  return (int)index < staged_bit_bytes ? staged_binary[index] : 0;
+}
+
+NGB_DPI unsigned char ngb_dpi_get_skeleton_byte(unsigned int index) {
+  return (int)index < staged_bit_bytes ? staged_skeleton[index] : 0;
+}
+
+/* Bytes of each bit image of the last job, 0 when THIN was clear */
+NGB_DPI int ngb_dpi_get_bit_image_bytes(void) {
+  return staged_bit_bytes;
+}
+
+/* Both bit images of the last job as arrays. Returns the bytes of each, or -1 for an array
+ * that is too short. */
+NGB_DPI int ngb_dpi_get_bit_images(const svOpenArrayHandle binary,
+                                   const svOpenArrayHandle skeleton) {
+  int i;
+  if (!check_length("ngb_dpi_get_bit_images", "binary", binary, staged_bit_bytes) ||
+      !check_length("ngb_dpi_get_bit_images", "skeleton", skeleton, staged_bit_bytes)) {
+    return -1;
+  }
+  for (i = 0; i < open_length(binary); i++) {
+    *(uint8_t *)open_element(binary, i) = i < staged_bit_bytes ? staged_binary[i] : 0;
+  }
+  for (i = 0; i < open_length(skeleton); i++) {
+    *(uint8_t *)open_element(skeleton, i) = i < staged_bit_bytes ? staged_skeleton[i] : 0;
+  }
+  return staged_bit_bytes;
+}
+
+/* THIN_STATUS of the last job as the register reads: 3:0 ITERATIONS, 8 CONVERGED */
+NGB_DPI unsigned int ngb_dpi_get_thin_status(void) {
+  return (staged_thin_status.iterations & 15) |
+         ((staged_thin_status.converged & 1) << NGB_THIN_STATUS_CONVERGED_SHIFT);
+}
+
+/* Passes of pass 4 in the last job, 0 when THIN was clear */
+NGB_DPI unsigned int ngb_dpi_get_thin_passes(void) {
+  return staged_thin_status.passes;
+}
+
+NGB_DPI int ngb_dpi_bit_row_bytes(int width) {
+  return ngb_bit_row_bytes(width);
+}
+
+NGB_DPI unsigned int ngb_dpi_thin_pass_bound(int width, int height) {
+  return ngb_thin_pass_bound(width, height);
 }

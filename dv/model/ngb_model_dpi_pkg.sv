@@ -8,7 +8,10 @@ package ngb_model_dpi_pkg;
   // copied back whole, so their other elements are not kept. blend is MODE.BLEND, quad
   // MODE.QUAD and odd_shift ODD_SHIFT. They come last with a default of 0, so a call without
   // them runs a plain job. A quad job here filters with the odd kernels set by
-  // ngb_dpi_set_odd_kernel_byte and leaves its odd image for ngb_dpi_get_odd_byte.
+  // ngb_dpi_set_odd_kernel_byte and leaves its odd image for ngb_dpi_get_odd_byte. thin is
+  // MODE.THIN, and thin_threshold, thin_polarity and thin_max_iterations the THIN_CTRL fields,
+  // last in every job call with a default of 0. A thin job leaves its bit images and status
+  // for the thin mode calls below.
   import "DPI-C" function int ngb_dpi_run_job(
     input int unsigned width,
     input int unsigned height,
@@ -25,7 +28,11 @@ package ngb_model_dpi_pkg;
     output byte unsigned image[],
     input int unsigned blend = 0,
     input int unsigned quad = 0,
-    input int unsigned odd_shift = 0
+    input int unsigned odd_shift = 0,
+    input int unsigned thin = 0,
+    input int unsigned thin_threshold = 0,
+    input int unsigned thin_polarity = 0,
+    input int unsigned thin_max_iterations = 0
   );
 
   // Whole job in quad mode with the odd kernels and the odd image as arrays. odd_image holds
@@ -47,7 +54,11 @@ package ngb_model_dpi_pkg;
     output byte unsigned image[],
     output byte unsigned odd_image[],
     input int unsigned blend,
-    input int unsigned odd_shift
+    input int unsigned odd_shift,
+    input int unsigned thin = 0,
+    input int unsigned thin_threshold = 0,
+    input int unsigned thin_polarity = 0,
+    input int unsigned thin_max_iterations = 0
   );
 
   // Element-wise job for data kept in dynamic arrays. Set the frame and the kernels byte by
@@ -79,7 +90,11 @@ package ngb_model_dpi_pkg;
     input int unsigned fill_value,
     input int unsigned blend = 0,
     input int unsigned quad = 0,
-    input int unsigned odd_shift = 0
+    input int unsigned odd_shift = 0,
+    input int unsigned thin = 0,
+    input int unsigned thin_threshold = 0,
+    input int unsigned thin_polarity = 0,
+    input int unsigned thin_max_iterations = 0
   );
 
   import "DPI-C" function byte unsigned ngb_dpi_get_image_byte(input int unsigned index);
@@ -92,6 +107,28 @@ package ngb_model_dpi_pkg;
   // Odd sum of the same pixel: acc_o in plain mode, S_o in blend mode, 0 in the background
   import "DPI-C" function longint ngb_dpi_trace_odd_sum(input int unsigned index);
 
+  // Thin mode results of the last job of any of the three job calls. Byte index i is the
+  // byte at BIN_BASE + i or SKEL_BASE + i, H * ngb_dpi_bit_row_bytes(W) bytes each, and a
+  // job with THIN clear gives 0 everywhere.
+  import "DPI-C" function byte unsigned ngb_dpi_get_binary_byte(input int unsigned index);
+  import "DPI-C" function byte unsigned ngb_dpi_get_skeleton_byte(input int unsigned index);
+  // Bytes of each bit image of the last job, 0 when THIN was clear
+  import "DPI-C" function int ngb_dpi_get_bit_image_bytes();
+  // Both bit images as arrays, at most 12,800 bytes each. Returns the bytes of each, or -1
+  // for an array that is too short. Other elements are set to 0.
+  import "DPI-C" function int ngb_dpi_get_bit_images(
+    output byte unsigned binary[],
+    output byte unsigned skeleton[]
+  );
+  // THIN_STATUS as read after the job (3:0 ITERATIONS, 8 CONVERGED), and the passes of pass 4
+  import "DPI-C" function int unsigned ngb_dpi_get_thin_status();
+  import "DPI-C" function int unsigned ngb_dpi_get_thin_passes();
+  // Bytes of a bit-image row, and the cycle bound of one pass over the store
+  import "DPI-C" function int ngb_dpi_bit_row_bytes(input int width);
+  import "DPI-C" function int unsigned ngb_dpi_thin_pass_bound(
+    input int width,
+    input int height
+  );
   // Intermediate values of one block of the last job, from either job call
   import "DPI-C" function void ngb_dpi_trace_block(
     input int block,

@@ -34,6 +34,15 @@ module tb_model_dpi;
   byte unsigned image_max[256*400];
   int unsigned records_max[400];
 
+  // Bit images of the largest frame, and arrays too short for a 64 x 64 one
+  byte unsigned binary[12800];
+  byte unsigned skeleton[12800];
+  byte unsigned first_binary[12800];
+  /* verilator lint_off UNUSEDSIGNAL */
+  byte unsigned short_binary[100];
+  byte unsigned short_skeleton[100];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   task automatic check(input string what, input longint seen, input longint expected);
     if (seen == expected) begin
       passed++;
@@ -84,6 +93,9 @@ module tb_model_dpi;
     int diagonal_weight;
     longint odd_sum;
     int odd_value;
+    int ones;
+    bit ridge;
+    bit [31:0] thin_status;
 
     $display("test: CORDIC");
     ngb_dpi_cordic(1000, 0, magnitude, angle);
@@ -408,6 +420,89 @@ module tb_model_dpi;
     status = ngb_dpi_run_quad_job(48, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair,
                                   odd_kernels, records, image, odd_image, 0, 2);
     check("quad width 48 is a size error", status, 1);
+
+    $display("test: thin mode");
+    check("row bytes at W 64", ngb_dpi_bit_row_bytes(64), 8);
+    check("row bytes at W 80", ngb_dpi_bit_row_bytes(80), 16);
+    check("row bytes at W 256", ngb_dpi_bit_row_bytes(256), 32);
+    check("pass bound 256 x 400", ngb_dpi_thin_pass_bound(256, 400), 2032);
+    check("pass bound 80 x 80", ngb_dpi_thin_pass_bound(80, 80), 272);
+    status = ngb_dpi_run_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             plain_image, 1);
+    check("blend job before thin", status, 0);
+    status = ngb_dpi_run_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             image, 1, 0, 0, 1, 150, 1, 15);
+    check("blend thin job status", status, 0);
+    good = 1;
+    foreach (image[i]) if (image[i] != plain_image[i]) good = 0;
+    check("thin job image equals the job with THIN clear", good, 1);
+    check("thin job bit image bytes", ngb_dpi_get_bit_image_bytes(), 512);
+    check("bit images as arrays", ngb_dpi_get_bit_images(binary, skeleton), 512);
+    check("short bit image arrays are refused",
+          ngb_dpi_get_bit_images(short_binary, short_skeleton), -1);
+
+    // Binarize from the image and the records, e > 150 in foreground blocks
+    good = 1;
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        ridge = records[(y/16)*4+x/16][7] && image[y*64+x] > 150;
+        if (binary[y*8+x/8][x%8] != ridge) good = 0;
+      end
+    end
+    check("binary bytes binarize the image", good, 1);
+    ones = 0;
+    foreach (binary[i]) if (binary[i] != 0) ones++;
+    check("binary image has ridge bytes", ones > 0, 1);
+    good = 1;
+    foreach (binary[i]) begin
+      if ((skeleton[i] & ~binary[i]) != 0) good = 0;
+      if (i < 512 && (ngb_dpi_get_binary_byte(i) != binary[i] ||
+                      ngb_dpi_get_skeleton_byte(i) != skeleton[i])) good = 0;
+      if (i >= 512 && (binary[i] != 0 || skeleton[i] != 0)) good = 0;
+    end
+    check("skeleton within the binary image, getters match the arrays", good, 1);
+    check("byte past the bit image reads 0", ngb_dpi_get_binary_byte(512), 0);
+    thin_status = ngb_dpi_get_thin_status();
+    check("passes are 2 n + 1 for n iterations run", ngb_dpi_get_thin_passes(),
+          2 * (thin_status[3:0] + thin_status[8]) + 1);
+    check("THIN_STATUS has only its fields", thin_status & ~32'h10F, 0);
+    first_binary = binary;
+
+    // MAX_ITER 0 gives the binary image back in two passes
+    status = ngb_dpi_run_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             image, 1, 0, 0, 1, 150, 1, 0);
+    check("MAX_ITER 0 job status", status, 0);
+    void'(ngb_dpi_get_bit_images(binary, skeleton));
+    check("MAX_ITER 0 binary image unchanged", binary == first_binary, 1);
+    check("MAX_ITER 0 skeleton equals the binary image", skeleton == binary, 1);
+    check("MAX_ITER 0 THIN_STATUS", ngb_dpi_get_thin_status(), 0);
+    check("MAX_ITER 0 passes", ngb_dpi_get_thin_passes(), 2);
+
+    // Element-wise and quad jobs keep the same bit images
+    status = ngb_dpi_run_set_job(64, 64, 100, 0, 40, 0, 3, 128, 9, 1, 0, 0, 1, 150, 1, 0);
+    check("element-wise thin job status", status, 0);
+    good = 1;
+    for (int i = 0; i < 512; i++) if (ngb_dpi_get_binary_byte(i) != first_binary[i]) good = 0;
+    check("element-wise thin job binary image matches", good, 1);
+    status = ngb_dpi_run_quad_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair,
+                                  odd_kernels, records, image, odd_image, 1, 2, 1, 150, 1, 15);
+    check("quad thin job status", status, 0);
+    void'(ngb_dpi_get_bit_images(binary, skeleton));
+    check("quad thin job binary image matches", binary == first_binary, 1);
+    check("quad thin job keeps THIN_STATUS", ngb_dpi_get_thin_status(), thin_status);
+
+    // THIN clear gives nothing
+    status = ngb_dpi_run_job(64, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             image, 1);
+    check("THIN clear job status", status, 0);
+    check("THIN clear bit image bytes", ngb_dpi_get_bit_image_bytes(), 0);
+    check("THIN clear binary byte", ngb_dpi_get_binary_byte(0), 0);
+    check("THIN clear THIN_STATUS", ngb_dpi_get_thin_status(), 0);
+    check("THIN clear passes", ngb_dpi_get_thin_passes(), 0);
+    status = ngb_dpi_run_job(48, 64, 100, 0, 40, 0, 3, 128, 9, frame, kernels_pair, records,
+                             image, 1, 0, 0, 1, 150, 1, 15);
+    check("thin width 48 is a size error", status, 1);
+    check("size error leaves no passes", ngb_dpi_get_thin_passes(), 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model DPI test failed");
