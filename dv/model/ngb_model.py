@@ -22,7 +22,10 @@ FREQUENCY_FAILED = -1
 FREQUENCY_NOT_VISITED = -2
 CONFIG_FIELDS = ("width", "height", "variance_threshold", "coherence_threshold",
                  "target_deviation", "default_frequency", "output_shift", "output_offset",
-                 "fill_value", "blend", "quad", "odd_shift")
+                 "fill_value", "blend", "quad", "odd_shift", "thin", "thin_threshold",
+                 "thin_polarity", "thin_max_iterations")
+THIN_MAX_ITERATIONS = 15
+THIN_WORD_PIXELS = 64
 BLEND_TERMS = ("own", "horizontal", "vertical", "diagonal")
 
 
@@ -36,6 +39,14 @@ class Sums(ctypes.Structure):
 
 class Config(ctypes.Structure):
     _fields_ = [(name, ctypes.c_uint32) for name in CONFIG_FIELDS]
+
+
+class ThinStatus(ctypes.Structure):
+    _fields_ = [("iterations", ctypes.c_uint32), ("converged", ctypes.c_uint32),
+                ("passes", ctypes.c_uint32)]
+
+    def as_dict(self):
+        return {name: getattr(self, name) for name, _ in self._fields_}
 
 
 class Trace(ctypes.Structure):
@@ -136,6 +147,14 @@ def _load():
             ctypes.POINTER(Trace))
     declare("ngb_run_quad_job", c_int, ctypes.POINTER(Config), u8p, u8p, u8p, u32p, u8p, u8p,
             i64p, ctypes.POINTER(Trace))
+    declare("ngb_binarize", None, u8p, u8p, c_int, c_int, c_u32, c_u32, u8p)
+    declare("ngb_thin_subiteration", c_int, u8p, c_int, c_int, c_int)
+    declare("ngb_thin", ThinStatus, u8p, c_int, c_int, c_u32)
+    declare("ngb_bit_row_bytes", c_int, c_int)
+    declare("ngb_pack_bits", None, u8p, c_int, c_int, u8p)
+    declare("ngb_thin_pass_bound", c_u32, c_int, c_int)
+    declare("ngb_run_thin_job", c_int, ctypes.POINTER(Config), u8p, u8p, u8p, u32p, u8p, u8p,
+            i64p, u8p, u8p, ctypes.POINTER(ThinStatus), ctypes.POINTER(Trace))
     return library
 
 
@@ -564,6 +583,114 @@ def run_quad_job(frame, kernel_bytes, odd_kernel_bytes, trace=False, **registers
     values = _trace_dict(trace_struct, bh, bw)
     values["odd_sum"] = odd_sums
     return records, image, odd_image, values
+
+
+def run_thin_job(frame, kernel_bytes, odd_kernel_bytes=None, trace=False, **registers):
+    """Run one job with the bit images of thin mode over a frame of shape (H, W).
+
+    thin defaults to 1 here, and odd_kernel_bytes is needed only with quad=1. Returns records
+    of shape (BH, BW), the image, the odd image as int8 (0 with quad clear), the binary image
+    and the skeleton in the memory layout as uint8 of shape (H, bit_row_bytes(W)), the status
+    as a dict of iterations, converged and passes, and with trace the dict of run_quad_job.
+    With thin=0 both bit images and the status are 0.
+    """
+    registers.setdefault("thin", 1)
+    data, config = _job_config(frame, registers)
+    height, width = data.shape
+    kernels = _kernel_input(kernel_bytes)
+    odd_kernels = _kernel_input(odd_kernel_bytes) if odd_kernel_bytes is not None else None
+    if (config.quad & 1) and odd_kernels is None:
+        raise ValueError("a job with quad=1 needs the odd kernels")
+    records = np.zeros(MAX_BLOCKS, dtype=np.uint32)
+    image = np.zeros((height, width), dtype=np.uint8)
+    odd_image = np.zeros((height, width), dtype=np.uint8)
+    odd_sums = np.zeros((height, width), dtype=np.int64)
+    binary = np.zeros((height, bit_row_bytes(width)), dtype=np.uint8)
+    skeleton = np.zeros((height, bit_row_bytes(width)), dtype=np.uint8)
+    status = ThinStatus()
+    trace_struct = Trace() if trace else None
+    code = _lib.ngb_run_thin_job(ctypes.byref(config), _pointer(data, ctypes.c_uint8),
+                                 _pointer(kernels, ctypes.c_uint8),
+                                 _pointer(odd_kernels, ctypes.c_uint8)
+                                 if odd_kernels is not None else None,
+                                 _pointer(records, ctypes.c_uint32),
+                                 _pointer(image, ctypes.c_uint8),
+                                 _pointer(odd_image, ctypes.c_uint8),
+                                 _pointer(odd_sums, ctypes.c_int64),
+                                 _pointer(binary, ctypes.c_uint8),
+                                 _pointer(skeleton, ctypes.c_uint8), ctypes.byref(status),
+                                 ctypes.byref(trace_struct) if trace else None)
+    records, bh, bw = _job_records(code, records, height, width)
+    odd_image = odd_image.view(np.int8)
+    values = None
+    if trace:
+        values = _trace_dict(trace_struct, bh, bw)
+        values["odd_sum"] = odd_sums
+    return records, image, odd_image, binary, skeleton, status.as_dict(), values
+
+
+# Binarization and thinning
+
+def binarize(image, final_mask, threshold, polarity):
+    """Return the 0/1 binary image of an enhanced image of shape (H, W).
+
+    final_mask holds the final foreground bit of every block, shape (ceil(H/16), ceil(W/16)).
+    """
+    data = _input(image, np.uint8)
+    height, width = data.shape
+    mask = _input(final_mask, np.uint8)
+    if mask.shape != ((height + 15) // 16, (width + 15) // 16):
+        raise ValueError("final_mask has shape %s for an image of %s" % (mask.shape, data.shape))
+    out = np.zeros((height, width), dtype=np.uint8)
+    _lib.ngb_binarize(_pointer(data, ctypes.c_uint8), _pointer(mask, ctypes.c_uint8), width,
+                      height, int(threshold), int(polarity), _pointer(out, ctypes.c_uint8))
+    return out
+
+
+def thin_subiteration(pixels, subiteration):
+    """Return a 0/1 image after one subiteration (0 first, 1 second) and the pixels removed."""
+    out = _input(pixels, np.uint8).copy()
+    height, width = out.shape
+    removed = _lib.ngb_thin_subiteration(_pointer(out, ctypes.c_uint8), width, height,
+                                         int(subiteration))
+    return out, removed
+
+
+def thin(pixels, max_iterations):
+    """Return the skeleton of a 0/1 image and the status dict (iterations, converged, passes)."""
+    out = _input(pixels, np.uint8).copy()
+    height, width = out.shape
+    status = _lib.ngb_thin(_pointer(out, ctypes.c_uint8), width, height, int(max_iterations))
+    return out, status.as_dict()
+
+
+def bit_row_bytes(width):
+    return _lib.ngb_bit_row_bytes(int(width))
+
+
+def pack_bits(pixels):
+    """Return a 0/1 image of shape (H, W) in the memory layout, shape (H, bit_row_bytes(W))."""
+    data = _input(pixels, np.uint8)
+    height, width = data.shape
+    out = np.zeros((height, bit_row_bytes(width)), dtype=np.uint8)
+    _lib.ngb_pack_bits(_pointer(data, ctypes.c_uint8), width, height,
+                       _pointer(out, ctypes.c_uint8))
+    return out
+
+
+def unpack_bits(packed, width):
+    """Return the 0/1 image of shape (H, W) held by a bit image in the memory layout."""
+    data = _input(packed, np.uint8)
+    return np.unpackbits(data, axis=1, bitorder="little")[:, :width].copy()
+
+
+def thin_pass_bound(width, height):
+    return _lib.ngb_thin_pass_bound(int(width), int(height))
+
+
+def thin_status_word(status):
+    """Return THIN_STATUS as the register reads, from a status dict."""
+    return (status["iterations"] & 15) | ((status["converged"] & 1) << 8)
 
 
 def _trace_dict(trace, bh, bw):

@@ -367,6 +367,131 @@ def check_blend_job(name, frame, records, kernel_bytes, image):
         check_blend_example(frame, records, kernel_bytes, image, blend_image)
 
 
+def numpy_subiteration(pixels, subiteration):
+    """Return one Zhang and Suen subiteration of a 0/1 image with NumPy, and the removals."""
+    p = np.pad(pixels.astype(np.int64), 1)
+    height, width = pixels.shape
+
+    def at(dy, dx):
+        return p[1 + dy:1 + dy + height, 1 + dx:1 + dx + width]
+
+    # Take P2 to P9 clockwise from north
+    n = [at(-1, 0), at(-1, 1), at(0, 1), at(1, 1), at(1, 0), at(1, -1), at(0, -1), at(-1, -1)]
+    b = sum(n)
+    a = sum((n[k] == 0) & (n[(k + 1) % 8] == 1) for k in range(8))
+    p2, p4, p6, p8 = n[0], n[2], n[4], n[6]
+    if subiteration == 0:
+        keep = (p2 * p4 * p6 == 1) | (p4 * p6 * p8 == 1)
+    else:
+        keep = (p2 * p4 * p8 == 1) | (p2 * p6 * p8 == 1)
+    remove = (pixels == 1) & (b >= 2) & (b <= 6) & (a == 1) & ~keep
+    out = pixels.copy()
+    out[remove] = 0
+    return out, int(remove.sum())
+
+
+def numpy_thin(pixels, max_iterations):
+    """Return the skeleton and the status with NumPy, from the specification's stop rule."""
+    out = pixels.copy()
+    iterations = converged = run = 0
+    while run < max_iterations:
+        out, first = numpy_subiteration(out, 0)
+        out, second = numpy_subiteration(out, 1)
+        run += 1
+        if first + second == 0:
+            converged = 1
+            break
+        iterations += 1
+    passes = 2 if max_iterations == 0 else 2 * run + 1
+    return out, dict(iterations=iterations, converged=converged, passes=passes)
+
+
+def shape(rows):
+    return np.array([[1 if c == "#" else 0 for c in row] for row in rows], dtype=np.uint8)
+
+
+def check_thin_steps():
+    """Check the thinning steps on hand-worked shapes and on random images."""
+    bar = shape([".........", ".#######.", ".#######.", ".#######.", "........."])
+    skeleton = shape([".........", ".........", "..####...", ".........", "........."])
+    out, removed = ngb_model.thin_subiteration(bar, 0)
+    check(removed == 10, "bar first subiteration removes 10, got %d" % removed)
+    out, removed = ngb_model.thin_subiteration(out, 1)
+    check(removed == 7 and np.array_equal(out, skeleton), "bar second subiteration")
+    out, status = ngb_model.thin(bar, 15)
+    check(np.array_equal(out, skeleton) and status == dict(iterations=1, converged=1, passes=5),
+          "bar skeleton and status %s" % status)
+    out, status = ngb_model.thin(bar, 0)
+    check(np.array_equal(out, bar) and status == dict(iterations=0, converged=0, passes=2),
+          "bar at MAX_ITER 0, status %s" % status)
+    square = shape(["....", ".##.", ".##.", "...."])
+    out, status = ngb_model.thin(square, 15)
+    check(out.sum() == 0 and status == dict(iterations=1, converged=1, passes=5),
+          "2 x 2 square removed, status %s" % status)
+    check(ngb_model.thin_pass_bound(256, 400) == 2032, "pass bound 256 x 400")
+    check(ngb_model.thin_pass_bound(80, 80) == 272, "pass bound 80 x 80")
+    check(ngb_model.thin_status_word(dict(iterations=3, converged=1, passes=9)) == 0x103,
+          "THIN_STATUS word")
+
+    # Compare random images with NumPy at every MAX_ITER
+    generator = np.random.default_rng(7)
+    for trial in range(40):
+        height = int(generator.integers(3, 40))
+        width = int(generator.integers(3, 140))
+        density = generator.uniform(0.2, 0.9)
+        pixels = (generator.random((height, width)) < density).astype(np.uint8)
+        subiteration = trial % 2
+        seen, seen_removed = ngb_model.thin_subiteration(pixels, subiteration)
+        expected, expected_removed = numpy_subiteration(pixels, subiteration)
+        check(np.array_equal(seen, expected) and seen_removed == expected_removed,
+              "random %d x %d subiteration %d" % (height, width, subiteration))
+        limit = trial % 16
+        seen, seen_status = ngb_model.thin(pixels, limit)
+        expected, expected_status = numpy_thin(pixels, limit)
+        check(np.array_equal(seen, expected) and seen_status == expected_status,
+              "random %d x %d thinning at MAX_ITER %d" % (height, width, limit))
+        packed = ngb_model.pack_bits(pixels)
+        check(packed.shape == (height, 8 * ((width + 63) // 64))
+              and np.array_equal(ngb_model.unpack_bits(packed, width), pixels)
+              and not np.unpackbits(packed, axis=1, bitorder="little")[:, width:].any(),
+              "random %d x %d packing, bits past W zero" % (height, width))
+
+
+def check_thin_job(name, frame, records, kernel_bytes, image, trace):
+    """Check a thin job against the job with THIN clear and the NumPy thinning."""
+    height, width = frame.shape
+    threshold, polarity, limit = 128, 0, 15
+    thin_records, thin_image, _, binary, skeleton, status, _ = ngb_model.run_thin_job(
+        frame, kernel_bytes, thin_threshold=threshold, thin_polarity=polarity,
+        thin_max_iterations=limit, **REGISTERS)
+    check(np.array_equal(thin_records, records) and np.array_equal(thin_image, image),
+          "%s thin job keeps the map and the image" % name)
+
+    # Binarize with NumPy from the image and the final mask
+    mask = np.repeat(np.repeat(trace["final_mask"], 16, 0), 16, 1)
+    pixels = ((mask == 1) & (image < threshold)).astype(np.uint8)
+    check(np.array_equal(ngb_model.binarize(image, trace["final_mask"], threshold, polarity),
+                         pixels), "%s binarize" % name)
+    check(np.array_equal(ngb_model.unpack_bits(binary, width), pixels)
+          and binary.shape == (height, ngb_model.bit_row_bytes(width)),
+          "%s binary image" % name)
+    expected, expected_status = numpy_thin(pixels, limit)
+    check(np.array_equal(ngb_model.unpack_bits(skeleton, width), expected),
+          "%s skeleton against NumPy" % name)
+    check(status == expected_status, "%s status %s, NumPy %s" % (name, status, expected_status))
+    print("  thin: %d ridge pixels, %d skeleton pixels, %d iterations, converged %d, "
+          "%d passes, pass bound %d" % (pixels.sum(), expected.sum(), status["iterations"],
+                                         status["converged"], status["passes"],
+                                         ngb_model.thin_pass_bound(width, height)))
+
+    # Check that THIN clear gives zero bit images
+    _, _, _, binary, skeleton, status, _ = ngb_model.run_thin_job(
+        frame, kernel_bytes, thin=0, thin_threshold=threshold, **REGISTERS)
+    check(not binary.any() and not skeleton.any()
+          and status == dict(iterations=0, converged=0, passes=0),
+          "%s THIN clear gives nothing" % name)
+
+
 def angle_distance(bin_value, degrees):
     difference = (bin_value * 11.25 - degrees) % 180.0
     return min(difference, 180.0 - difference) / 11.25
@@ -409,6 +534,9 @@ def main():
             check(ngb_model.blend_odd_sign(term, own) == ngb_model.py_blend_odd_sign(term, own),
                   "blend odd sign of bins %d and %d" % (term, own))
 
+    print("test: thinning steps", flush=True)
+    check_thin_steps()
+
     names = sorted(os.path.basename(path)[:-len(".frame.hex")]
                    for path in glob.glob(os.path.join(CASES, "*.frame.hex")))
     check(len(names) > 0, "cases found in %s" % CASES)
@@ -447,6 +575,10 @@ def main():
         # Check quad mode on the small cases, and on one print of the largest size
         if frame.size <= 128 * 128 or name == "loop_256x400":
             check_quad_job(name, frame, records, committed, committed_odd, image)
+
+        # Check thin mode on the same cases
+        if frame.size <= 128 * 128 or name == "loop_256x400":
+            check_thin_job(name, frame, records, committed, image, trace)
 
         # Report orientation against the analytic field
         fields = ngb_model.decode_records(records)
