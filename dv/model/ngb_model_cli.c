@@ -21,10 +21,14 @@ static void usage(FILE *out) {
           "                 [--default-freq N] [--out-shift N] [--out-offset N] [--fill-value N]\n"
           "                 [--blend 0|1] [--quad 0|1] [--odd-shift N]\n"
           "                 [--odd-kernels ODD.hex] [--odd-image-out ODD_IMAGE.hex]\n"
+          "                 [--thin 0|1] [--thin-threshold N] [--thin-polarity 0|1]\n"
+          "                 [--thin-max-iter N] [--binary-out BINARY.hex]\n"
+          "                 [--skeleton-out SKELETON.hex]\n"
           "Register values default to their reset value, 0. Frames, kernels and images are\n"
           "$readmemh text of 64-bit little-endian words, the map one 32-bit record a line.\n"
           "--quad 1 needs --odd-kernels. The odd image holds each odd byte as its unsigned\n"
-          "8-bit pattern.\n");
+          "8-bit pattern. The bit images of --thin 1 are in their memory layout, and the\n"
+          "status line gives THIN_STATUS and the passes of pass 4.\n");
 }
 
 /* Read 64-bit hex words into bytes, little endian */
@@ -161,7 +165,13 @@ int main(int argc, char **argv) {
   const char *trace_path = NULL;
   const char *odd_kernel_path = NULL;
   const char *odd_image_path = NULL;
-  number_option_t numbers[12];
+  const char *binary_path = NULL;
+  const char *skeleton_path = NULL;
+  number_option_t numbers[16];
+  uint8_t *binary;
+  uint8_t *skeleton;
+  ngb_thin_status_t thin_status;
+  size_t bit_bytes;
   uint8_t *frame;
   uint8_t *image;
   uint8_t *odd_image;
@@ -187,6 +197,11 @@ int main(int argc, char **argv) {
   numbers[9] = (number_option_t){"--blend", &config.blend, 1};
   numbers[10] = (number_option_t){"--quad", &config.quad, 1};
   numbers[11] = (number_option_t){"--odd-shift", &config.odd_shift, 31};
+  numbers[12] = (number_option_t){"--thin", &config.thin, 1};
+  numbers[13] = (number_option_t){"--thin-threshold", &config.thin_threshold, 255};
+  numbers[14] = (number_option_t){"--thin-polarity", &config.thin_polarity, 1};
+  numbers[15] = (number_option_t){"--thin-max-iter", &config.thin_max_iterations,
+                                  NGB_THIN_MAX_ITERATIONS};
 
   /* Parse options */
   for (a = 1; a < argc; a++) {
@@ -204,7 +219,7 @@ int main(int argc, char **argv) {
       usage(stderr);
       return 2;
     }
-    for (n = 0; n < 12; n++) {
+    for (n = 0; n < 16; n++) {
       if (!strcmp(option, numbers[n].name)) {
         char *end;
         unsigned long parsed;
@@ -233,6 +248,10 @@ int main(int argc, char **argv) {
       odd_kernel_path = value;
     } else if (!strcmp(option, "--odd-image-out")) {
       odd_image_path = value;
+    } else if (!strcmp(option, "--binary-out")) {
+      binary_path = value;
+    } else if (!strcmp(option, "--skeleton-out")) {
+      skeleton_path = value;
     } else if (!matched) {
       fprintf(stderr, "ngb_model: unknown option %s\n", option);
       usage(stderr);
@@ -259,7 +278,10 @@ int main(int argc, char **argv) {
   frame = (uint8_t *)malloc(pixels);
   image = (uint8_t *)malloc(pixels);
   odd_image = (uint8_t *)malloc(pixels);
-  if (!frame || !image || !odd_image) {
+  bit_bytes = (size_t)ngb_bit_row_bytes((int)config.width) * config.height;
+  binary = (uint8_t *)malloc(bit_bytes);
+  skeleton = (uint8_t *)malloc(bit_bytes);
+  if (!frame || !image || !odd_image || !binary || !skeleton) {
     fprintf(stderr, "ngb_model: out of memory\n");
     return 1;
   }
@@ -279,17 +301,24 @@ int main(int argc, char **argv) {
   }
 
   /* Run the job */
-  printf("ngb_model: running %lux%lu%s%s\n", (unsigned long)config.width,
+  printf("ngb_model: running %lux%lu%s%s%s\n", (unsigned long)config.width,
          (unsigned long)config.height, config.blend ? " in blend mode" : "",
-         config.quad ? " with the odd image" : "");
+         config.quad ? " with the odd image" : "", config.thin ? " with the bit images" : "");
   start = clock();
-  status = ngb_run_quad_job(&config, frame, kernels, odd_kernels, records, image, odd_image, NULL,
-                            trace);
+  status = ngb_run_thin_job(&config, frame, kernels, odd_kernels, records, image, odd_image, NULL,
+                            binary, skeleton, &thin_status, trace);
   if (status != NGB_OK) {
     fprintf(stderr, "ngb_model: the job ends with error cause %d (size out of range)\n", status);
     return 1;
   }
   printf("ngb_model: job done in %.3f s\n", (double)(clock() - start) / CLOCKS_PER_SEC);
+  if (config.thin) {
+    printf("ngb_model: THIN_STATUS 0x%03lx, %lu iterations, converged %lu, %lu passes\n",
+           (unsigned long)(thin_status.iterations |
+                           (thin_status.converged << NGB_THIN_STATUS_CONVERGED_SHIFT)),
+           (unsigned long)thin_status.iterations, (unsigned long)thin_status.converged,
+           (unsigned long)thin_status.passes);
+  }
 
   /* Write the outputs */
   if (map_path &&
@@ -302,6 +331,12 @@ int main(int argc, char **argv) {
   if (odd_image_path && write_hex64(odd_image_path, odd_image, pixels / 8)) {
     return 1;
   }
+  if (binary_path && write_hex64(binary_path, binary, bit_bytes / 8)) {
+    return 1;
+  }
+  if (skeleton_path && write_hex64(skeleton_path, skeleton, bit_bytes / 8)) {
+    return 1;
+  }
   if (trace && write_trace(trace_path, trace)) {
     return 1;
   }
@@ -309,5 +344,7 @@ int main(int argc, char **argv) {
   free(frame);
   free(image);
   free(odd_image);
+  free(binary);
+  free(skeleton);
   return 0;
 }

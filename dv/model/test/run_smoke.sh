@@ -32,7 +32,8 @@ for frame in "${frames[@]}"; do
   width=${BASH_REMATCH[1]}
   height=${BASH_REMATCH[2]}
 
-  # Run and time the job in plain and blend mode, with the odd image on the smaller frames
+  # Run and time the job in plain and blend mode, with the odd image and the bit images on the
+  # smaller frames
   modes=("0 0" "1 0")
   if [ "$width" -le 128 ] || [ "$name" = loop_256x400 ]; then
     modes+=("0 1" "1 1")
@@ -44,7 +45,9 @@ for frame in "${frames[@]}"; do
     if [ "$quad" -eq 1 ]; then
       out=$out.quad
       quad_options=(--quad 1 --odd-shift 13 --odd-kernels "$cases/kernels_odd.hex"
-                    --odd-image-out "$out.odd.hex")
+                    --odd-image-out "$out.odd.hex" --thin 1 --thin-threshold 128
+                    --thin-polarity "$blend" --thin-max-iter 15 --binary-out "$out.binary.hex"
+                    --skeleton-out "$out.skeleton.hex")
     fi
     start=$EPOCHREALTIME
     if ! "$build_dir/ngb_model" --width "$width" --height "$height" "${registers[@]}" \
@@ -102,16 +105,27 @@ for path in sorted(glob.glob(os.path.join(cases, "*.frame.hex"))):
         # Quad runs must keep the map and image and match the binding's odd image
         if not os.path.exists(out + ".quad.odd.hex"):
             continue
-        _, _, odd, _ = ngb_model.run_quad_job(frame, kernels, odd_kernels, blend=blend,
-                                              odd_shift=13, **registers)
+        _, _, odd, binary, skeleton, status, _ = ngb_model.run_thin_job(
+            frame, kernels, odd_kernels, blend=blend, quad=1, odd_shift=13, thin=1,
+            thin_threshold=128, thin_polarity=blend, thin_max_iterations=15, **registers)
+        row_bytes = ngb_model.bit_row_bytes(width)
+        cli_binary = ngb_model.read_frame(out + ".quad.binary.hex", row_bytes, height)
+        cli_skeleton = ngb_model.read_frame(out + ".quad.skeleton.hex", row_bytes, height)
+        with open(out + ".quad.log") as handle:
+            status_line = "THIN_STATUS 0x%03x, %d iterations, converged %d, %d passes" % (
+                ngb_model.thin_status_word(status), status["iterations"], status["converged"],
+                status["passes"])
+            cli_status = status_line in handle.read()
         with open(out + ".quad.map.hex") as handle:
             quad_records = np.array([int(line, 16) for line in handle], dtype=np.uint32)
         quad_image = ngb_model.read_frame(out + ".quad.image.hex", width, height)
         cli_odd = ngb_model.read_frame(out + ".quad.odd.hex", width, height).view(np.int8)
         compared += 1
         if (not np.array_equal(quad_records, records.ravel())
-                or not np.array_equal(quad_image, image) or not np.array_equal(cli_odd, odd)):
-            print("model smoke: %s blend %d quad: FAIL, files differ from the binding"
+                or not np.array_equal(quad_image, image) or not np.array_equal(cli_odd, odd)
+                or not np.array_equal(cli_binary, binary)
+                or not np.array_equal(cli_skeleton, skeleton) or not cli_status):
+            print("model smoke: %s blend %d quad thin: FAIL, files differ from the binding"
                   % (name, blend))
             bad += 1
 print("model smoke: %d runs compared with the binding, %d differ" % (compared, bad))
