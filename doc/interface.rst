@@ -1753,8 +1753,8 @@ same job, so no earlier job shows through.
        The last pass only reads and feeds the skeleton
 
 So pass 4 runs 2 passes with ``MAX_ITER`` 0, at least 3 otherwise, and at most
-31 at ``MAX_ITER`` 15. Verification reads the pass count from the C model (see
-the model's ``passes``).
+31 at ``MAX_ITER`` 15. With CONVERGED 1 the iterations run are ITERATIONS + 1,
+and with CONVERGED 0 they are ITERATIONS.
 
 Pass 4 cycles
 ^^^^^^^^^^^^^
@@ -1811,6 +1811,9 @@ in pass 4 of a job with THIN set.
    * - register write
      - changes the register, not the running job
      - changes the register, not the running job
+   * - START, KLOAD or KLOAD_ODD
+     - refused with PSLVERR, a job is active
+     - refused with PSLVERR, a job is active
 
 A job that leaves pass 3 for the abort drain, or pass 4 before
 ``THIN_STATUS`` is written, leaves ``THIN_STATUS`` at 0. Bit-image bursts issued before the stop complete. What was written of
