@@ -3,52 +3,60 @@ module ngb_wdma
   import ngb_pkg::*;
 #(
     parameter int MAX_OUTSTANDING  = 4,
-    parameter int MAP_BUFFER_BEATS = 8
+    parameter int MAP_BUFFER_BEATS = 8,
+    parameter int BIT_BUFFER_WORDS = 32
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_start,
-    input  logic                               i_map_start,
-    input  logic                               i_abort,
-    input  job_config_t                        i_config,
-    output logic                               o_busy,
-    output logic                               o_error_valid,
-    output error_report_t                      o_error,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_start,
+    input  logic                                i_map_start,
+    input  logic                                i_abort,
+    input  job_config_t                         i_config,
+    output logic                                o_busy,
+    output logic                                o_error_valid,
+    output error_report_t                       o_error,
     // Output bytes from the filter
-    input  logic                               i_pixel_valid,
-    input  logic          [   PIXEL_WIDTH-1:0] i_pixel,
-    output logic                               o_credit_return,
+    input  logic                                i_pixel_valid,
+    input  logic          [    PIXEL_WIDTH-1:0] i_pixel,
+    output logic                                o_credit_return,
     // Odd bytes from the filter
-    input  logic                               i_odd_valid,
-    input  logic          [   PIXEL_WIDTH-1:0] i_odd_pixel,
-    output logic                               o_odd_credit_return,
+    input  logic                                i_odd_valid,
+    input  logic          [    PIXEL_WIDTH-1:0] i_odd_pixel,
+    output logic                                o_odd_credit_return,
+    // Bit images from the thinning unit
+    input  logic                                i_bin_valid,
+    input  logic          [THIN_WORD_WIDTH-1:0] i_bin_data,
+    output logic                                o_bin_ready,
+    input  logic                                i_skel_valid,
+    input  logic          [THIN_WORD_WIDTH-1:0] i_skel_data,
+    output logic                                o_skel_ready,
     // Block map reads
-    output logic                               o_bmap_valid,
-    output bmap_request_t                      o_bmap_request,
-    input  logic                               i_bmap_grant,
-    input  logic                               i_bmap_read_valid,
-    input  logic          [  RECORD_WIDTH-1:0] i_bmap_read_data,
+    output logic                                o_bmap_valid,
+    output bmap_request_t                       o_bmap_request,
+    input  logic                                i_bmap_grant,
+    input  logic                                i_bmap_read_valid,
+    input  logic          [   RECORD_WIDTH-1:0] i_bmap_read_data,
     // AXI4 write address
-    output logic          [  AXI_ID_WIDTH-1:0] o_awid,
-    output logic          [AXI_ADDR_WIDTH-1:0] o_awaddr,
-    output logic          [ AXI_LEN_WIDTH-1:0] o_awlen,
-    output logic          [               2:0] o_awsize,
-    output logic          [               1:0] o_awburst,
-    output logic          [               3:0] o_awcache,
-    output logic          [               2:0] o_awprot,
-    output logic                               o_awvalid,
-    input  logic                               i_awready,
+    output logic          [   AXI_ID_WIDTH-1:0] o_awid,
+    output logic          [ AXI_ADDR_WIDTH-1:0] o_awaddr,
+    output logic          [  AXI_LEN_WIDTH-1:0] o_awlen,
+    output logic          [                2:0] o_awsize,
+    output logic          [                1:0] o_awburst,
+    output logic          [                3:0] o_awcache,
+    output logic          [                2:0] o_awprot,
+    output logic                                o_awvalid,
+    input  logic                                i_awready,
     // AXI4 write data
-    output logic          [AXI_DATA_WIDTH-1:0] o_wdata,
-    output logic          [AXI_STRB_WIDTH-1:0] o_wstrb,
-    output logic                               o_wlast,
-    output logic                               o_wvalid,
-    input  logic                               i_wready,
+    output logic          [ AXI_DATA_WIDTH-1:0] o_wdata,
+    output logic          [ AXI_STRB_WIDTH-1:0] o_wstrb,
+    output logic                                o_wlast,
+    output logic                                o_wvalid,
+    input  logic                                i_wready,
     // AXI4 write response
-    input  logic          [  AXI_ID_WIDTH-1:0] i_bid,
-    input  logic          [               1:0] i_bresp,
-    input  logic                               i_bvalid,
-    output logic                               o_bready
+    input  logic          [   AXI_ID_WIDTH-1:0] i_bid,
+    input  logic          [                1:0] i_bresp,
+    input  logic                                i_bvalid,
+    output logic                                o_bready
 );
 
   // Bursts are counted in 8-byte beats
@@ -87,6 +95,7 @@ module ngb_wdma
   localparam int CREDIT_WIDTH = 7;
   localparam int CREDITS_PER_PAIR = 2;
   localparam int OUTSTANDING_WIDTH = $clog2(MAX_OUTSTANDING + 1);
+  localparam int BITS_BURST_WIDTH = $clog2(MAX_BURST_BEATS + 1);
 
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
   typedef logic [QUEUE_POINTER_WIDTH-1:0] queue_pointer_t;
@@ -98,13 +107,14 @@ module ngb_wdma
     logic [ROW_INDEX_WIDTH-1:0]   row;
   } queue_index_t;
 
-  // Burst sources, the four row queues by image and row, then the map
+  // Burst sources, the four row queues by image and row, the map, then the bit images
   typedef enum logic [2:0] {
     SOURCE_EVEN_FIRST  = 3'd0,
     SOURCE_EVEN_SECOND = 3'd1,
     SOURCE_ODD_FIRST   = 3'd2,
     SOURCE_ODD_SECOND  = 3'd3,
-    SOURCE_MAP         = 3'd4
+    SOURCE_MAP         = 3'd4,
+    SOURCE_BITS        = 3'd5
   } source_e;
 
   // Burst waiting for its write data
@@ -193,6 +203,13 @@ module ngb_wdma
   logic                                    write_burst_empty;
   logic                                    write_burst_full;
   logic                                    quiet;
+  logic                                    image_issue;
+  logic                                    bits_ready;
+  logic           [    AXI_ADDR_WIDTH-1:0] bits_address;
+  logic           [  BITS_BURST_WIDTH-1:0] bits_beats;
+  logic                                    bits_plan_done;
+  logic                                    bits_beat_sent;
+  logic           [    AXI_DATA_WIDTH-1:0] bits_head;
 
   // Limit a burst by the 4 KB page and the burst size
   function automatic beats_t burst_limit(
@@ -267,7 +284,12 @@ module ngb_wdma
         select_beats   = image_burst_beats[queue];
       end
     end
-    if (image_ready == '0) begin
+    // Take the bit images ahead of the map
+    if (image_ready == '0 && bits_ready) begin
+      select_source  = SOURCE_BITS;
+      select_address = bits_address;
+      select_beats   = beats_t'(bits_beats);
+    end else if (image_ready == '0) begin
       select_source  = SOURCE_MAP;
       select_address = map_address_r;
       select_beats   = map_burst_beats;
@@ -275,11 +297,13 @@ module ngb_wdma
     end
   end
 
+  assign image_issue = issue && (image_ready != '0);
+
   // Give the other image the next turn after an image burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !busy_r) begin
       odd_turn_r <= 1'b0;
-    end else if (issue && select_source != SOURCE_MAP) begin
+    end else if (image_issue) begin
       odd_turn_r <= (select_queue.image == IMAGE_INDEX_WIDTH'(IMAGE_EVEN));
     end
   end
@@ -338,7 +362,7 @@ module ngb_wdma
         stopping_r <= 1'b1;
       end
       // Finish when all is written or the drain is over
-      if (quiet && (stopping_r || (plan_done_r == '1 && map_plan_done_r))) begin
+      if (quiet && (stopping_r || (plan_done_r == '1 && map_plan_done_r && bits_plan_done))) begin
         busy_r <= 1'b0;
       end
     end
@@ -464,6 +488,35 @@ module ngb_wdma
     end
   end
 
+  // Buffer and plan the bit images
+  ngb_wdma_bits #(
+      .BUFFER_WORDS   (BIT_BUFFER_WORDS),
+      .MAX_BURST_BEATS(MAX_BURST_BEATS)
+  ) u_bits (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_busy         (busy_r),
+      .i_stopping     (stopping_r),
+      .i_thin         (i_config.thin),
+      .i_width        (i_config.width),
+      .i_height       (i_config.height),
+      .i_bin_base     (i_config.bin_base),
+      .i_skel_base    (i_config.skel_base),
+      .i_bin_valid    (i_bin_valid),
+      .i_bin_data     (i_bin_data),
+      .o_bin_ready    (o_bin_ready),
+      .i_skel_valid   (i_skel_valid),
+      .i_skel_data    (i_skel_data),
+      .o_skel_ready   (o_skel_ready),
+      .o_burst_ready  (bits_ready),
+      .o_burst_address(bits_address),
+      .o_burst_beats  (bits_beats),
+      .o_plan_done    (bits_plan_done),
+      .i_issue        (issue && select_source == SOURCE_BITS),
+      .i_beat_sent    (bits_beat_sent),
+      .o_head         (bits_head)
+  );
+
   // Request map records while the map buffer has room
   assign map_request_slot = MAP_BEAT_WIDTH'(map_request_r >> 1);
   assign map_receive_slot = MAP_BEAT_WIDTH'(map_receive_r >> 1);
@@ -558,6 +611,7 @@ module ngb_wdma
   assign write_beat = write_pending && i_wready;
   assign write_burst_done = write_beat && (write_beat_r == write_burst.last_beat);
   assign map_beat_sent = write_beat && (write_burst.source == SOURCE_MAP);
+  assign bits_beat_sent = write_beat && (write_burst.source == SOURCE_BITS);
   always_comb begin
     for (int queue = 0; queue < QUEUES; queue++) begin
       image_beat_sent[queue] = write_beat && (32'(write_burst.source) == queue);
@@ -591,6 +645,9 @@ module ngb_wdma
     case (write_burst.source)
       SOURCE_EVEN_FIRST, SOURCE_EVEN_SECOND, SOURCE_ODD_FIRST, SOURCE_ODD_SECOND: begin
         o_wdata = queue_head[QUEUE_INDEX_WIDTH'(write_burst.source)];
+      end
+      SOURCE_BITS: begin
+        o_wdata = bits_head;
       end
       default: begin
         o_wdata = map_buffer_r[map_sent_r[MAP_POINTER_WIDTH-1:0]];
@@ -667,9 +724,8 @@ module ngb_wdma
 
   // Inputs not used by the write master
   logic unused_inputs;
-  assign unused_inputs = ^{i_config.thin, i_config.thin_threshold, i_config.thin_polarity,
-                           i_config.thin_max_iterations, i_config.bin_base, i_config.skel_base,
-                           i_bid, i_bresp[0], i_config.blend, i_config.variance_threshold,
+  assign unused_inputs = ^{i_config.thin_threshold, i_config.thin_polarity,
+                           i_config.thin_max_iterations, i_bid, i_bresp[0], i_config.blend, i_config.variance_threshold,
                            i_config.coherence_threshold, i_config.target_deviation,
                            i_config.default_frequency, i_config.output_shift,
                            i_config.output_offset, i_config.fill_value, i_config.frame_base,
@@ -810,14 +866,14 @@ module ngb_wdma
     if (!i_rst_n || !busy_r) begin
       check_last_valid_r <= 1'b0;
       check_last_odd_r   <= 1'b0;
-    end else if (issue && select_source != SOURCE_MAP) begin
+    end else if (image_issue) begin
       check_last_valid_r <= 1'b1;
       check_last_odd_r   <= select_queue.image;
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   issue && select_source != SOURCE_MAP && check_last_valid_r &&
+                   image_issue && check_last_valid_r &&
                    (select_queue.image == check_last_odd_r) |->
                    ((check_last_odd_r ? image_ready[ROWS-1:0] : image_ready[QUEUES-1:ROWS]) == '0))
   else
@@ -840,10 +896,25 @@ module ngb_wdma
                    (!o_bmap_valid || o_bmap_request == bmap_request_q))
   else $error("ngb_wdma: map request dropped before grant");
 
+  // Check bit-image bursts wait for ready image bursts and go ahead of the map
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (issue && select_source == SOURCE_BITS) |-> (image_ready == '0))
+  else $error("ngb_wdma: bit-image burst ahead of an image burst");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (issue && select_source == SOURCE_MAP) |-> !bits_ready)
+  else $error("ngb_wdma: map burst ahead of a bit-image burst");
+
+  // Check a job without error or abort ends only after both bit images are written
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (busy_r && !stopping_r) |=> (busy_r || bits_plan_done))
+  else $error("ngb_wdma: job ended before the bit images were written");
+
   // Check idle outputs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !busy_r |-> (!o_awvalid && !o_wvalid && !o_credit_return &&
-                                !o_odd_credit_return && !o_error_valid && !o_bmap_valid))
+                                !o_odd_credit_return && !o_error_valid && !o_bmap_valid &&
+                                !o_bin_ready && !o_skel_ready))
   else $error("ngb_wdma: output active while idle");
 `endif
 

@@ -9,48 +9,55 @@ module tb_wdma;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int STRIP_OVERHEAD = 28;
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                start;
-  logic                                map_start;
-  logic                                abort;
-  job_config_t                         job_config;
-  logic                                busy;
-  logic                                error_valid;
-  error_report_t                       error_report;
-  logic                                pixel_valid;
-  logic           [   PIXEL_WIDTH-1:0] pixel;
-  logic                                credit_return;
-  logic                                odd_valid;
-  logic           [   PIXEL_WIDTH-1:0] odd_pixel;
-  logic                                odd_credit_return;
-  logic                                bmap_valid;
-  bmap_request_t                       bmap_request;
-  logic                                bmap_grant;
-  logic                                bmap_read_valid;
-  logic           [  RECORD_WIDTH-1:0] bmap_read_data;
-  logic           [  AXI_ID_WIDTH-1:0] awid;
-  logic           [AXI_ADDR_WIDTH-1:0] awaddr;
-  logic           [ AXI_LEN_WIDTH-1:0] awlen;
-  logic           [               2:0] awsize;
-  logic           [               1:0] awburst;
-  logic           [               3:0] awcache;
-  logic           [               2:0] awprot;
-  logic                                awvalid;
-  logic                                awready;
-  logic           [AXI_DATA_WIDTH-1:0] wdata;
-  logic           [AXI_STRB_WIDTH-1:0] wstrb;
-  logic                                wlast;
-  logic                                wvalid;
-  logic                                wready;
-  logic           [               1:0] bresp;
-  logic                                bvalid;
-  logic                                bready;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 start;
+  logic                                 map_start;
+  logic                                 abort;
+  job_config_t                          job_config;
+  logic                                 busy;
+  logic                                 error_valid;
+  error_report_t                        error_report;
+  logic                                 pixel_valid;
+  logic           [    PIXEL_WIDTH-1:0] pixel;
+  logic                                 credit_return;
+  logic                                 odd_valid;
+  logic           [    PIXEL_WIDTH-1:0] odd_pixel;
+  logic                                 odd_credit_return;
+  logic                                 bmap_valid;
+  bmap_request_t                        bmap_request;
+  logic                                 bmap_grant;
+  logic                                 bmap_read_valid;
+  logic           [   RECORD_WIDTH-1:0] bmap_read_data;
+  logic           [   AXI_ID_WIDTH-1:0] awid;
+  logic           [ AXI_ADDR_WIDTH-1:0] awaddr;
+  logic           [  AXI_LEN_WIDTH-1:0] awlen;
+  logic           [                2:0] awsize;
+  logic           [                1:0] awburst;
+  logic           [                3:0] awcache;
+  logic           [                2:0] awprot;
+  logic                                 awvalid;
+  logic                                 awready;
+  logic           [ AXI_DATA_WIDTH-1:0] wdata;
+  logic           [ AXI_STRB_WIDTH-1:0] wstrb;
+  logic                                 wlast;
+  logic                                 wvalid;
+  logic                                 wready;
+  logic           [                1:0] bresp;
+  logic                                 bvalid;
+  logic                                 bready;
+  logic                                 bin_valid;
+  logic           [THIN_WORD_WIDTH-1:0] bin_data;
+  logic                                 bin_ready;
+  logic                                 skel_valid;
+  logic           [THIN_WORD_WIDTH-1:0] skel_data;
+  logic                                 skel_ready;
 
   // Random sources of the filter model, the block map and the write slave, repeatable for one seed
-  ngb_unit_random                      filter_random;
-  ngb_unit_random                      grant_random;
-  ngb_unit_random                      slave_random;
+  ngb_unit_random                       filter_random;
+  ngb_unit_random                       grant_random;
+  ngb_unit_random                       slave_random;
+  ngb_unit_random                       thin_random;
 
   ngb_unit_clock u_clock (
       .o_clk  (clk),
@@ -73,6 +80,12 @@ module tb_wdma;
       .i_odd_valid        (odd_valid),
       .i_odd_pixel        (odd_pixel),
       .o_odd_credit_return(odd_credit_return),
+      .i_bin_valid        (bin_valid),
+      .i_bin_data         (bin_data),
+      .o_bin_ready        (bin_ready),
+      .i_skel_valid       (skel_valid),
+      .i_skel_data        (skel_data),
+      .o_skel_ready       (skel_ready),
       .o_bmap_valid       (bmap_valid),
       .o_bmap_request     (bmap_request),
       .i_bmap_grant       (bmap_grant),
@@ -108,6 +121,12 @@ module tb_wdma;
   logic [AXI_ADDR_WIDTH-1:0] map_base;
   int job_number;
   longint unsigned cycle;
+  // Bit images of a thinning job, binary image 0 and skeleton 1
+  logic thin;
+  logic [AXI_ADDR_WIDTH-1:0] bin_base;
+  logic [AXI_ADDR_WIDTH-1:0] skel_base;
+  int row_words;
+  int bit_words;
   ngb_unit_errors checker_errors = new("error", 12);
 
   // Expected image byte and map record
@@ -126,6 +145,16 @@ module tb_wdma;
   // Expected byte of an image, 0 the enhanced image and 1 the odd image
   function automatic logic [7:0] expected_byte(input int image, input int row, input int col);
     return (image == 0) ? image_byte(row, col) : odd_byte(row, col);
+  endfunction
+
+  // Expected word of a bit image
+  function automatic logic [63:0] bit_word(input int image, input int index);
+    logic [31:0] low;
+    logic [31:0] high;
+    low  = (32'(job_number) * 32'h0005_0009 + 32'(image) * 32'h0100_0193 + 32'(index)) *
+        32'h9E37_79B1;
+    high = (low ^ 32'h5BD1_E995) * 32'h85EB_CA6B;
+    return {high, low};
   endfunction
 
   function automatic logic [31:0] map_record(input int index);
@@ -294,6 +323,107 @@ module tb_wdma;
     end
   end
 
+  // Thinning unit model: the binary image, then the skeleton, one word a cycle with an idle
+  // cycle after each row, valid held until ready
+  int unsigned thin_gap_percent;
+  int thin_pass_gap;
+  int thin_start_delay;
+  logic thin_go;
+  longint unsigned thin_start_cycle;
+  logic thin_stopped;
+  logic thin_finished;
+  int thin_image;
+  int thin_word;
+  int thin_row_word;
+  int thin_wait;
+  int words_taken[2];
+  int thin_stall[2];
+  longint unsigned thin_first_cycle[2];
+  longint unsigned thin_last_cycle[2];
+  logic stop_seen_q;
+  int ready_after_stop;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      bin_valid  <= 1'b0;
+      skel_valid <= 1'b0;
+      thin_stopped = 1'b0;
+      thin_finished = 1'b0;
+      thin_image = 0;
+      thin_word = 0;
+      thin_row_word = 0;
+      thin_wait = 0;
+      for (int image = 0; image < 2; image++) begin
+        words_taken[image] = 0;
+        thin_stall[image] = 0;
+        thin_first_cycle[image] = 0;
+        thin_last_cycle[image] = 0;
+      end
+    end else begin
+      logic presenting;
+      logic taken;
+      presenting = (thin_image == 0) ? bin_valid : skel_valid;
+      taken = (bin_valid && bin_ready) || (skel_valid && skel_ready);
+      if ((bin_valid && !bin_ready) || (skel_valid && !skel_ready)) begin
+        thin_stall[thin_image]++;
+      end
+      if (stop_seen_q && (bin_ready || skel_ready)) begin
+        ready_after_stop++;
+        checker_errors.add_at(cycle, "bit-image ready after a stop");
+      end
+      if ((bin_ready || skel_ready) && !thin) begin
+        checker_errors.add_at(cycle, "bit-image ready without thinning");
+      end
+      if (bin_ready && skel_ready) begin
+        checker_errors.add_at(cycle, "both bit-image streams ready");
+      end
+      if (abort) begin
+        thin_stopped = 1'b1;
+      end
+      if (taken) begin
+        words_taken[thin_image]++;
+        thin_last_cycle[thin_image] = cycle;
+        thin_word++;
+        thin_row_word++;
+        if (thin_row_word == row_words) begin
+          thin_row_word = 0;
+          thin_wait = 1;
+        end
+        if (thin_word == bit_words) begin
+          thin_word = 0;
+          if (thin_image == 0) begin
+            thin_image = 1;
+            thin_wait  = 1 + thin_pass_gap;
+          end else begin
+            thin_finished = 1'b1;
+          end
+        end
+      end
+      // Hold an untaken word, otherwise offer the next one
+      if (!(presenting && !taken)) begin
+        bin_valid  <= 1'b0;
+        skel_valid <= 1'b0;
+        if (thin_go && cycle >= thin_start_cycle && !thin_stopped && !thin_finished) begin
+          if (thin_wait != 0) begin
+            thin_wait--;
+          end else if (thin_gap_percent == 0 || thin_random.range(99, 0) >= thin_gap_percent) begin
+            if (thin_word == 0) begin
+              thin_first_cycle[thin_image] = cycle + 1;
+            end
+            if (thin_image == 0) begin
+              bin_valid <= 1'b1;
+              bin_data  <= bit_word(0, thin_word);
+            end else begin
+              skel_valid <= 1'b1;
+              skel_data  <= bit_word(1, thin_word);
+            end
+          end
+        end
+      end
+    end
+    stop_seen_q <= stop_seen;
+  end
+
   // Write slave settings
   int unsigned awready_percent;
   logic [AXI_ADDR_WIDTH-1:0] first_aw_address;
@@ -335,7 +465,15 @@ module tb_wdma;
   logic [AXI_ADDR_WIDTH-1:0] failed_bursts[$];
   byte unsigned image_written[2][];
   byte unsigned map_written[];
+  byte unsigned bit_written[2][];
   int bus_log;
+
+  // Bit image that holds an address, 0 binary, 1 skeleton, or -1 for none
+  function automatic int bit_image_of(input logic [AXI_ADDR_WIDTH-1:0] address);
+    if (thin && address - bin_base < 32'(bit_words * 8)) return 0;
+    if (thin && address - skel_base < 32'(bit_words * 8)) return 1;
+    return -1;
+  endfunction
 
   // Image that holds an address, 0 enhanced, 1 odd, or -1 for none
   function automatic int image_of(input logic [AXI_ADDR_WIDTH-1:0] address);
@@ -350,9 +488,32 @@ module tb_wdma;
     longint map_start_address = longint'(map_base);
     longint image_bytes = longint'(width * height);
     longint map_bytes = longint'(records * 4);
-    return (image_start < map_start_address + map_bytes && map_start_address < image_start + image_bytes) ||
+    longint starts[5];
+    longint sizes[5];
+    if ((image_start < map_start_address + map_bytes && map_start_address < image_start + image_bytes) ||
         (odd_start < map_start_address + map_bytes && map_start_address < odd_start + image_bytes) ||
-        (odd_start < image_start + image_bytes && image_start < odd_start + image_bytes);
+        (odd_start < image_start + image_bytes && image_start < odd_start + image_bytes)) begin
+      return 1'b1;
+    end
+    if (!thin) return 1'b0;
+    // Check the bit images against each other and the rest
+    starts = '{image_start, odd_start, map_start_address, longint'(bin_base), longint'(skel_base)};
+    sizes = '{
+        image_bytes,
+        image_bytes,
+        map_bytes,
+        longint'(bit_words * 8),
+        longint'(bit_words * 8)
+    };
+    for (int first = 3; first < 5; first++) begin
+      for (int second = 0; second < first; second++) begin
+        if (starts[first] < starts[second] + sizes[second] &&
+            starts[second] < starts[first] + sizes[first]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic logic [AXI_ADDR_WIDTH-1:0] base_of(input int image);
@@ -370,7 +531,16 @@ module tb_wdma;
     int last_byte;
     int image;
     image = image_of(address);
-    if (image >= 0) begin
+    if (bit_image_of(address) >= 0) begin
+      image  = bit_image_of(address);
+      offset = int'(address - ((image == 0) ? bin_base : skel_base));
+      if (offset + beats * 8 > bit_words * 8) begin
+        checker_errors.add_at(cycle, "bit-image burst past the image end");
+      end else if (offset / 8 + beats > words_taken[image]) begin
+        checker_errors.add_at(cycle, $sformatf(
+                              "bit-image address %h issued before its words", address));
+      end
+    end else if (image >= 0) begin
       offset = int'(address - base_of(image));
       last_byte = offset + beats * 8 - 1;
       if (last_byte >= width * height || offset / width != last_byte / width) begin
@@ -396,8 +566,28 @@ module tb_wdma;
       if (beat.strobe[lane]) begin
         int offset;
         int image;
+        int bit_image;
         image = image_of(address + 32'(lane));
-        if (image >= 0) begin
+        bit_image = bit_image_of(address + 32'(lane));
+        if (bit_image >= 0) begin
+          logic [63:0] expected_word;
+          offset = int'(address + 32'(lane) - ((bit_image == 0) ? bin_base : skel_base));
+          expected_word = bit_word(bit_image, offset / 8);
+          if (bit_written[bit_image][offset] != 0) begin
+            checker_errors.add_at(cycle, $sformatf(
+                                  "bit image %0d byte %0d written twice", bit_image, offset));
+          end
+          bit_written[bit_image][offset]++;
+          if (beat.data[8*lane+:8] != expected_word[8*(offset%8)+:8]) begin
+            checker_errors.add_at(cycle, $sformatf(
+                                  "bit image %0d byte %0d is %h expected %h",
+                                  bit_image,
+                                  offset,
+                                  beat.data[8*lane+:8],
+                                  expected_word[8*(offset%8)+:8]
+                                  ));
+          end
+        end else if (image >= 0) begin
           logic [7:0] expected;
           offset   = int'(address + 32'(lane) - base_of(image));
           expected = expected_byte(image, offset / width, offset % width);
@@ -605,7 +795,12 @@ module tb_wdma;
     map_requests = 0;
     stall_count = 0;
     stop_seen = 1'b0;
+    ready_after_stop = 0;
   endtask
+
+  // Abort once this many words of a bit image are taken, image -1 for none
+  int abort_word_image = -1;
+  int abort_word;
 
   // Run one job; abort_cycle < 0 means none, abort_on_error pulses abort after a report
   task automatic run_job(input int job_width, input int job_height,
@@ -620,9 +815,13 @@ module tb_wdma;
     records = (width / 16) * (height / 16);
     image_base = job_image_base;
     map_base = job_map_base;
+    row_words = (width + 63) / 64;
+    bit_words = height * row_words;
     image_written[0] = new[width * height];
     image_written[1] = new[width * height];
     map_written = new[records * 4];
+    bit_written[0] = new[bit_words * 8];
+    bit_written[1] = new[bit_words * 8];
     if (regions_overlap()) begin
       checker_errors.add("test setup: images and map overlap");
     end
@@ -633,6 +832,13 @@ module tb_wdma;
     job_config.image_base = image_base;
     job_config.odd_base = odd_base;
     job_config.map_base = map_base;
+    job_config.thin = thin;
+    job_config.bin_base = bin_base;
+    job_config.skel_base = skel_base;
+    // Fields the write master does not read
+    job_config.thin_threshold = 8'hA5;
+    job_config.thin_max_iterations = 4'd15;
+    thin_go = 1'b0;
     @(negedge clk);
     start = 1'b1;
     @(negedge clk);
@@ -653,9 +859,21 @@ module tb_wdma;
       if (abort_on_error && error_cycle >= 0 && step == error_cycle + 2) begin
         abort = 1'b1;
       end
-      // Start the map once the filter has handed over every byte
-      if (!map_started && !stop_seen && bytes_emitted[0] == width * height &&
+      if (thin && abort_word_image >= 0 && !stop_seen &&
+          words_taken[abort_word_image] >= abort_word) begin
+        abort = 1'b1;
+        stop_seen = 1'b1;
+        filter_running = 1'b0;
+      end
+      // Start the thinning unit once the filter has handed over every byte
+      if (thin && !thin_go && bytes_emitted[0] == width * height &&
           (!quad || bytes_emitted[1] == width * height)) begin
+        thin_go = 1'b1;
+        thin_start_cycle = cycle + 64'(thin_start_delay);
+      end
+      // Start the map once the filter has handed over every byte and the bit images
+      if (!map_started && !stop_seen && bytes_emitted[0] == width * height &&
+          (!quad || bytes_emitted[1] == width * height) && (!thin || thin_finished)) begin
         repeat (2) @(negedge clk);
         cycles += 2;
         map_start   = 1'b1;
@@ -690,6 +908,10 @@ module tb_wdma;
       foreach (image_written[1][offset]) missing += int'(image_written[1][offset] == 0);
     end
     foreach (map_written[offset]) missing += int'(map_written[offset] == 0);
+    if (thin) begin
+      foreach (bit_written[0][offset]) missing += int'(bit_written[0][offset] == 0);
+      foreach (bit_written[1][offset]) missing += int'(bit_written[1][offset] == 0);
+    end
     return missing;
   endfunction
 
@@ -760,6 +982,8 @@ module tb_wdma;
   localparam logic [AXI_ADDR_WIDTH-1:0] ERROR_IMAGE_BASE = 32'h0100_0F00;
   localparam logic [AXI_ADDR_WIDTH-1:0] ERROR_ODD_BASE = 32'h0180_0F40;
   localparam logic [AXI_ADDR_WIDTH-1:0] ERROR_MAP_BASE = 32'h0200_0F80;
+  localparam logic [AXI_ADDR_WIDTH-1:0] ERROR_BIN_BASE = 32'h0280_0FC8;
+  localparam logic [AXI_ADDR_WIDTH-1:0] ERROR_SKEL_BASE = 32'h0290_0FF0;
 
   task automatic test_error(input string name, input int job_width, input int job_height,
                             input logic [AXI_ADDR_WIDTH-1:0] addresses[$],
@@ -778,7 +1002,7 @@ module tb_wdma;
             timed_out);
     ok = !timed_out && outstanding == 0 && address_queue.size() == 0 &&
         data_queue.size() == 0 && reports.size() >= min_reports && aw_after_stop <= 1 &&
-        reports.size() == failed_bursts.size();
+        reports.size() == failed_bursts.size() && ready_after_stop == 0;
     foreach (reports[entry]) begin
       if (entry < failed_bursts.size()) begin
         ok &= reports[entry].cause == CAUSE_WRITE && reports[entry].address == failed_bursts[entry];
@@ -807,7 +1031,9 @@ module tb_wdma;
     int   cycles;
     logic timed_out;
     clear_state();
-    odd_base = 32'h0340_0000;
+    odd_base  = 32'h0340_0000;
+    bin_base  = 32'h0350_0FF8;
+    skel_base = 32'h0360_0FC0;
     run_job(job_width, job_height, 32'h0300_0000, 32'h0300_8000, abort_cycle, 1'b0, cycles,
             timed_out);
     judge(name,
@@ -852,6 +1078,85 @@ module tb_wdma;
           ));
   endtask
 
+  // Write both bit images after the images and map and check every byte. Each pass takes at
+  // most H * (ceil(W / 64) + 1) + 32 cycles, the first W cycles more for the image bursts still
+  // queued when it starts, and the skeleton pass is never held up by the buffer.
+  task automatic test_thin_job(
+      input string name, input int job_width, input int job_height,
+      input logic [AXI_ADDR_WIDTH-1:0] job_image_base,
+      input logic [AXI_ADDR_WIDTH-1:0] job_odd_base, input logic [AXI_ADDR_WIDTH-1:0] job_map_base,
+      input logic [AXI_ADDR_WIDTH-1:0] job_bin_base, input logic [AXI_ADDR_WIDTH-1:0] job_skel_base,
+      input logic with_bound);
+    int   cycles;
+    logic timed_out;
+    int   missing;
+    int   bound;
+    int   pass_cycles[2];
+    logic ok;
+    clear_state();
+    odd_base  = job_odd_base;
+    bin_base  = job_bin_base;
+    skel_base = job_skel_base;
+    run_job(job_width, job_height, job_image_base, job_map_base, -1, 1'b0, cycles, timed_out);
+    missing = unwritten_bytes();
+    bound = bit_words + height + 32;
+    pass_cycles[0] = int'(thin_last_cycle[0] - thin_start_cycle) + 1;
+    pass_cycles[1] = int'(thin_last_cycle[1] - thin_first_cycle[1]) + 2;
+    ok = !timed_out && missing == 0 && reports.size() == 0 && outstanding == 0 &&
+        address_queue.size() == 0 && data_queue.size() == 0 && words_taken[0] == bit_words &&
+        words_taken[1] == bit_words;
+    if (with_bound) begin
+      ok &= pass_cycles[0] <= bound + width && pass_cycles[1] <= bound && thin_stall[1] == 0;
+    end
+    judge(name, ok, $sformatf(
+          {
+            "%0dx%0d, %0d words per image, passes %0d and %0d cycles (bound %0d, first %0d), ",
+            "%0d and %0d stall cycles, %0d bursts, %0d unwritten, %0d cycles"
+          },
+          width,
+          height,
+          bit_words,
+          pass_cycles[0],
+          pass_cycles[1],
+          bound,
+          bound + width,
+          thin_stall[0],
+          thin_stall[1],
+          aw_count,
+          missing,
+          cycles
+          ));
+  endtask
+
+  // Abort once a number of words of one bit image is taken
+  task automatic test_thin_abort(input string name, input int job_width, input int job_height,
+                                 input int image, input int words);
+    int   cycles;
+    logic timed_out;
+    clear_state();
+    odd_base = 32'h0340_0000;
+    bin_base = 32'h0350_0FF8;
+    skel_base = 32'h0360_0FC0;
+    abort_word_image = image;
+    abort_word = words;
+    run_job(job_width, job_height, 32'h0300_0000, 32'h0300_8000, -1, 1'b0, cycles, timed_out);
+    abort_word_image = -1;
+    judge(name,
+          !timed_out && outstanding == 0 && address_queue.size() == 0 &&
+          data_queue.size() == 0 && reports.size() == 0 && aw_after_stop <= 1 &&
+          ready_after_stop == 0 && words_taken[image] >= words,
+          $sformatf(
+          "abort after %0d words of image %0d, %0d and %0d taken, busy fell after %0d cycles, %0d bursts, %0d issued after abort",
+          words,
+          image,
+          words_taken[0],
+          words_taken[1],
+          cycles,
+          aw_count,
+          aw_after_stop
+          ));
+  endtask
+
   logic [AXI_ADDR_WIDTH-1:0] failing[$];
 
   // Print a section title, and mark it in the bus log
@@ -865,6 +1170,7 @@ module tb_wdma;
     filter_random = new(SEED);
     grant_random = new(SEED, 1);
     slave_random = new(SEED, 2);
+    thin_random = new(SEED, 3);
     bus_log = 0;
     if ($value$plusargs("bus_log=%s", bus_log_name)) begin
       bus_log = $fopen(bus_log_name, "w");
@@ -877,6 +1183,14 @@ module tb_wdma;
     filter_running = 1'b0;
     job_config = '0;
     first_aw_address = '0;
+    thin = 1'b0;
+    thin_go = 1'b0;
+    thin_start_cycle = 0;
+    thin_start_delay = 2;
+    thin_pass_gap = 0;
+    thin_gap_percent = 0;
+    bin_base = '0;
+    skel_base = '0;
     pipeline_latency = 12;
     pacing_random_percent = 0;
     gap_percent = 0;
@@ -1016,6 +1330,109 @@ module tb_wdma;
     set_quad(1'b0, 0, 1);
     set_slave(60, 70, 0, 1, 30);
     test_job("plain_after_quad_80x80", 80, 80, 32'h0800_0F10, 32'h0800_2F58, 32'h0800_4FE8, 1'b0);
+
+    // Thinning jobs come last, so that the bus log of the jobs above compares with a write
+    // master that has no bit images
+    section("Thinning with an always-ready slave");
+    thin = 1'b1;
+    grant_percent = 100;
+    set_slave(100, 100, 0, 2, 2);
+    test_thin_job("thin_ready_64x64_page", 64, 64, 32'h4000_0000, 32'h4000_2000, 32'h4000_3000,
+                  32'h4000_4FF8, 32'h4000_5F88, 1'b1);
+    test_thin_job("thin_ready_80x80_page", 80, 80, 32'h4100_0F10, 32'h4100_5000, 32'h4100_3FE8,
+                  32'h4100_6F80, 32'h4100_8FF8, 1'b1);
+    test_thin_job("thin_ready_144x96", 144, 96, 32'h4200_0000, 32'h4201_0000, 32'h4202_0000,
+                  32'h4203_0FC8, 32'h4204_0E08, 1'b1);
+    test_thin_job("thin_ready_256x400_page", 256, 400, 32'h4300_0F08, 32'h4304_0000, 32'h4302_0FF0,
+                  32'h4306_0FF8, 32'h4308_0F80, 1'b1);
+    test_thin_job("thin_ready_64x400", 64, 400, 32'h4400_0000, 32'h4401_0000, 32'h4402_0000,
+                  32'h4403_0008, 32'h4404_0FF0, 1'b1);
+    thin_pass_gap = 300;
+    test_thin_job("thin_ready_144x400_pass_gap", 144, 400, 32'h4500_0000, 32'h4502_0000,
+                  32'h4504_0000, 32'h4506_0F40, 32'h4508_0FF8, 1'b1);
+    thin_pass_gap = 0;
+    set_quad(1'b1, 100, 1);
+    test_thin_job("thin_quad_ready_256x400_page", 256, 400, 32'h4600_0F08, 32'h4602_0FF8,
+                  32'h4604_0FF0, 32'h4606_0FF8, 32'h4608_0FF8, 1'b1);
+    test_thin_job("thin_quad_ready_80x80", 80, 80, 32'h4700_0F10, 32'h4700_2F88, 32'h4700_4FE8,
+                  32'h4700_6FF8, 32'h4700_7F00, 1'b1);
+    set_quad(1'b1, 0, 1);
+    test_thin_job("thin_quad_ready_256x400_background", 256, 400, 32'h4800_0000, 32'h4802_0000,
+                  32'h4804_0000, 32'h4806_0FF8, 32'h4808_0FF8, 1'b1);
+    set_quad(1'b0, 0, 1);
+
+    section("Thinning with random backpressure, stream gaps and long stalls");
+    set_slave(60, 70, 3, 1, 30);
+    grant_percent = 60;
+    thin_gap_percent = 25;
+    thin_pass_gap = 40;
+    test_thin_job("thin_random_64x64", 64, 64, 32'h5000_0FE0, 32'h5000_2000, 32'h5000_3FF0,
+                  32'h5000_4FF8, 32'h5000_5FC0, 1'b0);
+    test_thin_job("thin_random_80x80", 80, 80, 32'h5100_0F10, 32'h5100_2F10, 32'h5100_4FE8,
+                  32'h5100_6FF8, 32'h5100_7FF0, 1'b0);
+    test_thin_job("thin_random_144x160", 144, 160, 32'h5200_0E08, 32'h5201_0E08, 32'h5202_0F00,
+                  32'h5203_0F88, 32'h5204_0FF8, 1'b0);
+    test_thin_job("thin_random_256x400", 256, 400, 32'h5300_0FF8, 32'h5302_0FF8, 32'h5304_0000,
+                  32'h5306_0FF8, 32'h5308_0F08, 1'b0);
+    set_quad(1'b1, 70, 3);
+    gap_percent = 30;
+    test_thin_job("thin_quad_random_144x96", 144, 96, 32'h5400_0FF8, 32'h5401_0F00, 32'h5402_0FF0,
+                  32'h5403_0FF8, 32'h5404_0FC8, 1'b0);
+    gap_percent = 0;
+    set_quad(1'b0, 0, 1);
+    set_slave(100, 25, 0, 1, 10);
+    test_thin_job("thin_w_backpressure_80x80", 80, 80, 32'h5500_0000, 32'h5500_4000, 32'h5500_8000,
+                  32'h5500_9FF8, 32'h5500_AF80, 1'b0);
+    set_slave(20, 100, 0, 1, 10);
+    test_thin_job("thin_aw_backpressure_256x64", 256, 64, 32'h5600_0000, 32'h5600_8000,
+                  32'h5601_0000, 32'h5601_4FF8, 32'h5601_8F88, 1'b0);
+    set_slave(90, 90, 0, 60, 120);
+    test_thin_job("thin_slow_responses_144x80", 144, 80, 32'h5700_0000, 32'h5700_8000,
+                  32'h5701_0000, 32'h5701_4FF8, 32'h5701_8FF0, 1'b0);
+    thin_gap_percent = 0;
+    thin_pass_gap = 0;
+
+    section("Thinning write errors");
+    set_slave(80, 80, 0, 5, 40);
+    grant_percent = 100;
+    bin_base = ERROR_BIN_BASE;
+    skel_base = ERROR_SKEL_BASE;
+    test_error("thin_slverr_binary", 144, 96, '{ERROR_BIN_BASE + 800}, 2'b10, 1'b1, 1);
+    test_error("thin_decerr_binary_no_abort", 256, 64, '{ERROR_BIN_BASE + 1000}, 2'b11, 1'b0, 1);
+    test_error("thin_slverr_first_binary_burst", 64, 64, '{ERROR_BIN_BASE}, 2'b10, 1'b1, 1);
+    test_error("thin_decerr_skeleton", 80, 80, '{ERROR_SKEL_BASE + 320}, 2'b11, 1'b1, 1);
+    test_error("thin_slverr_skeleton_no_abort", 256, 128, '{ERROR_SKEL_BASE + 3000}, 2'b10, 1'b0,
+               1);
+    // Fail every burst of the skeleton so that several failing bursts are in flight
+    failing.delete();
+    for (int offset = 0; offset < 64 * 8; offset += 8) begin
+      failing.push_back(ERROR_SKEL_BASE + offset);
+    end
+    test_error("thin_failing_skeleton_bursts", 64, 64, failing, 2'b11, 1'b1, 2);
+    set_slave(60, 70, 0, 1, 30);
+    test_thin_job("thin_job_after_errors", 80, 64, 32'h0500_0000, 32'h0500_2000, 32'h0500_4000,
+                  32'h0500_5FF8, 32'h0500_6F00, 1'b0);
+
+    section("Thinning abort");
+    set_slave(70, 70, 2, 1, 30);
+    thin_gap_percent = 20;
+    test_abort("thin_abort_filter", 256, 128, 3000);
+    test_thin_abort("thin_abort_binary", 144, 96, 0, 150);
+    test_thin_abort("thin_abort_binary_first_word", 64, 64, 0, 1);
+    test_thin_abort("thin_abort_skeleton", 256, 64, 1, 100);
+    test_thin_abort("thin_abort_skeleton_last_word", 80, 80, 1, 159);
+    thin_gap_percent = 0;
+    set_slave(100, 100, 0, 2, 2);
+    test_thin_job("thin_job_after_abort", 64, 80, 32'h0600_0FF0, 32'h0600_5000, 32'h0600_4000,
+                  32'h0600_6FF8, 32'h0600_7F80, 1'b1);
+
+    section("Thinning clear after thinning jobs");
+    thin = 1'b0;
+    set_slave(60, 70, 0, 1, 30);
+    test_job("plain_after_thin_80x80", 80, 80, 32'h0800_0F10, 32'h0800_2F58, 32'h0800_4FE8, 1'b0);
+    set_quad(1'b1, 70, 1);
+    test_job("quad_after_thin_80x80", 80, 80, 32'h0900_0F10, 32'h0900_2F58, 32'h0900_4FE8, 1'b0);
+    set_quad(1'b0, 0, 1);
 
     if (bus_log != 0) $fclose(bus_log);
     tally.finish();
