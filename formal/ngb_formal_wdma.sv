@@ -1,12 +1,13 @@
 // Write master proof harness
 
 // The harness plays the sequencer, the filter with both byte lanes, the block
-// map and an AXI write slave around the write master, and follows one chosen
-// byte address through a job. The chosen byte is written at most once, only
-// inside the two images or the map, with the byte the filter or the block map
-// gave for it, and a job that ends without error or abort has written it. The
-// proof reads it with FORMAL defined and picks the chosen address, the three
-// bases and the quad mode bit freely. Verilator reads it without FORMAL and runs
+// map, the thinning unit and an AXI write slave around the write master, and
+// follows one chosen byte address through a job. The chosen byte is written at
+// most once, only inside the two images, the two bit images or the map, with the
+// byte the filter, the thinning unit or the block map gave for it, and a job that
+// ends without error or abort has written it. The proof reads it with FORMAL
+// defined and picks the chosen address, the five bases and the quad and thinning
+// mode bits freely. Verilator reads it without FORMAL and runs
 // the same properties as concurrent assertions.
 module ngb_formal_wdma
   import ngb_pkg::*;
@@ -14,31 +15,39 @@ module ngb_formal_wdma
     parameter int FRAME_WIDTH  = 64,
     parameter int FRAME_HEIGHT = 64
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
+    input logic                       i_clk,
+    input logic                       i_rst_n,
     // Sequencer
-    input logic                      i_start,
-    input logic                      i_map_start,
-    input logic                      i_abort,
-    input logic [AXI_ADDR_WIDTH-1:0] i_image_base,
-    input logic [AXI_ADDR_WIDTH-1:0] i_map_base,
-    input logic [AXI_ADDR_WIDTH-1:0] i_odd_base,
-    input logic                      i_quad,
-    input logic [AXI_ADDR_WIDTH-1:0] i_chosen_address,
+    input logic                       i_start,
+    input logic                       i_map_start,
+    input logic                       i_abort,
+    input logic [ AXI_ADDR_WIDTH-1:0] i_image_base,
+    input logic [ AXI_ADDR_WIDTH-1:0] i_map_base,
+    input logic [ AXI_ADDR_WIDTH-1:0] i_odd_base,
+    input logic                       i_quad,
+    input logic                       i_thin,
+    input logic [ AXI_ADDR_WIDTH-1:0] i_bin_base,
+    input logic [ AXI_ADDR_WIDTH-1:0] i_skel_base,
+    input logic [ AXI_ADDR_WIDTH-1:0] i_chosen_address,
     // Filter
-    input logic                      i_pixel_valid,
-    input logic [   PIXEL_WIDTH-1:0] i_pixel,
-    input logic                      i_odd_valid,
-    input logic [   PIXEL_WIDTH-1:0] i_odd_pixel,
+    input logic                       i_pixel_valid,
+    input logic [    PIXEL_WIDTH-1:0] i_pixel,
+    input logic                       i_odd_valid,
+    input logic [    PIXEL_WIDTH-1:0] i_odd_pixel,
+    // Thinning unit
+    input logic                       i_bin_valid,
+    input logic [THIN_WORD_WIDTH-1:0] i_bin_data,
+    input logic                       i_skel_valid,
+    input logic [THIN_WORD_WIDTH-1:0] i_skel_data,
     // Block map
-    input logic                      i_bmap_grant,
-    input logic [  RECORD_WIDTH-1:0] i_bmap_read_data,
+    input logic                       i_bmap_grant,
+    input logic [   RECORD_WIDTH-1:0] i_bmap_read_data,
     // AXI write slave
-    input logic                      i_awready,
-    input logic                      i_wready,
-    input logic [  AXI_ID_WIDTH-1:0] i_bid,
-    input logic [               1:0] i_bresp,
-    input logic                      i_bvalid
+    input logic                       i_awready,
+    input logic                       i_wready,
+    input logic [   AXI_ID_WIDTH-1:0] i_bid,
+    input logic [                1:0] i_bresp,
+    input logic                       i_bvalid
 );
 
   localparam int BEAT_BYTES = AXI_DATA_WIDTH / 8;
@@ -55,6 +64,14 @@ module ngb_formal_wdma
   localparam int CREDITS_PER_COLUMN = 2;
   localparam int MAX_OUTSTANDING_BURSTS = 4;
   localparam int MAP_BUFFER_BEATS = 8;
+  localparam int BIT_IMAGE_BEATS = FRAME_HEIGHT * ((FRAME_WIDTH + THIN_WORD_WIDTH - 1) / THIN_WORD_WIDTH);
+  localparam int BIT_IMAGE_BYTES = BIT_IMAGE_BEATS * BEAT_BYTES;
+  localparam int BIT_COUNT_WIDTH = $clog2(BIT_IMAGE_BEATS + 1);
+  localparam int BIT_BUFFER_WORDS = 32;
+  localparam logic [2:0] SOURCE_MAP = 3'd4;
+  localparam logic [2:0] SOURCE_BITS = 3'd5;
+  localparam logic BIT_IMAGE_BINARY = 1'b0;
+  localparam logic BIT_IMAGE_SKELETON = 1'b1;
 
   typedef logic [AXI_ADDR_WIDTH-1:0] address_t;
   typedef logic [BURST_COUNT_WIDTH-1:0] burst_count_t;
@@ -64,6 +81,9 @@ module ngb_formal_wdma
   address_t    map_base;
   address_t    odd_base;
   logic        quad;
+  logic        thin;
+  address_t    bin_base;
+  address_t    skel_base;
   address_t    chosen_address;
   job_config_t job_config;
 
@@ -87,6 +107,9 @@ module ngb_formal_wdma
   assign map_base       = free_map_base_r;
   assign odd_base       = free_odd_base_r;
   assign quad           = free_config.quad;
+  assign thin           = free_config.thin;
+  assign bin_base       = free_config.bin_base;
+  assign skel_base      = free_config.skel_base;
   assign chosen_address = free_chosen_address_r;
 `else
   job_config_t free_config;
@@ -96,6 +119,9 @@ module ngb_formal_wdma
   assign map_base       = i_map_base;
   assign odd_base       = i_odd_base;
   assign quad           = i_quad;
+  assign thin           = i_thin;
+  assign bin_base       = i_bin_base;
+  assign skel_base      = i_skel_base;
   assign chosen_address = i_chosen_address;
 `endif
 
@@ -107,6 +133,9 @@ module ngb_formal_wdma
     job_config.map_base   = map_base;
     job_config.odd_base   = odd_base;
     job_config.quad       = quad;
+    job_config.thin       = thin;
+    job_config.bin_base   = bin_base;
+    job_config.skel_base  = skel_base;
   end
 
   // Write master
@@ -131,6 +160,8 @@ module ngb_formal_wdma
   logic                               wlast;
   logic                               wvalid;
   logic                               bready;
+  logic                               bin_ready;
+  logic                               skel_ready;
 
   ngb_wdma u_wdma (
       .i_clk              (i_clk),
@@ -148,6 +179,12 @@ module ngb_formal_wdma
       .i_odd_valid        (i_odd_valid),
       .i_odd_pixel        (i_odd_pixel),
       .o_odd_credit_return(odd_credit_return),
+      .i_bin_valid        (i_bin_valid),
+      .i_bin_data         (i_bin_data),
+      .o_bin_ready        (bin_ready),
+      .i_skel_valid       (i_skel_valid),
+      .i_skel_data        (i_skel_data),
+      .o_skel_ready       (skel_ready),
       .o_bmap_valid       (bmap_valid),
       .o_bmap_request     (bmap_request),
       .i_bmap_grant       (i_bmap_grant),
@@ -195,6 +232,15 @@ module ngb_formal_wdma
   logic                             chosen_in_map;
   logic     [BLOCK_INDEX_WIDTH-1:0] chosen_record;
   logic     [                  1:0] chosen_record_lane;
+  address_t                         chosen_bin_offset;
+  address_t                         chosen_skel_offset;
+  logic                             chosen_in_bin;
+  logic                             chosen_in_skel;
+  logic                             chosen_in_bits;
+  logic                             chosen_bit_image;
+  address_t                         chosen_bit_offset;
+  logic     [  BIT_COUNT_WIDTH-1:0] chosen_bit_word;
+  logic                             chosen_in_job;
 
   assign chosen_beat_address = {chosen_address[AXI_ADDR_WIDTH-1:BEAT_SHIFT], BEAT_SHIFT'(0)};
   assign chosen_lane = chosen_address[BEAT_SHIFT-1:0];
@@ -209,10 +255,21 @@ module ngb_formal_wdma
   assign chosen_image_offset = chosen_image ? chosen_odd_offset : chosen_even_offset;
   assign chosen_row = chosen_image_offset[$clog2(FRAME_WIDTH)];
   assign chosen_queue = {chosen_image, chosen_row};
-  assign chosen_source = chosen_in_image ? {1'b0, chosen_queue} : 3'd4;
+  // The bit images exist only with thinning, image 1 is the skeleton
+  assign chosen_bin_offset = chosen_address - bin_base;
+  assign chosen_skel_offset = chosen_address - skel_base;
+  assign chosen_in_bin = thin && (chosen_bin_offset < address_t'(BIT_IMAGE_BYTES));
+  assign chosen_in_skel = thin && (chosen_skel_offset < address_t'(BIT_IMAGE_BYTES));
+  assign chosen_in_bits = chosen_in_bin || chosen_in_skel;
+  assign chosen_bit_image = chosen_in_skel;
+  assign chosen_bit_offset = chosen_bit_image ? chosen_skel_offset : chosen_bin_offset;
+  assign chosen_bit_word = BIT_COUNT_WIDTH'(chosen_bit_offset >> BEAT_SHIFT);
+  assign chosen_source = chosen_in_image ? {1'b0, chosen_queue} :
+      (chosen_in_bits ? SOURCE_BITS : SOURCE_MAP);
   assign chosen_in_map = chosen_map_offset < address_t'(MAP_BYTES);
   assign chosen_record = BLOCK_INDEX_WIDTH'(chosen_map_offset >> 2);
   assign chosen_record_lane = chosen_map_offset[1:0];
+  assign chosen_in_job = chosen_in_image || chosen_in_map || chosen_in_bits;
 
   // Track the job
   logic job_r;
@@ -327,6 +384,38 @@ module ngb_formal_wdma
   assign record_chosen = bmap_read_valid_r && chosen_in_map &&
       (bmap_read_address_r == chosen_record);
 
+  // Follow the words of each bit image, the binary image 0 and the skeleton 1
+  logic [1:0]                      bit_valid;
+  logic [1:0][THIN_WORD_WIDTH-1:0] bit_data;
+  logic [1:0]                      bit_ready;
+  logic [1:0]                      bit_take;
+  logic [1:0][BIT_COUNT_WIDTH-1:0] bit_count_r;
+  logic [1:0]                      bit_held_r;
+  logic [1:0][THIN_WORD_WIDTH-1:0] bit_data_r;
+  logic                            bit_chosen;
+
+  assign bit_valid = {i_skel_valid, i_bin_valid};
+  assign bit_data = {i_skel_data, i_bin_data};
+  assign bit_ready = {skel_ready, bin_ready};
+  assign bit_take = bit_valid & bit_ready;
+  assign bit_chosen = chosen_in_bits && bit_take[chosen_bit_image] &&
+      (bit_count_r[chosen_bit_image] == chosen_bit_word);
+
+  always_ff @(posedge i_clk) begin
+    for (int image = 0; image < 2; image++) begin
+      if (!i_rst_n || i_start) begin
+        bit_count_r[image] <= '0;
+        bit_held_r[image]  <= 1'b0;
+      end else begin
+        if (bit_take[image]) begin
+          bit_count_r[image] <= bit_count_r[image] + 1'b1;
+        end
+        bit_held_r[image] <= bit_valid[image] && !bit_ready[image];
+      end
+      bit_data_r[image] <= bit_data[image];
+    end
+  end
+
   // Capture the byte expected at the chosen address
   logic                   expected_valid_r;
   logic [PIXEL_WIDTH-1:0] expected_r;
@@ -340,6 +429,9 @@ module ngb_formal_wdma
     end else if (record_chosen && !expected_valid_r) begin
       expected_valid_r <= 1'b1;
       expected_r       <= i_bmap_read_data[PIXEL_WIDTH*chosen_record_lane+:PIXEL_WIDTH];
+    end else if (bit_chosen && !expected_valid_r) begin
+      expected_valid_r <= 1'b1;
+      expected_r       <= bit_data[chosen_bit_image][PIXEL_WIDTH*chosen_lane+:PIXEL_WIDTH];
     end
   end
 
@@ -460,15 +552,27 @@ module ngb_formal_wdma
 
   assign covered_twice = aw_new && aw_covers_chosen && covered_r;
   assign written_twice = chosen_write && written_r;
-  assign written_outside = chosen_write && !chosen_in_image && !chosen_in_map;
-  assign written_wrong = chosen_write && (chosen_in_image || chosen_in_map) &&
+  assign written_outside = chosen_write && !chosen_in_job;
+  assign written_wrong = chosen_write && chosen_in_job &&
       (!expected_valid_r || chosen_write_data != expected_r);
-  assign missing_at_end = job_end && !aborted_r && !failed_r && (chosen_in_image || chosen_in_map) &&
-      !written_r;
+  assign missing_at_end = job_end && !aborted_r && !failed_r && chosen_in_job && !written_r;
   assign data_before_address = w_transfer && (w_bursts_r == aw_presented_r) && !aw_new;
   assign lane_credit_overflow[0] = credit_r[0] > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
   assign lane_credit_overflow[1] = credit_r[1] > CREDIT_COUNT_WIDTH'(IMAGE_BUFFER_BYTES);
   assign credit_overflow = lane_credit_overflow != '0;
+
+  // A bit image is aligned, does not wrap and shares no beat with the images and the map
+  function automatic logic bits_apart(input address_t base, input address_t image_base,
+                                      input address_t odd_base, input address_t map_base,
+                                      input logic quad);
+    return base[BEAT_SHIFT-1:0] == '0 && base <= address_t'(-BIT_IMAGE_BYTES) &&
+        (base - image_base >= address_t'(IMAGE_BYTES)) &&
+        (image_base - base >= address_t'(BIT_IMAGE_BYTES)) &&
+        (base - map_base >= address_t'(MAP_BEAT_BYTES)) &&
+        (map_base - base >= address_t'(BIT_IMAGE_BYTES)) &&
+        (!quad || ((base - odd_base >= address_t'(IMAGE_BYTES)) &&
+                   (odd_base - base >= address_t'(BIT_IMAGE_BYTES))));
+  endfunction
 
   // Environment rules, one expression each
   logic start_legal;
@@ -479,6 +583,7 @@ module ngb_formal_wdma
   logic response_legal;
   logic buffers_apart;
   logic record_stable;
+  logic bits_legal;
 
   // The sequencer starts an idle unit, never together with an abort
   assign start_legal = !i_start || (!busy && !job_r && !i_abort);
@@ -504,7 +609,23 @@ module ngb_formal_wdma
                  (odd_base - image_base >= address_t'(IMAGE_BYTES)) &&
                  (image_base - odd_base >= address_t'(IMAGE_BYTES)) &&
                  (map_base - odd_base >= address_t'(IMAGE_BYTES)) &&
-                 (odd_base - map_base >= address_t'(MAP_BEAT_BYTES))));
+                 (odd_base - map_base >= address_t'(MAP_BEAT_BYTES)))) &&
+      (!thin || (bits_apart(
+      bin_base, image_base, odd_base, map_base, quad
+  ) && bits_apart(
+      skel_base, image_base, odd_base, map_base, quad
+  ) && (skel_base - bin_base >= address_t'(BIT_IMAGE_BYTES)) &&
+      (bin_base - skel_base >= address_t'(BIT_IMAGE_BYTES))));
+  // The thinning unit sends the binary image, then the skeleton, in order and only with
+  // thinning, and holds a word until it is taken unless the job stops
+  assign bits_legal =
+      (!i_bin_valid || (thin && job_r && !aborted_r &&
+                        bit_count_r[0] != BIT_COUNT_WIDTH'(BIT_IMAGE_BEATS))) &&
+      (!i_skel_valid || (thin && job_r && !aborted_r &&
+                         bit_count_r[0] == BIT_COUNT_WIDTH'(BIT_IMAGE_BEATS) &&
+                         bit_count_r[1] != BIT_COUNT_WIDTH'(BIT_IMAGE_BEATS))) &&
+      (!bit_held_r[0] || u_wdma.stopping_r || (i_bin_valid && i_bin_data == bit_data_r[0])) &&
+      (!bit_held_r[1] || u_wdma.stopping_r || (i_skel_valid && i_skel_data == bit_data_r[1]));
   // The block map returns the same record on every read
   assign record_stable = !record_chosen || !expected_valid_r || !chosen_in_map ||
       (i_bmap_read_data[PIXEL_WIDTH*chosen_record_lane+:PIXEL_WIDTH] == expected_r);
@@ -550,6 +671,17 @@ module ngb_formal_wdma
   position_t       map_position;
   position_t       map_presented_position;
   logic            map_shape_ok;
+  address_t        aw_bin_offset;
+  address_t        aw_skel_offset;
+  logic            aw_in_bin;
+  logic            aw_in_skel;
+  logic            aw_in_bits;
+  logic            aw_bit_image;
+  address_t        aw_bit_offset;
+  position_t       bits_position          [2];
+  position_t       bits_presented_position[2];
+  logic            bits_shape_ok;
+  logic            bits_consistent;
 
   assign aw_even_offset = awaddr - image_base;
   assign aw_odd_offset = awaddr - odd_base;
@@ -561,6 +693,42 @@ module ngb_formal_wdma
   assign aw_queue = {aw_in_odd, beat_queue(aw_image_offset)};
   assign aw_in_map = aw_map_offset < address_t'(MAP_BEAT_BYTES);
   assign aw_beats = position_t'(awlen) + 1'b1;
+  assign aw_bin_offset = awaddr - bin_base;
+  assign aw_skel_offset = awaddr - skel_base;
+  assign aw_in_bin = thin && (aw_bin_offset < address_t'(BIT_IMAGE_BYTES));
+  assign aw_in_skel = thin && (aw_skel_offset < address_t'(BIT_IMAGE_BYTES));
+  assign aw_in_bits = aw_in_bin || aw_in_skel;
+  assign aw_bit_image = aw_in_skel;
+  assign aw_bit_offset = aw_bit_image ? aw_skel_offset : aw_bin_offset;
+
+  // Planned position of each bit image, the binary image planned in full before the skeleton
+  always_comb begin
+    if (!thin) begin
+      bits_position[0] = '0;
+      bits_position[1] = '0;
+      bits_shape_ok = u_wdma.u_bits.plan_done_r;
+    end else if (u_wdma.u_bits.plan_done_r) begin
+      bits_position[0] = position_t'(BIT_IMAGE_BEATS);
+      bits_position[1] = position_t'(BIT_IMAGE_BEATS);
+      bits_shape_ok = u_wdma.u_bits.plan_image_r == BIT_IMAGE_SKELETON;
+    end else begin
+      bits_position[0] = position_t'(BIT_IMAGE_BEATS);
+      bits_position[1] = position_t'(BIT_IMAGE_BEATS - 32'(u_wdma.u_bits.plan_beats_left_r));
+      if (u_wdma.u_bits.plan_image_r == BIT_IMAGE_BINARY) begin
+        bits_position[0] = bits_position[1];
+        bits_position[1] = '0;
+      end
+      bits_shape_ok = u_wdma.u_bits.plan_beats_left_r != '0 &&
+          32'(u_wdma.u_bits.plan_beats_left_r) <= BIT_IMAGE_BEATS &&
+          u_wdma.u_bits.plan_address_r ==
+          ((u_wdma.u_bits.plan_image_r == BIT_IMAGE_BINARY) ? bin_base : skel_base) +
+          address_t'((BIT_IMAGE_BEATS - 32'(u_wdma.u_bits.plan_beats_left_r)) * BEAT_BYTES);
+    end
+    for (int image = 0; image < 2; image++) begin
+      bits_presented_position[image] = bits_position[image] -
+          ((aw_new && aw_in_bits && 32'(aw_bit_image) == image) ? aw_beats : '0);
+    end
+  end
 
   always_comb begin
     for (int queue = 0; queue < 4; queue++) begin
@@ -611,9 +779,14 @@ module ngb_formal_wdma
         (quad && aw_odd_offset <= address_t'(IMAGE_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
          aw_odd_offset < address_t'(IMAGE_BYTES)) ||
         (aw_map_offset <= address_t'(MAP_BEAT_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
-         aw_map_offset < address_t'(MAP_BEAT_BYTES)));
+         aw_map_offset < address_t'(MAP_BEAT_BYTES)) ||
+        (thin && aw_bin_offset <= address_t'(BIT_IMAGE_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
+         aw_bin_offset < address_t'(BIT_IMAGE_BYTES)) ||
+        (thin && aw_skel_offset <= address_t'(BIT_IMAGE_BYTES) - (address_t'(aw_beats) << BEAT_SHIFT) &&
+         aw_skel_offset < address_t'(BIT_IMAGE_BYTES)));
 
-  // Every burst queued for the data channel names a row queue in use or the map
+  // Every burst queued for the data channel names a row queue in use, the map or, with
+  // thinning, the bit images
   logic sources_legal;
 
   always_comb begin
@@ -622,7 +795,8 @@ module ngb_formal_wdma
       logic [2:0] source;
       source = u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.read_pointer_r+entry[1:0]][
           BEAT_INDEX_WIDTH+:3];
-      if (entry < 32'(u_wdma.write_burst_count) && (source > 3'd4 || (!quad && source[1]))) begin
+      if (entry < 32'(u_wdma.write_burst_count) &&
+          (source > SOURCE_BITS || (!quad && source[1]) || (!thin && source == SOURCE_BITS))) begin
         sources_legal = 1'b0;
       end
     end
@@ -636,7 +810,8 @@ module ngb_formal_wdma
 
   assign plan_consistent = !(u_wdma.busy_r || job_r) ||
       (plan_shape_ok[0] && plan_shape_ok[1] && plan_shape_ok[2] && plan_shape_ok[3] &&
-       map_shape_ok && job_r && (!u_wdma.map_active_r || 32'(u_wdma.map_records_r) == MAP_RECORDS) &&
+       map_shape_ok && bits_shape_ok && bits_consistent && job_r &&
+       (!u_wdma.map_active_r || 32'(u_wdma.map_records_r) == MAP_RECORDS) &&
        sources_legal && (quad ||
        (u_wdma.ready_words_r[2] == '0 && u_wdma.ready_words_r[3] == '0 &&
         u_wdma.stored_words_r[2] == '0 && u_wdma.stored_words_r[3] == '0 &&
@@ -656,9 +831,9 @@ module ngb_formal_wdma
            >= w_beat_r) : (w_beat_r == '0)) &&
       (!(u_wdma.busy_r || job_r) || (
       (w_beat_r == u_wdma.write_beat_r) &&
-      (!(chosen_in_image || chosen_in_map) || covered_r == (target_valid_r || written_r)) &&
+      (!chosen_in_job || covered_r == (target_valid_r || written_r)) &&
       !(target_valid_r && written_r) &&
-      (chosen_in_image || chosen_in_map || !written_r) &&
+      (chosen_in_job || !written_r) &&
       (!target_valid_r ||
        (covered_r && 32'(target_distance) < 32'(u_wdma.write_burst_count) &&
         (target_distance != '0 || w_beat_r <= target_beat_r) &&
@@ -668,7 +843,8 @@ module ngb_formal_wdma
   assign end_consistent =
       (!u_wdma.busy_r || !u_wdma.stopping_r || aborted_r || failed_r) &&
       (!job_r || u_wdma.busy_r ||
-       (u_wdma.stopping_r || (u_wdma.plan_done_r == '1 && u_wdma.map_plan_done_r)));
+       (u_wdma.stopping_r ||
+        (u_wdma.plan_done_r == '1 && u_wdma.map_plan_done_r && u_wdma.u_bits.plan_done_r)));
   // A new address is the burst just planned, within one row or the map
   assign aw_consistent = !aw_new ||
       (u_wdma.busy_r && awaddr[BEAT_SHIFT-1:0] == '0 && 32'(awlen) < 16 &&
@@ -678,16 +854,19 @@ module ngb_formal_wdma
       aw_image_offset
   ) + aw_beats == plan_position[aw_queue]) ||
       (aw_in_map && u_wdma.map_active_r &&
-       position_t'(aw_map_offset >> BEAT_SHIFT) + aw_beats == map_position)));
+       position_t'(aw_map_offset >> BEAT_SHIFT) + aw_beats == map_position) ||
+      (aw_in_bits && 32'(aw_bit_image) * BIT_IMAGE_BEATS + 32'(aw_bit_offset >> BEAT_SHIFT) +
+       32'(aw_beats) == 32'(bits_position[0]) + 32'(bits_position[1]))));
   // The chosen beat was covered exactly when it lies before the presented position
   assign covered_consistent = !(u_wdma.busy_r || job_r) ||
       (covered_r == (chosen_in_image ?
           (beat_position(
       chosen_image_offset
   ) < presented_position[chosen_queue]) :
-      ((chosen_beat_address - map_base) < address_t'(MAP_BEAT_BYTES)) ?
-      (position_t'((chosen_beat_address - map_base) >> BEAT_SHIFT) < map_presented_position) :
-      1'b0));
+      chosen_in_bits ? (position_t'(chosen_bit_word) < bits_presented_position[chosen_bit_image]) :
+      ((chosen_beat_address - map_base) < address_t'(MAP_BEAT_BYTES)) ? (
+      position_t'((chosen_beat_address - map_base) >> BEAT_SHIFT) < map_presented_position) : 1'b0))
+      ;
   // Bursts issued, presented, accepted and answered agree with the address queue
   assign channel_counts_consistent =
       ((aw_presented_r + burst_count_t'(aw_new)) ==
@@ -714,7 +893,8 @@ module ngb_formal_wdma
       (!aw_new || 32'(u_wdma.write_burst_count) != 1 || w_beat_r == '0) &&
       (!aw_new ||
        (u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.write_pointer_r - 1'b1] ==
-        {(aw_in_image ? {1'b0, aw_queue} : 3'd4), awlen[BEAT_INDEX_WIDTH-1:0]}));
+        {(aw_in_image ? {1'b0, aw_queue} : (aw_in_bits ? SOURCE_BITS : SOURCE_MAP)),
+         awlen[BEAT_INDEX_WIDTH-1:0]}));
 
   // Bytes the write master took per image, words it completed and beats it sent per queue
   int taken_bytes[2];
@@ -724,6 +904,7 @@ module ngb_formal_wdma
   int queued_beats[4];
   int beats_before_target;
   int queued_map_beats;
+  int queued_bits_beats;
   int filter_columns[2];
   int fewer_sent[2];
   int chosen_index;
@@ -747,6 +928,7 @@ module ngb_formal_wdma
     // Count beats still queued on the data channel, per queue, and those ahead of the chosen beat
     beats_before_target = 0;
     queued_map_beats = 0;
+    queued_bits_beats = 0;
     for (int entry = 0; entry < MAX_OUTSTANDING_BURSTS; entry++) begin
       logic [                 1:0] slot;
       logic [                 2:0] source;
@@ -761,8 +943,11 @@ module ngb_formal_wdma
             queued_beats[queue] += remaining;
           end
         end
-        if (source == 3'd4) begin
+        if (source == SOURCE_MAP) begin
           queued_map_beats += remaining;
+        end
+        if (source == SOURCE_BITS) begin
+          queued_bits_beats += remaining;
         end
         if (entry < 32'(target_distance) && source == chosen_source) begin
           beats_before_target += remaining;
@@ -778,6 +963,65 @@ module ngb_formal_wdma
         2 * 32'(chosen_image_offset[WIDTH_SHIFT-1:0]) + 32'(chosen_image_offset[WIDTH_SHIFT]);
     chosen_position = 32'(beat_position(chosen_image_offset));
   end
+
+  // Bit-image words taken, given to bursts, sent and buffered agree with the planner, the
+  // words of both images making one sequence
+  int   bits_taken;
+  int   bits_planned;
+  int   bits_sent;
+  int   chosen_bit_index;
+  logic bits_input_consistent;
+  logic bits_pointers_consistent;
+
+  always_comb begin
+    bits_taken = 32'(bit_count_r[0]) + 32'(bit_count_r[1]);
+    bits_planned = 32'(bits_position[0]) + 32'(bits_position[1]);
+    bits_sent = bits_planned - queued_bits_beats;
+    chosen_bit_index = 32'(chosen_bit_image) * BIT_IMAGE_BEATS + 32'(chosen_bit_word);
+  end
+
+  assign bits_input_consistent =
+      32'(bit_count_r[0]) <= BIT_IMAGE_BEATS && 32'(bit_count_r[1]) <= BIT_IMAGE_BEATS &&
+      (bit_count_r[1] == '0 || 32'(bit_count_r[0]) == BIT_IMAGE_BEATS) &&
+      (u_wdma.u_bits.input_done_r == (32'(bit_count_r[1]) == BIT_IMAGE_BEATS)) &&
+      (u_wdma.u_bits.input_done_r ||
+       ((u_wdma.u_bits.input_image_r == (32'(bit_count_r[0]) == BIT_IMAGE_BEATS)) &&
+        32'(u_wdma.u_bits.input_words_left_r) ==
+        BIT_IMAGE_BEATS - 32'(bit_count_r[u_wdma.u_bits.input_image_r])));
+  assign bits_pointers_consistent =
+      bits_planned <= bits_taken &&
+      32'(u_wdma.u_bits.ready_words_r) == bits_taken - bits_planned &&
+      32'(u_wdma.u_bits.stored_words_r) == bits_taken - bits_sent &&
+      32'(u_wdma.u_bits.stored_words_r) <= BIT_BUFFER_WORDS &&
+      32'(u_wdma.u_bits.write_pointer_r) == bits_taken % BIT_BUFFER_WORDS &&
+      32'(u_wdma.u_bits.read_copies[0]) == bits_sent % BIT_BUFFER_WORDS &&
+      32'(u_wdma.u_bits.read_copies[1]) == bits_sent % BIT_BUFFER_WORDS &&
+      32'(u_wdma.u_bits.read_copies[2]) == bits_sent % BIT_BUFFER_WORDS &&
+      32'(u_wdma.u_bits.read_copies[3]) == bits_sent % BIT_BUFFER_WORDS;
+  // The bit images share one buffer, so a new bit-image burst ends where both planners stand,
+  // and the head burst of the data channel is never past its last beat
+  assign bits_consistent =
+      (u_wdma.write_pending ?
+       (u_wdma.u_burst_fifo.storage_r[u_wdma.u_burst_fifo.read_pointer_r][BEAT_INDEX_WIDTH-1:0] >=
+        u_wdma.write_beat_r) : (u_wdma.write_beat_r == '0)) &&
+      (!thin ?
+       (bit_count_r == '0 && bit_held_r == '0 && u_wdma.u_bits.input_done_r &&
+        u_wdma.u_bits.stored_words_r == '0 && u_wdma.u_bits.ready_words_r == '0 &&
+        queued_bits_beats == 0) :
+       (bits_input_consistent && bits_pointers_consistent));
+
+  // The chosen bit-image byte waits in its buffer slot from the cycle it is taken until it is sent
+  logic [PIXEL_WIDTH-1:0] chosen_bit_slot_byte;
+  logic                   chosen_bits_consistent;
+
+  assign chosen_bit_slot_byte = u_wdma.u_bits.buffer_r[chosen_bit_index[4:0]][PIXEL_WIDTH*chosen_lane+:PIXEL_WIDTH];
+  assign chosen_bits_consistent = !u_wdma.busy_r || !chosen_in_bits || (
+      (expected_valid_r == (chosen_bit_index < bits_taken)) &&
+      (!target_valid_r ||
+       (chosen_bit_index == bits_sent + beats_before_target + 32'(target_beat_r) -
+        ((target_distance == '0) ? 32'(w_beat_r) : 0))) &&
+      (chosen_bit_index >= bits_taken || chosen_bit_index < bits_sent ||
+       chosen_bit_slot_byte == expected_r));
 
   // Queues: pointers, counts and planned beats of each image agree with the bytes taken
   // and beats sent
@@ -890,13 +1134,14 @@ module ngb_formal_wdma
   assume property (@(posedge i_clk) !i_rst_n || response_legal);
   assume property (@(posedge i_clk) buffers_apart);
   assume property (@(posedge i_clk) !i_rst_n || record_stable);
+  assume property (@(posedge i_clk) !i_rst_n || bits_legal);
 
 `ifdef NGB_FORMAL_QUAD_BMC
   // Reach the first burst of the odd image within a few steps. The filter sends odd bytes only,
   // in every cycle it may, and the slave takes every address and beat at once. A bounded search
   // can then place the odd image so that a 4 KB page splits its first row after one beat, which
   // is buffered after 16 bytes of the lane instead of 128.
-  assume property (@(posedge i_clk) quad && chosen_in_odd);
+  assume property (@(posedge i_clk) quad && chosen_in_odd && !thin);
   assume property (@(posedge i_clk) !i_pixel_valid && !i_map_start && !i_abort && !i_bvalid);
   assume property (@(posedge i_clk) i_awready && i_wready);
   assume property (@(posedge i_clk) i_odd_valid ==
@@ -978,6 +1223,10 @@ module ngb_formal_wdma
   // Split the data proof, this task follows a chosen byte of the map only
   assume property (@(posedge i_clk) chosen_in_map);
 `endif
+`ifdef NGB_FORMAL_DATA_BITS
+  // Split the data proof, this task follows a chosen byte of the bit images only
+  assume property (@(posedge i_clk) chosen_in_bits);
+`endif
 
 `ifdef NGB_FORMAL_DATA_IMAGE
   // Prove a chosen image byte carries the right data and credits stay within the buffer
@@ -995,6 +1244,12 @@ module ngb_formal_wdma
   assert property (@(posedge i_clk) !i_rst_n || map_consistent);
   assert property (@(posedge i_clk) !i_rst_n || chosen_map_consistent);
 `endif
+
+`ifdef NGB_FORMAL_DATA_BITS
+  // Prove a chosen bit-image byte carries the word of the thinning unit
+  assert property (@(posedge i_clk) !i_rst_n || !written_wrong);
+  assert property (@(posedge i_clk) !i_rst_n || chosen_bits_consistent);
+`endif
 `endif
 `else
   // The one-expression forms serve the proof only
@@ -1004,12 +1259,12 @@ module ngb_formal_wdma
 
   // Count property failures and the cycles that exercise each property
   `include "ngb_formal_checks.svh"
-  `NGB_FORMAL_CHECK_COUNTER(28)
+  `NGB_FORMAL_CHECK_COUNTER(31)
 
   initial begin
     u_checks.name[0]  = "chosen beat covered by one burst";
     u_checks.name[1]  = "chosen byte written once";
-    u_checks.name[2]  = "no write outside image and map";
+    u_checks.name[2]  = "no write outside images, bit images and map";
     u_checks.name[3]  = "chosen byte has the right data";
     u_checks.name[4]  = "chosen byte written by the end";
     u_checks.name[5]  = "data never ahead of its address";
@@ -1035,6 +1290,9 @@ module ngb_formal_wdma
     u_checks.name[25] = "helper: newest burst consistent";
     u_checks.name[26] = "environment: odd filter bytes";
     u_checks.name[27] = "helper: queued bursts name queues in use";
+    u_checks.name[28] = "environment: bit-image words";
+    u_checks.name[29] = "helper: bit images consistent";
+    u_checks.name[30] = "helper: chosen bit-image byte consistent";
   end
 
   // Mark the cycles in which each antecedent holds
@@ -1066,6 +1324,9 @@ module ngb_formal_wdma
   assign check_triggered[25] = aw_new;
   assign check_triggered[26] = i_odd_valid;
   assign check_triggered[27] = wvalid;
+  assign check_triggered[28] = i_bin_valid || i_skel_valid;
+  assign check_triggered[29] = busy && thin;
+  assign check_triggered[30] = busy && chosen_in_bits;
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (aw_new && aw_covers_chosen) |-> !covered_r)
@@ -1080,15 +1341,14 @@ module ngb_formal_wdma
     $display("ngb_formal_wdma: byte %h written twice", chosen_address);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   chosen_write |-> (chosen_in_image || chosen_in_map))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_write |-> chosen_in_job)
   else begin
     u_checks.count_failure(2);
-    $display("ngb_formal_wdma: byte %h written outside image and map", chosen_address);
+    $display("ngb_formal_wdma: byte %h written outside images, bit images and map", chosen_address);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (chosen_write && (chosen_in_image || chosen_in_map)) |->
+                   (chosen_write && chosen_in_job) |->
                    (expected_valid_r && chosen_write_data == expected_r))
   else begin
     u_checks.count_failure(3);
@@ -1097,7 +1357,7 @@ module ngb_formal_wdma
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (job_end && !aborted_r && !failed_r && (chosen_in_image || chosen_in_map)) |->
+                   (job_end && !aborted_r && !failed_r && chosen_in_job) |->
                    written_r)
   else begin
     u_checks.count_failure(4);
@@ -1181,6 +1441,15 @@ module ngb_formal_wdma
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sources_legal)
   else u_checks.count_failure(27);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bits_legal)
+  else u_checks.count_failure(28);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy || job_r) || bits_consistent)
+  else u_checks.count_failure(29);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_bits_consistent)
+  else u_checks.count_failure(30);
 `endif
 
 endmodule

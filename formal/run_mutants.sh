@@ -24,6 +24,8 @@ mutants=(
   "wdma_odd_at_image_base|wdma.sby|address_bmc|ngb_wdma.sv|(queue / ROWS == IMAGE_ODD) ? i_config.odd_base :|(queue / ROWS == IMAGE_ODD) ? i_config.image_base :"
   "wdma_odd_rows_swapped|wdma.sby|quad_data_bmc|ngb_wdma.sv|odd_buffer_r[HEAD_QUEUE.row][read_copies[queue][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH] :|odd_buffer_r[ROW_SECOND][read_copies[queue_of(IMAGE_ODD, ROW_SECOND)][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH] :"
   "wdma_odd_credit_early|wdma.sby|quad_credit_bmc|ngb_wdma.sv|if (image_beat_sent[SECOND_QUEUE] \&\& beat_balance_r > 0) begin|if (image_beat_sent[SECOND_QUEUE] \&\& ((image == IMAGE_ODD) ? beat_balance_r >= 0 : beat_balance_r > 0)) begin"
+  "wdma_skeleton_at_binary_base|wdma.sby|address|ngb_wdma_bits.sv|plan_address_r    <= i_skel_base;|plan_address_r    <= i_bin_base;"
+  "wdma_skeleton_from_binary_lane|wdma.sby|data_bits|ngb_wdma_bits.sv|assign take_data = (input_image_r == IMAGE_SKELETON) ? i_skel_data : i_bin_data;|assign take_data = i_bin_data;"
   "blend_sum_kept|blend.sby|bmc|ngb_gabor_blend.sv|assign sum = product_pass_r.first ? product_r : accumulator_r[product_pass_r.second] + product_r;|assign sum = accumulator_r[product_pass_r.second] + product_r;"
   "blend_fill_early|blend.sby|bmc|ngb_gabor_blend.sv|pixel_r <= sum_pass_r.foreground ? pixel_filtered : i_fill_value;|pixel_r <= product_pass_r.foreground ? pixel_filtered : i_fill_value;"
   "blend_output_every_term|blend.sby|bmc|ngb_gabor_blend.sv|assign even_due = sum_pass_r.valid \&\& sum_pass_r.final_term \&\& !sum_pass_r.odd;|assign even_due = sum_pass_r.valid \&\& !sum_pass_r.odd;"
