@@ -35,7 +35,8 @@ module ngb_formal_ctl
     input logic                               i_gabor_busy,
     input logic                               i_wdma_busy,
     input logic                               i_wdma_error_valid,
-    input error_report_t                      i_wdma_error
+    input error_report_t                      i_wdma_error,
+    input logic                               i_thin_busy
 );
 
   logic                           qacceptn;
@@ -65,6 +66,8 @@ module ngb_formal_ctl
   logic                           gabor_start;
   logic                           wdma_start;
   logic                           wdma_map_start;
+  logic                           thin_pass3_start;
+  logic                           thin_start;
 
   ngb_ctl #(
       .SENSOR_BUILD(SENSOR_BUILD)
@@ -122,7 +125,10 @@ module ngb_formal_ctl
       .o_wdma_map_start   (wdma_map_start),
       .i_wdma_busy        (i_wdma_busy),
       .i_wdma_error_valid (i_wdma_error_valid),
-      .i_wdma_error       (i_wdma_error)
+      .i_wdma_error       (i_wdma_error),
+      .o_thin_pass3_start (thin_pass3_start),
+      .o_thin_start       (thin_start),
+      .i_thin_busy        (i_thin_busy)
   );
 
   // Find cycles in which a request may be accepted
@@ -138,7 +144,8 @@ module ngb_formal_ctl
   logic unused_outputs;
   assign unused_outputs = ^{qactive, stopped, phase, kload_ok, error_report, unit_enables, abort,
                             fill_start, fill_kload_start, fill_kload_odd, grad_start, orient_start, segm_start,
-                            freq_start, kbank_start, gabor_start, wdma_start, wdma_map_start};
+                            freq_start, kbank_start, gabor_start, wdma_start, wdma_map_start,
+                            thin_pass3_start, thin_start};
 
   // Remember the previous cycle
   logic previous_running_r;

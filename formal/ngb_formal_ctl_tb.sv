@@ -39,6 +39,7 @@ module ngb_formal_ctl_tb;
   logic                               wdma_busy;
   logic                               wdma_error_valid;
   error_report_t                      wdma_error;
+  logic                               thin_busy;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -70,7 +71,8 @@ module ngb_formal_ctl_tb;
       .i_gabor_busy       (gabor_busy),
       .i_wdma_busy        (wdma_busy),
       .i_wdma_error_valid (wdma_error_valid),
-      .i_wdma_error       (wdma_error)
+      .i_wdma_error       (wdma_error),
+      .i_thin_busy        (thin_busy)
   );
 
   // Register block: commands and window accesses decided in the access cycle
@@ -133,6 +135,9 @@ module ngb_formal_ctl_tb;
       job_config.image_base <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
       job_config.map_base   <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
       job_config.quad       <= random_below(2) == 0;
+      job_config.thin       <= random_below(2) == 0;
+      job_config.bin_base   <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
+      job_config.skel_base  <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
       job_config.odd_base   <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
       kernel_base           <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
       odd_kernel_base       <= {29'(random_below(1000)), 3'(random_below(20) == 0)};
@@ -165,6 +170,7 @@ module ngb_formal_ctl_tb;
   int unsigned gabor_left;
   int unsigned wdma_left;
   logic        wdma_drain;
+  int unsigned thin_left;
 
   assign fill_busy    = fill_left != 0;
   assign grad_busy    = grad_left != 0;
@@ -174,6 +180,7 @@ module ngb_formal_ctl_tb;
   assign freq_fill_in = freq_left != 0 && freq_left < 4;
   assign gabor_busy   = gabor_left != 0;
   assign wdma_busy    = wdma_left != 0;
+  assign thin_busy    = thin_left != 0;
 
   function automatic int unsigned busy_time();
     return 1 + random_below(MAX_UNIT_CYCLES);
@@ -188,6 +195,7 @@ module ngb_formal_ctl_tb;
       gabor_left <= 0;
       wdma_left  <= 0;
       wdma_drain <= 1'b0;
+      thin_left  <= 0;
     end else begin
       fill_left  <= (u_harness.fill_start || u_harness.fill_kload_start) ? busy_time() :
           (fill_left != 0 ? fill_left - 1 : 0);
@@ -196,6 +204,7 @@ module ngb_formal_ctl_tb;
           (field_left != 0 ? field_left - 1 : 0);
       freq_left <= u_harness.freq_start ? busy_time() + 4 : (freq_left != 0 ? freq_left - 1 : 0);
       gabor_left <= u_harness.gabor_start ? busy_time() : (gabor_left != 0 ? gabor_left - 1 : 0);
+      thin_left <= u_harness.thin_start ? busy_time() : (thin_left != 0 ? thin_left - 1 : 0);
       if (u_harness.wdma_start) begin
         wdma_left  <= 1;
         wdma_drain <= 1'b0;
@@ -219,7 +228,7 @@ module ngb_formal_ctl_tb;
               60
           ) == 0) begin
         fill_error_valid <= 1'b1;
-      end else if (wdma_busy && u_harness.phase inside {PHASE_PASS3, PHASE_DRAIN} && random_below(
+      end else if (wdma_busy && u_harness.phase inside {PHASE_PASS3, PHASE_PASS4, PHASE_DRAIN} && random_below(
               60
           ) == 0) begin
         wdma_error_valid <= 1'b1;

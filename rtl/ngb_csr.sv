@@ -4,57 +4,61 @@ module ngb_csr
 #(
     parameter bit SENSOR_BUILD = 1'b0
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     // APB4 slave
-    input  logic                                  i_psel,
-    input  logic                                  i_penable,
-    input  logic                                  i_pwrite,
-    input  logic          [   APB_ADDR_WIDTH-1:0] i_paddr,
-    input  logic          [   APB_DATA_WIDTH-1:0] i_pwdata,
-    input  logic          [                  3:0] i_pstrb,
-    output logic          [   APB_DATA_WIDTH-1:0] o_prdata,
-    output logic                                  o_pready,
-    output logic                                  o_pslverr,
-    output logic                                  o_irq,
+    input  logic                                     i_psel,
+    input  logic                                     i_penable,
+    input  logic                                     i_pwrite,
+    input  logic          [      APB_ADDR_WIDTH-1:0] i_paddr,
+    input  logic          [      APB_DATA_WIDTH-1:0] i_pwdata,
+    input  logic          [                     3:0] i_pstrb,
+    output logic          [      APB_DATA_WIDTH-1:0] o_prdata,
+    output logic                                     o_pready,
+    output logic                                     o_pslverr,
+    output logic                                     o_irq,
     // Commands and configuration to the sequencer
-    output logic                                  o_start,
-    output logic                                  o_abort,
-    output logic                                  o_kload,
-    output logic                                  o_kload_odd,
-    output job_config_t                           o_config,
-    output logic          [   AXI_ADDR_WIDTH-1:0] o_kernel_base,
-    output logic          [   AXI_ADDR_WIDTH-1:0] o_odd_kernel_base,
-    output logic                                  o_kernels_valid,
-    output logic                                  o_odd_kernels_valid,
-    output logic                                  o_window_active,
-    output logic                                  o_status_pending,
-    output logic                                  o_apb_access,
+    output logic                                     o_start,
+    output logic                                     o_abort,
+    output logic                                     o_kload,
+    output logic                                     o_kload_odd,
+    output job_config_t                              o_config,
+    output logic          [      AXI_ADDR_WIDTH-1:0] o_kernel_base,
+    output logic          [      AXI_ADDR_WIDTH-1:0] o_odd_kernel_base,
+    output logic                                     o_kernels_valid,
+    output logic                                     o_odd_kernels_valid,
+    output logic                                     o_window_active,
+    output logic                                     o_status_pending,
+    output logic                                     o_apb_access,
     // State and events from the sequencer
-    input  logic                                  i_busy,
-    input  logic                                  i_kload_busy,
-    input  logic                                  i_stopped,
-    input  phase_e                                i_phase,
-    input  logic                                  i_job_done,
-    input  logic                                  i_job_error,
-    input  logic                                  i_job_aborted,
-    input  logic                                  i_kload_done,
-    input  logic                                  i_kload_ok,
-    input  logic                                  i_error_valid,
-    input  error_report_t                         i_error,
+    input  logic                                     i_busy,
+    input  logic                                     i_kload_busy,
+    input  logic                                     i_stopped,
+    input  phase_e                                   i_phase,
+    input  logic                                     i_job_done,
+    input  logic                                     i_job_error,
+    input  logic                                     i_job_aborted,
+    input  logic                                     i_kload_done,
+    input  logic                                     i_kload_ok,
+    input  logic                                     i_error_valid,
+    input  error_report_t                            i_error,
+    // Status of the last pass 4 from the thinning unit
+    input  logic                                     i_thin_status_valid,
+    input  logic          [THIN_ITERATION_WIDTH-1:0] i_thin_iterations,
+    input  logic                                     i_thin_converged,
     // Clock-enable counter inputs
-    input  logic          [       UNIT_COUNT-1:0] i_unit_enables,
-    input  logic                                  i_tree_enable,
-    input  logic                                  i_norm_enable,
-    input  logic                                  i_load_wait,
+    input  logic          [          UNIT_COUNT-1:0] i_unit_enables,
+    input  logic                                     i_tree_enable,
+    input  logic                                     i_norm_enable,
+    input  logic                                     i_load_wait,
     // Kernel window to the kernel bank
-    output logic                                  o_window_valid,
-    output logic                                  o_window_write,
-    output logic          [WINDOW_WORD_WIDTH-1:0] o_window_address,
-    output logic          [   APB_DATA_WIDTH-1:0] o_window_write_data,
-    output logic          [                  3:0] o_window_write_strobe,
-    input  logic                                  i_window_done,
-    input  logic          [   APB_DATA_WIDTH-1:0] i_window_read_data
+    output logic                                     o_window_valid,
+    output logic                                     o_window_write,
+    output logic          [   WINDOW_WORD_WIDTH-1:0] o_window_address,
+    output logic          [      APB_DATA_WIDTH-1:0] o_window_write_data,
+    output logic          [                     3:0] o_window_write_strobe,
+    input  logic                                     i_window_done,
+    input  logic          [      APB_DATA_WIDTH-1:0] i_window_read_data
 );
 
   // Register offsets
@@ -84,7 +88,15 @@ module ngb_csr
   localparam offset_t OFFSET_ODD_BASE = 15'h058;
   localparam offset_t OFFSET_ODD_SHIFT = 15'h05C;
   localparam offset_t OFFSET_ODD_KERNEL_BASE = 15'h060;
+  localparam offset_t OFFSET_THIN_CTRL = 15'h064;
+  localparam offset_t OFFSET_BIN_BASE = 15'h068;
+  localparam offset_t OFFSET_SKEL_BASE = 15'h06C;
+  localparam offset_t OFFSET_THIN_STATUS = 15'h070;
   localparam offset_t OFFSET_LOAD_WAITS = 15'h0A0;
+  localparam offset_t OFFSET_CYCLES_PASS4 = 15'h0A4;
+  localparam offset_t OFFSET_ENABLES_TREE = 15'h0E8;
+  localparam offset_t OFFSET_ENABLES_NORM = 15'h0EC;
+  localparam offset_t OFFSET_ENABLES_THIN = 15'h0F0;
 
   // Counter and window regions
   localparam int CYCLE_COUNTERS = 8;
@@ -92,6 +104,9 @@ module ngb_csr
   localparam int COUNTER_WIDTH = 32;
   localparam offset_t CYCLE_BASE = 15'h080;
   localparam offset_t ENABLE_BASE = 15'h0C0;
+  localparam int ENABLE_TREE = (int'(OFFSET_ENABLES_TREE) - int'(ENABLE_BASE)) >> 2;
+  localparam int ENABLE_NORM = (int'(OFFSET_ENABLES_NORM) - int'(ENABLE_BASE)) >> 2;
+  localparam int ENABLE_THIN = (int'(OFFSET_ENABLES_THIN) - int'(ENABLE_BASE)) >> 2;
   localparam offset_t EVEN_WINDOW_BASE = 15'h2000;
   localparam offset_t ODD_WINDOW_BASE = 15'h4000;
   localparam int WINDOW_OFFSET_WIDTH = 14;
@@ -101,7 +116,7 @@ module ngb_csr
       ODD_FIRST_WORD * WINDOW_LANES);
 
   // Register values and fields
-  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4E47_4232;
+  localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4E47_4233;
   localparam int COMMAND_WIDTH = 4;
   localparam logic [COMMAND_WIDTH-1:0] COMMAND_START = 4'b0001;
   localparam logic [COMMAND_WIDTH-1:0] COMMAND_ABORT = 4'b0010;
@@ -122,64 +137,75 @@ module ngb_csr
   localparam int KVALID_ODD_BIT = 1;
   localparam int MODE_BLEND_BIT = 0;
   localparam int MODE_QUAD_BIT = 1;
-  localparam int MODE_WIDTH = 2;
+  localparam int MODE_THIN_BIT = 2;
+  localparam int MODE_WIDTH = 3;
+  localparam int THIN_CTRL_THRESHOLD_SHIFT = 0;
+  localparam int THIN_CTRL_POLARITY_BIT = 8;
+  localparam int THIN_CTRL_MAX_ITER_SHIFT = 16;
+  localparam int THIN_STATUS_ITERATIONS_SHIFT = 0;
+  localparam int THIN_STATUS_CONVERGED_BIT = 8;
   localparam int OVERFLOW_BIT = 8;
 
   // Register state
-  job_config_t                           config_r;
-  job_config_t                           shadow_r;
-  logic        [     AXI_ADDR_WIDTH-1:0] kernel_base_r;
-  logic        [     AXI_ADDR_WIDTH-1:0] odd_kernel_base_r;
-  logic        [          IRQ_WIDTH-1:0] irq_status_r;
-  logic        [          IRQ_WIDTH-1:0] irq_enable_r;
-  logic                                  irq_r;
-  logic        [        KERNEL_SETS-1:0] kvalid_r;
-  logic                                  kload_odd_r;
-  cause_e                                error_cause_r;
-  logic                                  error_overflow_r;
-  logic        [     AXI_ADDR_WIDTH-1:0] error_address_r;
-  logic        [      COUNTER_WIDTH-1:0] cycle_count_r         [ CYCLE_COUNTERS];
-  logic        [      COUNTER_WIDTH-1:0] enable_count_r        [ENABLE_COUNTERS];
-  logic        [      COUNTER_WIDTH-1:0] load_wait_count_r;
-  logic                                  window_valid_r;
-  logic                                  window_pending_r;
-  logic                                  window_write_r;
-  logic        [  WINDOW_WORD_WIDTH-1:0] window_address_r;
-  logic        [     APB_DATA_WIDTH-1:0] window_write_data_r;
-  logic        [                    3:0] window_write_strobe_r;
+  job_config_t                            config_r;
+  job_config_t                            shadow_r;
+  logic        [      AXI_ADDR_WIDTH-1:0] kernel_base_r;
+  logic        [      AXI_ADDR_WIDTH-1:0] odd_kernel_base_r;
+  logic        [           IRQ_WIDTH-1:0] irq_status_r;
+  logic        [           IRQ_WIDTH-1:0] irq_enable_r;
+  logic                                   irq_r;
+  logic        [         KERNEL_SETS-1:0] kvalid_r;
+  logic                                   kload_odd_r;
+  cause_e                                 error_cause_r;
+  logic                                   error_overflow_r;
+  logic        [      AXI_ADDR_WIDTH-1:0] error_address_r;
+  logic        [       COUNTER_WIDTH-1:0] cycle_count_r         [ CYCLE_COUNTERS];
+  logic        [       COUNTER_WIDTH-1:0] enable_count_r        [ENABLE_COUNTERS];
+  logic        [       COUNTER_WIDTH-1:0] load_wait_count_r;
+  logic        [       COUNTER_WIDTH-1:0] pass4_count_r;
+  logic        [THIN_ITERATION_WIDTH-1:0] thin_iterations_r;
+  logic                                   thin_converged_r;
+  logic                                   window_valid_r;
+  logic                                   window_pending_r;
+  logic                                   window_write_r;
+  logic        [   WINDOW_WORD_WIDTH-1:0] window_address_r;
+  logic        [      APB_DATA_WIDTH-1:0] window_write_data_r;
+  logic        [                     3:0] window_write_strobe_r;
 
   // Access decode
-  offset_t                               offset;
-  logic                                  unused_byte_address;
-  logic                                  access;
-  logic                                  write_access;
-  logic                                  commands_allowed;
-  logic        [      COMMAND_WIDTH-1:0] command;
-  logic                                  ctrl_write;
-  logic                                  command_error;
-  logic                                  kvalid_error;
-  logic                                  kvalid_write;
-  logic        [        KERNEL_SETS-1:0] kload_accept;
-  logic        [        KERNEL_SETS-1:0] kload_success;
-  logic        [     APB_DATA_WIDTH-1:0] read_data;
-  logic        [          IRQ_WIDTH-1:0] irq_set;
-  logic        [          IRQ_WIDTH-1:0] irq_clear;
-  logic                                  log_clear;
-  logic        [     CYCLE_COUNTERS-1:0] cycle_events;
-  logic        [    ENABLE_COUNTERS-1:0] enable_events;
+  offset_t                                offset;
+  logic                                   unused_byte_address;
+  logic                                   access;
+  logic                                   write_access;
+  logic                                   commands_allowed;
+  logic        [       COMMAND_WIDTH-1:0] command;
+  logic                                   ctrl_write;
+  logic                                   command_error;
+  logic                                   kvalid_error;
+  logic                                   kvalid_write;
+  logic        [         KERNEL_SETS-1:0] kload_accept;
+  logic        [         KERNEL_SETS-1:0] kload_success;
+  logic        [      APB_DATA_WIDTH-1:0] read_data;
+  logic        [      APB_DATA_WIDTH-1:0] thin_ctrl;
+  logic        [      APB_DATA_WIDTH-1:0] thin_ctrl_written;
+  logic        [           IRQ_WIDTH-1:0] irq_set;
+  logic        [           IRQ_WIDTH-1:0] irq_clear;
+  logic                                   log_clear;
+  logic        [      CYCLE_COUNTERS-1:0] cycle_events;
+  logic        [     ENABLE_COUNTERS-1:0] enable_events;
 
   // Window decode
-  logic                                  even_window_space;
-  logic                                  odd_window_space;
-  logic                                  window_space;
-  logic        [WINDOW_OFFSET_WIDTH-1:0] window_offset;
-  logic                                  window_hit;
-  logic                                  range_error;
-  logic        [  WINDOW_WORD_WIDTH-1:0] window_first_word;
-  logic                                  window_first;
-  logic                                  window_issue;
-  logic                                  window_error;
-  logic                                  window_wait;
+  logic                                   even_window_space;
+  logic                                   odd_window_space;
+  logic                                   window_space;
+  logic        [ WINDOW_OFFSET_WIDTH-1:0] window_offset;
+  logic                                   window_hit;
+  logic                                   range_error;
+  logic        [   WINDOW_WORD_WIDTH-1:0] window_first_word;
+  logic                                   window_first;
+  logic                                   window_issue;
+  logic                                   window_error;
+  logic                                   window_wait;
 
   // Merge a write into a register by byte strobes
   function automatic logic [APB_DATA_WIDTH-1:0] merge_write(
@@ -245,6 +271,16 @@ module ngb_csr
   assign o_pslverr = i_rst_n && (command_error || kvalid_error || window_error || range_error);
   assign o_prdata = read_data;
 
+  // Place the THIN_CTRL fields and merge a write into them
+  always_comb begin
+    thin_ctrl = '0;
+    thin_ctrl[THIN_CTRL_THRESHOLD_SHIFT+:PIXEL_WIDTH] = config_r.thin_threshold;
+    thin_ctrl[THIN_CTRL_POLARITY_BIT] = config_r.thin_polarity;
+    thin_ctrl[THIN_CTRL_MAX_ITER_SHIFT+:THIN_ITERATION_WIDTH] = config_r.thin_max_iterations;
+  end
+
+  assign thin_ctrl_written = merge_write(thin_ctrl, i_pwdata, i_pstrb);
+
   // Select read data
   always_comb begin
     read_data = '0;
@@ -293,11 +329,20 @@ module ngb_csr
         OFFSET_MODE: begin
           read_data[MODE_BLEND_BIT] = config_r.blend;
           read_data[MODE_QUAD_BIT]  = config_r.quad;
+          read_data[MODE_THIN_BIT]  = config_r.thin;
         end
         OFFSET_ODD_BASE: read_data = config_r.odd_base;
         OFFSET_ODD_SHIFT: read_data[SHIFT_FIELD_WIDTH-1:0] = config_r.odd_shift;
         OFFSET_ODD_KERNEL_BASE: read_data = odd_kernel_base_r;
+        OFFSET_THIN_CTRL: read_data = thin_ctrl;
+        OFFSET_BIN_BASE: read_data = config_r.bin_base;
+        OFFSET_SKEL_BASE: read_data = config_r.skel_base;
+        OFFSET_THIN_STATUS: begin
+          read_data[THIN_STATUS_ITERATIONS_SHIFT+:THIN_ITERATION_WIDTH] = thin_iterations_r;
+          read_data[THIN_STATUS_CONVERGED_BIT] = thin_converged_r;
+        end
         OFFSET_LOAD_WAITS: read_data = load_wait_count_r;
+        OFFSET_CYCLES_PASS4: read_data = pass4_count_r;
         default: read_data = '0;
       endcase
     end
@@ -364,8 +409,8 @@ module ngb_csr
           end
         end
         OFFSET_MODE: begin
-          {config_r.quad, config_r.blend} <=
-              MODE_WIDTH'(merge_write(32'({config_r.quad, config_r.blend}), i_pwdata, i_pstrb));
+          {config_r.thin, config_r.quad, config_r.blend} <= MODE_WIDTH'(
+              merge_write(32'({config_r.thin, config_r.quad, config_r.blend}), i_pwdata, i_pstrb));
         end
         OFFSET_ODD_BASE: begin
           config_r.odd_base <= merge_write(config_r.odd_base, i_pwdata, i_pstrb);
@@ -378,6 +423,18 @@ module ngb_csr
           if (!SENSOR_BUILD) begin
             odd_kernel_base_r <= merge_write(odd_kernel_base_r, i_pwdata, i_pstrb);
           end
+        end
+        OFFSET_THIN_CTRL: begin
+          config_r.thin_threshold <= thin_ctrl_written[THIN_CTRL_THRESHOLD_SHIFT+:PIXEL_WIDTH];
+          config_r.thin_polarity <= thin_ctrl_written[THIN_CTRL_POLARITY_BIT];
+          config_r.thin_max_iterations <=
+              thin_ctrl_written[THIN_CTRL_MAX_ITER_SHIFT+:THIN_ITERATION_WIDTH];
+        end
+        OFFSET_BIN_BASE: begin
+          config_r.bin_base <= merge_write(config_r.bin_base, i_pwdata, i_pstrb);
+        end
+        OFFSET_SKEL_BASE: begin
+          config_r.skel_base <= merge_write(config_r.skel_base, i_pwdata, i_pstrb);
         end
         default: ;
       endcase
@@ -474,7 +531,12 @@ module ngb_csr
   assign cycle_events[5] = i_phase == PHASE_FILLIN;
   assign cycle_events[6] = i_phase == PHASE_PASS3;
   assign cycle_events[7] = i_phase == PHASE_DRAIN || i_phase == PHASE_ABORT;
-  assign enable_events   = {i_norm_enable, i_tree_enable, i_unit_enables};
+
+  // Order the enable counters by offset, the thinning unit after the gabor gates
+  assign enable_events[UNIT_THIN-1:0] = i_unit_enables[UNIT_THIN-1:0];
+  assign enable_events[ENABLE_TREE] = i_tree_enable;
+  assign enable_events[ENABLE_NORM] = i_norm_enable;
+  assign enable_events[ENABLE_THIN] = i_unit_enables[UNIT_THIN];
 
   always_ff @(posedge i_clk) begin
     for (int counter = 0; counter < CYCLE_COUNTERS; counter++) begin
@@ -503,6 +565,28 @@ module ngb_csr
       load_wait_count_r <= '0;
     end else if (i_busy && i_load_wait) begin
       load_wait_count_r <= load_wait_count_r + 1'b1;
+    end
+  end
+
+  // Count pass 4 cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_start) begin
+      pass4_count_r <= '0;
+    end else if (i_busy && i_phase == PHASE_PASS4) begin
+      pass4_count_r <= pass4_count_r + 1'b1;
+    end
+  end
+
+  // Clear the thinning status at a THIN start and keep the status of a finished pass 4
+  // A status that meets the first abort drain cycle is dropped, because the job left pass 4
+  // before its last pass ended.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (o_start && config_r.thin)) begin
+      thin_iterations_r <= '0;
+      thin_converged_r  <= 1'b0;
+    end else if (i_thin_status_valid && i_phase == PHASE_PASS4) begin
+      thin_iterations_r <= i_thin_iterations;
+      thin_converged_r  <= i_thin_converged;
     end
   end
 
@@ -614,6 +698,19 @@ module ngb_csr
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) range_error |=> $stable(check_registers))
   else $error("ngb_csr: access past the odd window changed a register");
+
+  // Check the thinning status arrives in pass 4 of a THIN job, or as it is aborted
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_thin_status_valid |->
+                   (shadow_r.thin && i_phase inside {PHASE_PASS4, PHASE_ABORT}))
+  else $error("ngb_csr: thinning status outside pass 4 of a THIN job");
+
+  // Check the enable counters fill their region in offset order
+  initial begin
+    assert (ENABLE_TREE == int'(UNIT_THIN) && ENABLE_NORM == int'(UNIT_THIN) + 1
+            && ENABLE_THIN == ENABLE_COUNTERS - 1)
+    else $error("ngb_csr: enable counter offsets out of order");
+  end
 
   // Check error reports carry a cause
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

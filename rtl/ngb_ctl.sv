@@ -62,7 +62,10 @@ module ngb_ctl
     output logic                               o_wdma_map_start,
     input  logic                               i_wdma_busy,
     input  logic                               i_wdma_error_valid,
-    input  error_report_t                      i_wdma_error
+    input  error_report_t                      i_wdma_error,
+    output logic                               o_thin_pass3_start,
+    output logic                               o_thin_start,
+    input  logic                               i_thin_busy
 );
 
   // Q-channel states
@@ -138,7 +141,9 @@ module ngb_ctl
     align_bad = i_config.image_base[ALIGN_BITS-1:0] != '0
         || i_config.map_base[ALIGN_BITS-1:0] != '0
         || (!SENSOR_BUILD && i_config.frame_base[ALIGN_BITS-1:0] != '0)
-        || (i_config.quad && i_config.odd_base[ALIGN_BITS-1:0] != '0);
+        || (i_config.quad && i_config.odd_base[ALIGN_BITS-1:0] != '0)
+        || (i_config.thin && i_config.bin_base[ALIGN_BITS-1:0] != '0)
+        || (i_config.thin && i_config.skel_base[ALIGN_BITS-1:0] != '0);
     kernels_bad = !i_kernels_valid || (i_config.quad && !i_odd_kernels_valid);
     if (size_bad) begin
       config_cause = CAUSE_SIZE;
@@ -151,9 +156,9 @@ module ngb_ctl
     end
   end
 
-  assign unused_inputs = ^{i_config.thin, i_config.thin_threshold, i_config.thin_polarity,
-                           i_config.thin_max_iterations, i_config.bin_base, i_config.skel_base,
-                           i_config.blend, i_config.odd_shift, i_config.variance_threshold,
+  assign unused_inputs = ^{i_config.thin_threshold, i_config.thin_polarity,
+                           i_config.thin_max_iterations, i_config.blend, i_config.odd_shift,
+                           i_config.variance_threshold,
                            i_config.coherence_threshold,
                            i_config.target_deviation, i_config.default_frequency,
                            i_config.output_shift, i_config.output_offset, i_config.fill_value,
@@ -161,6 +166,8 @@ module ngb_ctl
                            i_config.image_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
                            i_config.map_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
                            i_config.odd_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
+                           i_config.bin_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
+                           i_config.skel_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
                            i_kernel_base[AXI_ADDR_WIDTH-1:ALIGN_BITS],
                            i_odd_kernel_base[AXI_ADDR_WIDTH-1:ALIGN_BITS]};
 
@@ -171,7 +178,7 @@ module ngb_ctl
 
   assign unit_error = i_fill_error_valid || i_wdma_error_valid;
   assign units_idle = !i_fill_busy && !i_grad_busy && !i_orient_busy && !i_segm_busy
-      && !i_freq_busy && !i_gabor_busy && !i_wdma_busy;
+      && !i_freq_busy && !i_gabor_busy && !i_wdma_busy && !i_thin_busy;
 
   // Sequence the phases
   always_comb begin
@@ -209,7 +216,8 @@ module ngb_ctl
           state_nxt = PHASE_FILL;
         end
       end
-      PHASE_FILL, PHASE_PASS1, PHASE_FIELD, PHASE_PASS2, PHASE_FILLIN, PHASE_PASS3, PHASE_DRAIN: begin
+      PHASE_FILL, PHASE_PASS1, PHASE_FIELD, PHASE_PASS2, PHASE_FILLIN, PHASE_PASS3, PHASE_PASS4,
+      PHASE_DRAIN: begin
         if (unit_error) begin
           state_nxt     = PHASE_ABORT;
           end_error_nxt = 1'b1;
@@ -245,6 +253,11 @@ module ngb_ctl
             end
             PHASE_PASS3: begin
               if (!first_cycle_r && !i_gabor_busy) begin
+                state_nxt = i_config.thin ? PHASE_PASS4 : PHASE_DRAIN;
+              end
+            end
+            PHASE_PASS4: begin
+              if (!first_cycle_r && !i_thin_busy) begin
                 state_nxt = PHASE_DRAIN;
               end
             end
@@ -346,6 +359,8 @@ module ngb_ctl
   assign o_gabor_start = o_kbank_start;
   assign o_wdma_start = o_kbank_start;
   assign o_wdma_map_start = state_r == PHASE_DRAIN && first_cycle_r;
+  assign o_thin_pass3_start = o_kbank_start && i_config.thin;
+  assign o_thin_start = state_r == PHASE_PASS4 && first_cycle_r;
   assign o_abort = state_r == PHASE_ABORT && first_cycle_r;
 
   // Enable unit clocks by phase and busy
@@ -360,9 +375,11 @@ module ngb_ctl
     enables[UNIT_FREQ] = state_r inside {PHASE_PASS2, PHASE_FILLIN} || i_freq_busy;
     enables[UNIT_KBANK] = state_r inside {PHASE_PASS3, PHASE_KLOAD, PHASE_ABORT} || i_window_active;
     enables[UNIT_GABOR] = state_r == PHASE_PASS3 || i_gabor_busy;
-    enables[UNIT_WDMA] = state_r inside {PHASE_PASS3, PHASE_DRAIN} || i_wdma_busy;
+    enables[UNIT_WDMA] = state_r inside {PHASE_PASS3, PHASE_PASS4, PHASE_DRAIN} || i_wdma_busy;
     enables[UNIT_BMAP] = state_r inside {PHASE_PASS1, PHASE_FIELD, PHASE_PASS2, PHASE_FILLIN,
                                          PHASE_PASS3, PHASE_DRAIN, PHASE_ABORT};
+    enables[UNIT_THIN] = (i_config.thin && state_r inside {PHASE_PASS3, PHASE_PASS4})
+        || i_thin_busy;
   end
 
   assign o_unit_enables = enables | {UNIT_COUNT{~i_rst_n}};
@@ -444,7 +461,7 @@ module ngb_ctl
   assign check_ends = {o_job_done, o_job_error, o_job_aborted, o_kload_done};
   assign check_errors = {i_fill_error_valid, i_wdma_error_valid, own_error_valid};
   assign check_running = state_r inside {PHASE_FILL, PHASE_PASS1, PHASE_FIELD, PHASE_PASS2,
-                                         PHASE_FILLIN, PHASE_PASS3, PHASE_DRAIN};
+                                         PHASE_FILLIN, PHASE_PASS3, PHASE_PASS4, PHASE_DRAIN};
   assign check_quiet = !o_busy && !o_kload_busy && !i_start && !kload_command && !i_window_active
       && !i_status_pending;
 
@@ -560,6 +577,35 @@ module ngb_ctl
                    (state_r == PHASE_ABORT && state_nxt == PHASE_IDLE)
                    |-> (job_error_nxt == end_error_r && job_aborted_nxt == !end_error_r))
   else $error("ngb_ctl: abort drain ended with the wrong event");
+
+  // Check pass 4 runs only in a THIN job, and follows pass 3 there
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == PHASE_PASS4) |-> i_config.thin)
+  else $error("ngb_ctl: pass 4 in a job with THIN clear");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_nxt == PHASE_PASS4 && state_r != PHASE_PASS4)
+                   |-> (state_r == PHASE_PASS3))
+  else $error("ngb_ctl: pass 4 entered from %s", state_r.name());
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == PHASE_PASS3 && state_nxt == PHASE_DRAIN) |-> !i_config.thin)
+  else $error("ngb_ctl: THIN job left pass 3 for the drain");
+
+  // Check the thinning unit busy only in pass 4 and the abort drain
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_thin_busy |-> (state_r inside {PHASE_PASS4, PHASE_ABORT}))
+  else $error("ngb_ctl: thinning unit busy in %s", state_r.name());
+
+  // Check the thinning starts in a THIN job only, with the clock on
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_thin_pass3_start || o_thin_start) |-> (i_config.thin && enables[UNIT_THIN]))
+  else $error("ngb_ctl: thinning start outside a THIN job or with the clock off");
+
+  // Check the thinning clock stays off in a job with THIN clear
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (!i_config.thin && !i_thin_busy) |-> !enables[UNIT_THIN])
+  else $error("ngb_ctl: thinning clock on with THIN clear");
 
   // Check ABORT ignored with no job and during a kernel load
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

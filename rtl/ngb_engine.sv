@@ -62,130 +62,145 @@ module ngb_engine
 );
 
   // Sequencer and register block
-  job_config_t                                                  config_shadow;
-  phase_e                                                       phase;
-  logic                                                         start_command;
-  logic                                                         abort_command;
-  logic                                                         kload_command;
-  logic                                                         kload_odd_command;
-  logic           [    AXI_ADDR_WIDTH-1:0]                      kernel_base;
-  logic           [    AXI_ADDR_WIDTH-1:0]                      odd_kernel_base;
-  logic                                                         kernels_valid;
-  logic                                                         odd_kernels_valid;
-  logic                                                         window_active;
-  logic                                                         status_pending;
-  logic                                                         apb_access;
-  logic                                                         job_busy;
-  logic                                                         kload_busy;
-  logic                                                         stopped;
-  logic                                                         job_done;
-  logic                                                         job_error;
-  logic                                                         job_aborted;
-  logic                                                         kload_done;
-  logic                                                         kload_ok;
-  logic                                                         error_valid;
-  error_report_t                                                error_report;
-  logic           [        UNIT_COUNT-1:0]                      unit_enables;
-  logic           [        UNIT_COUNT-1:0]                      unit_clocks;
-  logic                                                         qreqn_sync;
-  logic                                                         unit_abort;
+  job_config_t                                                    config_shadow;
+  phase_e                                                         phase;
+  logic                                                           start_command;
+  logic                                                           abort_command;
+  logic                                                           kload_command;
+  logic                                                           kload_odd_command;
+  logic           [      AXI_ADDR_WIDTH-1:0]                      kernel_base;
+  logic           [      AXI_ADDR_WIDTH-1:0]                      odd_kernel_base;
+  logic                                                           kernels_valid;
+  logic                                                           odd_kernels_valid;
+  logic                                                           window_active;
+  logic                                                           status_pending;
+  logic                                                           apb_access;
+  logic                                                           job_busy;
+  logic                                                           kload_busy;
+  logic                                                           stopped;
+  logic                                                           job_done;
+  logic                                                           job_error;
+  logic                                                           job_aborted;
+  logic                                                           kload_done;
+  logic                                                           kload_ok;
+  logic                                                           error_valid;
+  error_report_t                                                  error_report;
+  logic           [          UNIT_COUNT-1:0]                      unit_enables;
+  logic           [          UNIT_COUNT-1:0]                      unit_clocks;
+  logic                                                           qreqn_sync;
+  logic                                                           unit_abort;
 
   // Unit control
-  logic                                                         grad_start;
-  logic                                                         grad_busy;
-  logic                                                         orient_start;
-  logic                                                         orient_busy;
-  logic                                                         segm_start;
-  logic                                                         segm_busy;
-  logic                                                         freq_start;
-  logic                                                         freq_busy;
-  logic                                                         freq_fill_in;
-  logic                                                         kbank_start;
-  logic                                                         gabor_start;
-  logic                                                         gabor_busy;
-  logic                                                         wdma_start;
-  logic                                                         wdma_map_start;
-  logic                                                         wdma_busy;
-  logic                                                         wdma_error_valid;
-  error_report_t                                                wdma_error;
+  logic                                                           grad_start;
+  logic                                                           grad_busy;
+  logic                                                           orient_start;
+  logic                                                           orient_busy;
+  logic                                                           segm_start;
+  logic                                                           segm_busy;
+  logic                                                           freq_start;
+  logic                                                           freq_busy;
+  logic                                                           freq_fill_in;
+  logic                                                           kbank_start;
+  logic                                                           gabor_start;
+  logic                                                           gabor_busy;
+  logic                                                           wdma_start;
+  logic                                                           wdma_map_start;
+  logic                                                           wdma_busy;
+  logic                                                           wdma_error_valid;
+  error_report_t                                                  wdma_error;
+  logic                                                           thin_pass3_start;
+  logic                                                           thin_start;
+  logic                                                           thin_busy;
+
+  // Thinning status and bit images
+  logic                                                           thin_status_valid;
+  logic           [THIN_ITERATION_WIDTH-1:0]                      thin_iterations;
+  logic                                                           thin_converged;
+  logic                                                           bin_valid;
+  logic           [     THIN_WORD_WIDTH-1:0]                      bin_data;
+  logic                                                           bin_ready;
+  logic                                                           skel_valid;
+  logic           [     THIN_WORD_WIDTH-1:0]                      skel_data;
+  logic                                                           skel_ready;
 
   // Kernel window
-  logic                                                         window_valid;
-  logic                                                         window_write;
-  logic           [ WINDOW_WORD_WIDTH-1:0]                      window_address;
-  logic           [    APB_DATA_WIDTH-1:0]                      window_write_data;
-  logic           [                   3:0]                      window_write_strobe;
-  logic                                                         window_done;
-  logic           [    APB_DATA_WIDTH-1:0]                      window_read_data;
+  logic                                                           window_valid;
+  logic                                                           window_write;
+  logic           [   WINDOW_WORD_WIDTH-1:0]                      window_address;
+  logic           [      APB_DATA_WIDTH-1:0]                      window_write_data;
+  logic           [                     3:0]                      window_write_strobe;
+  logic                                                           window_done;
+  logic           [      APB_DATA_WIDTH-1:0]                      window_read_data;
 
   // Frame-buffer ports
-  logic                                                         tile_valid;
-  tile_request_t                                                tile_request;
-  logic                                                         tile_response_valid;
-  logic           [        FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] tile_data;
-  logic                                                         grad_tile_valid;
-  tile_request_t                                                grad_tile_request;
-  logic                                                         gabor_tile_valid;
-  tile_request_t                                                gabor_tile_request;
-  logic                                                         fbuf_write_valid;
-  logic           [         ROW_WIDTH-1:0]                      fbuf_write_row;
-  logic           [    COL_WORD_WIDTH-1:0]                      fbuf_write_col_word;
-  logic           [   FBUF_DATA_WIDTH-1:0]                      fbuf_write_data;
-  logic                                                         gabor_write_valid;
-  logic           [         ROW_WIDTH-1:0]                      gabor_write_row;
-  logic           [    COL_WORD_WIDTH-1:0]                      gabor_write_col_word;
-  logic           [   FBUF_DATA_WIDTH-1:0]                      gabor_write_data;
-  logic                                                         gather_valid;
-  gather_sample_t [    GATHER_SAMPLES-1:0]                      gather_samples;
-  logic           [  GATHER_TAG_WIDTH-1:0]                      gather_tag;
-  logic                                                         gather_ready;
-  logic                                                         gather_response_valid;
-  logic           [    GATHER_SAMPLES-1:0][    PIXEL_WIDTH-1:0] gather_pixels;
-  logic           [  GATHER_TAG_WIDTH-1:0]                      gather_response_tag;
+  logic                                                           tile_valid;
+  tile_request_t                                                  tile_request;
+  logic                                                           tile_response_valid;
+  logic           [          FBUF_BANKS-1:0][FBUF_DATA_WIDTH-1:0] tile_data;
+  logic                                                           grad_tile_valid;
+  tile_request_t                                                  grad_tile_request;
+  logic                                                           gabor_tile_valid;
+  tile_request_t                                                  gabor_tile_request;
+  logic                                                           fbuf_write_valid;
+  logic           [           ROW_WIDTH-1:0]                      fbuf_write_row;
+  logic           [      COL_WORD_WIDTH-1:0]                      fbuf_write_col_word;
+  logic           [     FBUF_DATA_WIDTH-1:0]                      fbuf_write_data;
+  logic                                                           gabor_write_valid;
+  logic           [           ROW_WIDTH-1:0]                      gabor_write_row;
+  logic           [      COL_WORD_WIDTH-1:0]                      gabor_write_col_word;
+  logic           [     FBUF_DATA_WIDTH-1:0]                      gabor_write_data;
+  logic                                                           gather_valid;
+  gather_sample_t [      GATHER_SAMPLES-1:0]                      gather_samples;
+  logic           [    GATHER_TAG_WIDTH-1:0]                      gather_tag;
+  logic                                                           gather_ready;
+  logic                                                           gather_response_valid;
+  logic           [      GATHER_SAMPLES-1:0][    PIXEL_WIDTH-1:0] gather_pixels;
+  logic           [    GATHER_TAG_WIDTH-1:0]                      gather_response_tag;
 
   // Pass 1 streams
-  logic                                                         sums_valid;
-  block_sums_t                                                  sums;
-  logic                                                         orient_sums_ready;
-  logic                                                         segm_sums_ready;
-  logic                                                         coherence_valid;
-  logic           [   COHERENCE_WIDTH-1:0]                      coherence;
-  logic                                                         coherence_ready;
+  logic                                                           sums_valid;
+  block_sums_t                                                    sums;
+  logic                                                           orient_sums_ready;
+  logic                                                           segm_sums_ready;
+  logic                                                           coherence_valid;
+  logic           [     COHERENCE_WIDTH-1:0]                      coherence;
+  logic                                                           coherence_ready;
 
   // Block-map clients
-  logic           [      BMAP_CLIENTS-1:0]                      bmap_valid;
-  bmap_request_t  [      BMAP_CLIENTS-1:0]                      bmap_request;
-  logic           [      BMAP_CLIENTS-1:0]                      bmap_grant;
-  logic           [      BMAP_CLIENTS-1:0]                      bmap_read_valid;
-  logic           [      RECORD_WIDTH-1:0]                      bmap_read_data;
+  logic           [        BMAP_CLIENTS-1:0]                      bmap_valid;
+  bmap_request_t  [        BMAP_CLIENTS-1:0]                      bmap_request;
+  logic           [        BMAP_CLIENTS-1:0]                      bmap_grant;
+  logic           [        BMAP_CLIENTS-1:0]                      bmap_read_valid;
+  logic           [        RECORD_WIDTH-1:0]                      bmap_read_data;
 
   // Kernel selection and output bytes
-  logic                                                         next_valid;
-  logic           [KERNEL_INDEX_WIDTH-1:0]                      next_kernel;
-  logic           [   TRANSFORM_WIDTH-1:0]                      next_transform;
-  logic                                                         next_ready;
-  logic                                                         next_loaded;
-  logic                                                         advance;
-  logic signed    [        COEF_COUNT-1:0][     COEF_WIDTH-1:0] coefficients;
-  logic                                                         pixel_valid;
-  logic           [       PIXEL_WIDTH-1:0]                      pixel;
-  logic                                                         credit_return;
-  logic                                                         odd_valid;
-  logic           [       PIXEL_WIDTH-1:0]                      odd_pixel;
-  logic                                                         odd_credit_return;
-  logic                                                         pool_read_odd;
-  logic                                                         tree_enable;
-  logic                                                         norm_enable;
+  logic                                                           next_valid;
+  logic           [  KERNEL_INDEX_WIDTH-1:0]                      next_kernel;
+  logic           [     TRANSFORM_WIDTH-1:0]                      next_transform;
+  logic                                                           next_ready;
+  logic                                                           next_loaded;
+  logic                                                           advance;
+  logic signed    [          COEF_COUNT-1:0][     COEF_WIDTH-1:0] coefficients;
+  logic                                                           pixel_valid;
+  logic           [         PIXEL_WIDTH-1:0]                      pixel;
+  logic                                                           pixel_foreground;
+  logic                                                           credit_return;
+  logic                                                           odd_valid;
+  logic           [         PIXEL_WIDTH-1:0]                      odd_pixel;
+  logic                                                           odd_credit_return;
+  logic                                                           pool_read_odd;
+  logic                                                           tree_enable;
+  logic                                                           norm_enable;
 
   // Coefficient-file pool, blend mode
-  logic                                                         pool_assign_valid;
-  kernel_tag_t                                                  pool_assign_tag;
-  logic                                                         pool_assign_ready;
-  logic           [  POOL_INDEX_WIDTH-1:0]                      pool_assign_file;
-  logic           [        POOL_FILES-1:0]                      pool_release;
-  logic           [        POOL_FILES-1:0]                      pool_file_valid;
-  logic           [  POOL_INDEX_WIDTH-1:0]                      pool_read_file;
-  logic                                                         load_wait;
+  logic                                                           pool_assign_valid;
+  kernel_tag_t                                                    pool_assign_tag;
+  logic                                                           pool_assign_ready;
+  logic           [    POOL_INDEX_WIDTH-1:0]                      pool_assign_file;
+  logic           [          POOL_FILES-1:0]                      pool_release;
+  logic           [          POOL_FILES-1:0]                      pool_file_valid;
+  logic           [    POOL_INDEX_WIDTH-1:0]                      pool_read_file;
+  logic                                                           load_wait;
 
   // Synchronize power request
   ngb_sync #(
@@ -248,6 +263,9 @@ module ngb_engine
       .i_kload_ok           (kload_ok),
       .i_error_valid        (error_valid),
       .i_error              (error_report),
+      .i_thin_status_valid  (thin_status_valid),
+      .i_thin_iterations    (thin_iterations),
+      .i_thin_converged     (thin_converged),
       .i_unit_enables       (unit_enables),
       .i_tree_enable        (tree_enable),
       .i_norm_enable        (norm_enable),
@@ -317,7 +335,10 @@ module ngb_engine
       .o_wdma_map_start   (wdma_map_start),
       .i_wdma_busy        (wdma_busy),
       .i_wdma_error_valid (wdma_error_valid),
-      .i_wdma_error       (wdma_error)
+      .i_wdma_error       (wdma_error),
+      .o_thin_pass3_start (thin_pass3_start),
+      .o_thin_start       (thin_start),
+      .i_thin_busy        (thin_busy)
   );
 
   assign o_fill_abort  = unit_abort;
@@ -532,6 +553,7 @@ module ngb_engine
       .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
+      .o_pixel_foreground   (pixel_foreground),
       .i_credit_return      (credit_return),
       .o_odd_valid          (odd_valid),
       .o_odd_pixel          (odd_pixel),
@@ -556,6 +578,12 @@ module ngb_engine
       .i_odd_valid        (odd_valid),
       .i_odd_pixel        (odd_pixel),
       .o_odd_credit_return(odd_credit_return),
+      .i_bin_valid        (bin_valid),
+      .i_bin_data         (bin_data),
+      .o_bin_ready        (bin_ready),
+      .i_skel_valid       (skel_valid),
+      .i_skel_data        (skel_data),
+      .o_skel_ready       (skel_ready),
       .o_bmap_valid       (bmap_valid[BMAP_WDMA]),
       .o_bmap_request     (bmap_request[BMAP_WDMA]),
       .i_bmap_grant       (bmap_grant[BMAP_WDMA]),
@@ -581,7 +609,35 @@ module ngb_engine
       .o_bready           (o_bready)
   );
 
+  // Binarize the even byte lane in pass 3 and thin in pass 4
+  ngb_thin u_thin (
+      .i_clk             (unit_clocks[UNIT_THIN]),
+      .i_rst_n           (i_rst_n),
+      .i_config          (config_shadow),
+      .i_pass3_start     (thin_pass3_start),
+      .i_pixel_valid     (pixel_valid),
+      .i_pixel           (pixel),
+      .i_pixel_foreground(pixel_foreground),
+      .i_start           (thin_start),
+      .i_abort           (unit_abort),
+      .o_busy            (thin_busy),
+      .o_status_valid    (thin_status_valid),
+      .o_iterations      (thin_iterations),
+      .o_converged       (thin_converged),
+      .o_bin_valid       (bin_valid),
+      .o_bin_data        (bin_data),
+      .i_bin_ready       (bin_ready),
+      .o_skel_valid      (skel_valid),
+      .o_skel_data       (skel_data),
+      .i_skel_ready      (skel_ready)
+  );
+
 `ifndef SYNTHESIS
+  // Check bit-image words only in pass 4 and its abort drain
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (bin_valid || skel_valid) |-> (phase == PHASE_PASS4 || phase == PHASE_ABORT))
+  else $error("ngb_engine: bit-image word outside pass 4");
+
   // Check one tile client per phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grad_tile_valid && gabor_tile_valid))
   else $error("ngb_engine: two tile clients at once");

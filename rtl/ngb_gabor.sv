@@ -51,6 +51,7 @@ module ngb_gabor
     // Output bytes to the write master
     output logic                                                        o_pixel_valid,
     output logic          [       PIXEL_WIDTH-1:0]                      o_pixel,
+    output logic                                                        o_pixel_foreground,
     input  logic                                                        i_credit_return,
     // Odd bytes to the write master
     output logic                                                        o_odd_valid,
@@ -117,6 +118,7 @@ module ngb_gabor
   logic tree_pixel_valid;
   logic [PIXEL_WIDTH-1:0] tree_pixel;
   logic tree_pixel_last;
+  logic [TREE_STAGES:0] tree_foreground_r;
   logic tree_odd_valid;
   logic [PIXEL_WIDTH-1:0] tree_odd_pixel;
   logic tree_empty;
@@ -136,6 +138,7 @@ module ngb_gabor
   blend_pass_t blend_pass;
   logic blend_pixel_valid;
   logic [PIXEL_WIDTH-1:0] blend_pixel;
+  logic blend_pixel_foreground;
   logic blend_pixel_last;
   logic blend_odd_valid;
   logic [PIXEL_WIDTH-1:0] blend_odd_pixel;
@@ -367,29 +370,41 @@ module ngb_gabor
 
   // Weight and sum the kernels of each output, blend mode
   ngb_gabor_blend u_blend (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_flush        (i_abort),
-      .i_quad         (i_config.quad),
-      .i_output_shift (i_config.output_shift),
-      .i_output_offset(i_config.output_offset),
-      .i_fill_value   (i_config.fill_value),
-      .i_odd_shift    (i_config.odd_shift),
-      .i_pass         (blend_pass),
-      .i_acc          (tree_acc),
-      .o_pixel_valid  (blend_pixel_valid),
-      .o_pixel        (blend_pixel),
-      .o_pixel_last   (blend_pixel_last),
-      .o_odd_valid    (blend_odd_valid),
-      .o_odd_pixel    (blend_odd_pixel),
-      .o_enable       (blend_enable),
-      .o_empty        (blend_empty)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_abort),
+      .i_quad            (i_config.quad),
+      .i_output_shift    (i_config.output_shift),
+      .i_output_offset   (i_config.output_offset),
+      .i_fill_value      (i_config.fill_value),
+      .i_odd_shift       (i_config.odd_shift),
+      .i_pass            (blend_pass),
+      .i_acc             (tree_acc),
+      .o_pixel_valid     (blend_pixel_valid),
+      .o_pixel           (blend_pixel),
+      .o_pixel_foreground(blend_pixel_foreground),
+      .o_pixel_last      (blend_pixel_last),
+      .o_odd_valid       (blend_odd_valid),
+      .o_odd_pixel       (blend_odd_pixel),
+      .o_enable          (blend_enable),
+      .o_empty           (blend_empty)
   );
+
+  // Delay each tree pass's foreground bit to its byte, as the tree does
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      tree_foreground_r <= '0;
+    end else begin
+      tree_foreground_r <= {tree_foreground_r[TREE_STAGES-1:0], tree_foreground};
+    end
+  end
 
   // Take bytes of both lanes from the tree in plain mode and from the weight
   // stage in blend mode
   assign o_pixel_valid = i_config.blend ? blend_pixel_valid : tree_pixel_valid;
   assign o_pixel = i_config.blend ? blend_pixel : tree_pixel;
+  assign o_pixel_foreground = i_config.blend ? blend_pixel_foreground :
+      tree_foreground_r[TREE_STAGES];
   assign o_odd_valid = i_config.blend ? blend_odd_valid : tree_odd_valid;
   assign o_odd_pixel = i_config.blend ? blend_odd_pixel : tree_odd_pixel;
   assign pixel_last = i_config.blend ? blend_pixel_last : tree_pixel_last;
@@ -412,6 +427,12 @@ module ngb_gabor
                    o_pixel_valid && pixel_last |->
                    (strip_bytes_r + 1'b1 == (SIZE_WIDTH + 2)'({i_config.width, 1'b0})))
   else $error("ngb_gabor: strip ended after %0d bytes", strip_bytes_r + 1'b1);
+
+  // Check a plain-mode background byte is the fill value
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   tree_pixel_valid && !tree_foreground_r[TREE_STAGES] |->
+                   tree_pixel == i_config.fill_value)
+  else $error("ngb_gabor: background byte 0x%02h differs from the fill value", tree_pixel);
 
   // Check no byte after the job
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pixel_valid |-> o_busy)

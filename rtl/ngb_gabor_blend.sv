@@ -18,6 +18,7 @@ module ngb_gabor_blend
     // Output bytes
     output logic                                 o_pixel_valid,
     output logic        [       PIXEL_WIDTH-1:0] o_pixel,
+    output logic                                 o_pixel_foreground,
     output logic                                 o_pixel_last,
     output logic                                 o_odd_valid,
     output logic        [       PIXEL_WIDTH-1:0] o_odd_pixel,
@@ -71,6 +72,7 @@ module ngb_gabor_blend
   logic                              pixel_valid_r;
   logic                              pixel_last_r;
   logic        [    PIXEL_WIDTH-1:0] pixel_r;
+  logic                              pixel_foreground_r;
   logic                              odd_valid_r;
   logic        [    PIXEL_WIDTH-1:0] odd_pixel_r;
   logic                              even_due;
@@ -223,11 +225,13 @@ module ngb_gabor_blend
   always_ff @(posedge i_clk) begin
     if (even_due) begin
       pixel_r <= sum_pass_r.foreground ? pixel_filtered : i_fill_value;
+      pixel_foreground_r <= sum_pass_r.foreground;
     end
   end
 
   assign o_pixel_valid = pixel_valid_r;
   assign o_pixel = pixel_r;
+  assign o_pixel_foreground = pixel_foreground_r;
   assign o_pixel_last = pixel_last_r;
 
   // Emit the odd byte of each row, zero for background

@@ -31,6 +31,10 @@ rtl/ngb_gabor_tree.sv
 rtl/ngb_gabor_blend.sv
 rtl/ngb_gabor.sv
 rtl/ngb_wdma.sv
+rtl/ngb_thin_decide.sv
+rtl/ngb_thin_pack.sv
+rtl/ngb_thin_pass.sv
+rtl/ngb_thin.sv
 rtl/ngb_engine.sv
 rtl/ngb_fill_axi.sv
 rtl/ngb_top_mem.sv

@@ -33,12 +33,16 @@ typedef uint32_t ngb_reg_t;
 #define NGB_ODD_BASE          0x058u /* RW, S */
 #define NGB_ODD_SHIFT         0x05Cu /* RW, S */
 #define NGB_ODD_KERNEL_BASE   0x060u /* RW, memory-attached build */
+#define NGB_THIN_CTRL         0x064u /* RW, S */
+#define NGB_BIN_BASE          0x068u /* RW, S */
+#define NGB_SKEL_BASE         0x06Cu /* RW, S */
+#define NGB_THIN_STATUS       0x070u /* RO */
 
 /* APB byte address width, both kernel windows included */
 #define NGB_APB_ADDR_WIDTH    15
 
-/* Identification value, "NGB2", the low byte the revision */
-#define NGB_ID_VALUE          0x4E474232u
+/* Identification value, "NGB3", the low byte the revision */
+#define NGB_ID_VALUE          0x4E474233u
 
 /* CTRL commands, write exactly one */
 #define NGB_CTRL_START        (1u << 0)
@@ -84,6 +88,20 @@ typedef uint32_t ngb_reg_t;
 /* MODE fields */
 #define NGB_MODE_BLEND        (1u << 0)
 #define NGB_MODE_QUAD         (1u << 1)
+#define NGB_MODE_THIN         (1u << 2)
+
+/* THIN_CTRL fields */
+#define NGB_THIN_CTRL_THRESHOLD_SHIFT 0
+#define NGB_THIN_CTRL_THRESHOLD_MASK  0x000000FFu
+#define NGB_THIN_CTRL_POLARITY        (1u << 8)
+#define NGB_THIN_CTRL_MAX_ITER_SHIFT  16
+#define NGB_THIN_CTRL_MAX_ITER_MASK   0x000F0000u
+#define NGB_THIN_MAX_ITERATIONS       15u
+
+/* THIN_STATUS fields */
+#define NGB_THIN_STATUS_ITERATIONS_SHIFT 0
+#define NGB_THIN_STATUS_ITERATIONS_MASK  0x0000000Fu
+#define NGB_THIN_STATUS_CONVERGED        (1u << 8)
 
 /* ERR_CAUSE fields */
 #define NGB_ERR_CAUSE_SHIFT   0
@@ -127,8 +145,12 @@ typedef uint32_t ngb_reg_t;
 /* Pass 3 cycles spent waiting for a coefficient load, read-only, 0 in plain mode */
 #define NGB_LOAD_WAITS        0x0A0u
 
-/* Clock-enable counters, read-only, one per unit, then the gabor gates */
-#define NGB_ENABLES(unit)     (0x0C0u + 4u * (unit))
+/* Pass 4 cycles, read-only */
+#define NGB_CYCLES_PASS4      0x0A4u
+
+/* Clock-enable counters, read-only, one per unit. Units 0 to 9 come first, then
+   the gabor gates, then the thinning unit, which the macro also finds. */
+#define NGB_ENABLES(unit)     ((unit) == NGB_UNIT_THIN ? NGB_ENABLES_THIN : 0x0C0u + 4u * (unit))
 #define NGB_UNIT_FILL         0u
 #define NGB_UNIT_FBUF         1u
 #define NGB_UNIT_GRAD         2u
@@ -142,6 +164,7 @@ typedef uint32_t ngb_reg_t;
 #define NGB_UNIT_THIN         10u
 #define NGB_ENABLES_TREE      0x0E8u
 #define NGB_ENABLES_NORM      0x0ECu
+#define NGB_ENABLES_THIN      0x0F0u
 
 /* Kernel windows, sensor-attached build only, one per kernel set */
 #define NGB_KWINDOW_BASE      0x2000u

@@ -2,8 +2,9 @@
 """Register header check."""
 
 # Compare the header's offsets, counter bases, window bases and size, command
-# and field bits, ID value, address width, phase codes, error causes and unit
-# numbers with the RTL, then compile the header.
+# and field bits, field shifts and masks, ID value, address width, phase codes,
+# error causes and unit numbers with the RTL, then compile the header and check
+# the enable counter offset of every unit.
 # Exit 1 on a mismatch and 2 when a file, a value or the compiler is missing.
 
 import re
@@ -43,7 +44,8 @@ def header_values(text):
         values[name] = int(value.rstrip("u"), 0)
     for name, bit in re.findall(r"^#define\s+(NGB_\w+)\s+\(1u << (\d+)\)", text, re.M):
         values[name] = 1 << int(bit)
-    enables = re.search(r"^#define\s+NGB_ENABLES\(unit\)\s+\((0x[0-9A-Fa-f]+)u", text, re.M)
+    enables = re.search(r"^#define\s+NGB_ENABLES\(unit\)\s+\(.*?(0x[0-9A-Fa-f]+)u \+ 4u \* \(unit\)",
+                        text, re.M)
     if enables:
         values["NGB_ENABLES_BASE"] = int(enables.group(1), 0)
     return values
@@ -68,8 +70,20 @@ def rtl_values(csr_text, package_text):
     for name, value in re.findall(r"\bCOMMAND_(\w+)\s*=\s*(\d+'b[01_]+);", csr_text):
         values[f"NGB_CTRL_{name}"] = sv_number(value)
     for register, name, bit in re.findall(
-            r"localparam\s+int\s+(IRQ|STATUS|KVALID|MODE)_(\w+)_BIT\s*=\s*(\d+);", csr_text):
+            r"localparam\s+int\s+(IRQ|STATUS|KVALID|MODE|THIN_CTRL|THIN_STATUS)_(\w+)_BIT\s*=\s*(\d+);",
+            csr_text):
         values[f"NGB_{register}_{name}"] = 1 << int(bit)
+    widths = {name: int(value) for name, value in
+              re.findall(r"localparam\s+int\s+(\w+_WIDTH)\s*=\s*(\d+);", package_text)}
+    for register, name, shift in re.findall(
+            r"localparam\s+int\s+(THIN_CTRL|THIN_STATUS)_(\w+)_SHIFT\s*=\s*(\d+);", csr_text):
+        values[f"NGB_{register}_{name}_SHIFT"] = int(shift)
+        width = re.search(rf"\[{register}_{name}_SHIFT\+:(\w+)\]", csr_text)
+        if width and width.group(1) in widths:
+            values[f"NGB_{register}_{name}_MASK"] = ((1 << widths[width.group(1)]) - 1) << int(shift)
+    match = re.search(r"localparam\s+int\s+THIN_MAX_ITERATIONS\s*=\s*(\d+);", package_text)
+    if match:
+        values["NGB_THIN_MAX_ITERATIONS"] = int(match.group(1))
     match = re.search(r"localparam\s+int\s+STATUS_PHASE_SHIFT\s*=\s*(\d+);", csr_text)
     if match:
         values["NGB_STATUS_PHASE_SHIFT"] = int(match.group(1))
@@ -89,7 +103,13 @@ def main():
               "NGB_ENABLES_BASE", "NGB_KWINDOW_BASE", "NGB_KWINDOW_ODD_BASE", "NGB_KWINDOW_BYTES",
               "NGB_ID_VALUE", "NGB_CTRL_START", "NGB_CTRL_KLOAD_ODD", "NGB_IRQ_DONE",
               "NGB_STATUS_PHASE_SHIFT", "NGB_STATUS_KVALID_ODD", "NGB_KVALID_ODD", "NGB_MODE_QUAD",
-              "NGB_APB_ADDR_WIDTH", "NGB_PHASE_IDLE", "NGB_CAUSE_NONE", "NGB_UNIT_FILL")
+              "NGB_APB_ADDR_WIDTH", "NGB_PHASE_IDLE", "NGB_CAUSE_NONE", "NGB_UNIT_FILL",
+              "NGB_THIN_CTRL", "NGB_BIN_BASE", "NGB_SKEL_BASE", "NGB_THIN_STATUS",
+              "NGB_CYCLES_PASS4", "NGB_ENABLES_TREE", "NGB_ENABLES_NORM", "NGB_ENABLES_THIN",
+              "NGB_MODE_THIN", "NGB_THIN_CTRL_THRESHOLD_MASK", "NGB_THIN_CTRL_POLARITY",
+              "NGB_THIN_CTRL_MAX_ITER_MASK", "NGB_THIN_STATUS_ITERATIONS_MASK",
+              "NGB_THIN_STATUS_CONVERGED", "NGB_THIN_MAX_ITERATIONS", "NGB_PHASE_PASS4",
+              "NGB_UNIT_THIN")
     missing = [name for name in needed if name not in rtl]
     if missing:
         fail_setup(f"no RTL value read for {', '.join(missing)}")
@@ -119,6 +139,24 @@ def main():
         failed += 1
     else:
         print("header: compiles as C99 with -Wall -Wextra -pedantic -Werror")
+
+    # Check the enable counter macro for every unit, the thinning unit after the gabor gates
+    units = sorted((value, name) for name, value in rtl.items() if name.startswith("NGB_UNIT_"))
+    checks = []
+    for number, name in units:
+        expected = (rtl["NGB_ENABLES_THIN"] if name == "NGB_UNIT_THIN"
+                    else rtl["NGB_ENABLES_BASE"] + 4 * number)
+        checks.append(f"_Static_assert(NGB_ENABLES({name}) == {expected:#x}u, \"{name}\");")
+    program = f'#include "{HEADER}"\n' + "\n".join(checks) + "\n"
+    result = subprocess.run(
+        [compiler, "-std=c11", "-Wall", "-Wextra", "-pedantic", "-Werror", "-fsyntax-only",
+         "-x", "c", "-"], input=program, capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        print(result.stderr.strip())
+        print("header: FAIL, NGB_ENABLES gives a wrong offset for a unit")
+        failed += 1
+    else:
+        print(f"header: NGB_ENABLES matches the RTL for {len(units)} units")
 
     print("header: PASS" if failed == 0 else "header: FAIL")
     sys.exit(1 if failed else 0)

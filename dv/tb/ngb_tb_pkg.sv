@@ -57,7 +57,7 @@ package ngb_tb_pkg;
   localparam bit [31:0] KVALID_ODD = 32'h2;
   localparam bit [31:0] MODE_BLEND = 32'h1;
   localparam bit [31:0] MODE_QUAD = 32'h2;
-  localparam int ID_VALUE = 32'h4E47_4232;
+  localparam int ID_VALUE = 32'h4E47_4233;
 
   // Error cause of a read burst protocol error, named here because the design package may lack it
   localparam bit [3:0] ERROR_CAUSE_PROTOCOL = 4'd8;

@@ -904,7 +904,7 @@ module tb_ctl
     u_clock.release_reset();
 
     // Read every register
-    expect_reg(ID, 32'h4E47_4232);
+    expect_reg(ID, 32'h4E47_4233);
     check(apb_waits == 0, "register read took wait states");
     expect_reg(CTRL, 0);
     expect_reg(STATUS, 0);
@@ -1015,7 +1015,7 @@ module tb_ctl
 
     // Ignore writes to read-only and unmapped addresses
     write_ok(ID, 32'h0);
-    expect_reg(ID, 32'h4E47_4232);
+    expect_reg(ID, 32'h4E47_4233);
     write_ok(STATUS, 32'hFFFF_FFFF);
     expect_reg(STATUS, 0);
     write_ok(ERR_ADDR, 32'hFFFF_FFFF);
