@@ -125,9 +125,9 @@ module ngb_formal_ctl_tb;
     end
   end
 
-  // Configuration, mostly legal
+  // Configuration, mostly legal, changed only between jobs like the shadow copy
   always @(posedge clk) begin
-    if (random_below(16) == 0) begin
+    if (!u_harness.busy && random_below(16) == 0) begin
       job_config            <= '0;
       job_config.width      <= SIZE_WIDTH'(16 * (2 + random_below(16)));
       job_config.height     <= SIZE_WIDTH'(16 * (2 + random_below(24)));

@@ -30,7 +30,13 @@ module tb_ctl
   localparam logic [APB_ADDR_WIDTH-1:0] ODD_BASE = 15'h058;
   localparam logic [APB_ADDR_WIDTH-1:0] ODD_SHIFT = 15'h05C;
   localparam logic [APB_ADDR_WIDTH-1:0] ODD_KERNEL_BASE = 15'h060;
+  localparam logic [APB_ADDR_WIDTH-1:0] THIN_CTRL = 15'h064;
+  localparam logic [APB_ADDR_WIDTH-1:0] BIN_BASE = 15'h068;
+  localparam logic [APB_ADDR_WIDTH-1:0] SKEL_BASE = 15'h06C;
+  localparam logic [APB_ADDR_WIDTH-1:0] THIN_STATUS = 15'h070;
   localparam logic [APB_ADDR_WIDTH-1:0] LOAD_WAITS = 15'h0A0;
+  localparam logic [APB_ADDR_WIDTH-1:0] CYCLES_PASS4 = 15'h0A4;
+  localparam logic [APB_ADDR_WIDTH-1:0] ENABLES_THIN = 15'h0F0;
   localparam logic [APB_ADDR_WIDTH-1:0] CYCLES = 15'h080;
   localparam logic [APB_ADDR_WIDTH-1:0] ENABLES = 15'h0C0;
   localparam logic [APB_ADDR_WIDTH-1:0] WINDOW = 15'h2000;
@@ -50,9 +56,16 @@ module tb_ctl
   localparam logic [31:0] IRQ_ERROR = 32'h2;
   localparam logic [31:0] IRQ_ABORTED = 32'h4;
   localparam logic [31:0] IRQ_KLOAD_DONE = 32'h8;
+  localparam logic [31:0] MODE_THIN = 32'h4;
+  localparam logic [31:0] THIN_CTRL_MASK = 32'h000F_01FF;
+  localparam logic [31:0] THIN_CONVERGED = 32'h100;
 
   localparam int CYCLE_COUNTERS = 8;
   localparam int ENABLE_COUNTERS = UNIT_COUNT + 2;
+  localparam int ENABLE_TREE = 10;
+  localparam int ENABLE_NORM = 11;
+  localparam int ENABLE_THIN = 12;
+  localparam logic [UNIT_COUNT-1:0] PASS4_ENABLES = UNIT_COUNT'((1 << UNIT_WDMA) | (1 << UNIT_THIN));
   localparam int WINDOW_WORDS = KSRAM_DEPTH * 4;
   localparam int ODD_WINDOW_FIRST = ODD_FIRST_WORD * 4;
 
@@ -64,9 +77,10 @@ module tb_ctl
     STAND_SEGM   = 3,
     STAND_FREQ   = 4,
     STAND_GABOR  = 5,
-    STAND_WDMA   = 6
+    STAND_WDMA   = 6,
+    STAND_THIN   = 7
   } stand_e;
-  localparam int STANDS = 7;
+  localparam int STANDS = 8;
   localparam int STAND_UNIT[STANDS] = '{
       int'(UNIT_FILL),
       int'(UNIT_GRAD),
@@ -74,7 +88,8 @@ module tb_ctl
       int'(UNIT_SEGM),
       int'(UNIT_FREQ),
       int'(UNIT_GABOR),
-      int'(UNIT_WDMA)
+      int'(UNIT_WDMA),
+      int'(UNIT_THIN)
   };
 
   // Clock, reset and power request
@@ -151,6 +166,11 @@ module tb_ctl
   logic gabor_start;
   logic wdma_start;
   logic wdma_map_start;
+  logic thin_pass3_start;
+  logic thin_start;
+  logic thin_status_valid;
+  logic [THIN_ITERATION_WIDTH-1:0] thin_iterations;
+  logic thin_converged;
   logic stand_start[STANDS];
   logic stand_busy[STANDS];
   logic stand_error_valid[STANDS];
@@ -164,6 +184,8 @@ module tb_ctl
   int map_length;
   int kload_length;
   int window_delay;
+  int thin_result_iterations;
+  logic thin_result_converged;
 
   // Free clock
   ngb_unit_clock #(
@@ -224,6 +246,9 @@ module tb_ctl
       .i_kload_ok           (kload_ok),
       .i_error_valid        (error_valid),
       .i_error              (error_report),
+      .i_thin_status_valid  (thin_status_valid),
+      .i_thin_iterations    (thin_iterations),
+      .i_thin_converged     (thin_converged),
       .i_unit_enables       (unit_enables),
       .i_tree_enable        (tree_enable),
       .i_norm_enable        (norm_enable),
@@ -293,7 +318,10 @@ module tb_ctl
       .o_wdma_map_start   (wdma_map_start),
       .i_wdma_busy        (stand_busy[STAND_WDMA]),
       .i_wdma_error_valid (stand_error_valid[STAND_WDMA]),
-      .i_wdma_error       (stand_error[STAND_WDMA])
+      .i_wdma_error       (stand_error[STAND_WDMA]),
+      .o_thin_pass3_start (thin_pass3_start),
+      .o_thin_start       (thin_start),
+      .i_thin_busy        (stand_busy[STAND_THIN])
   );
 
   assign stand_start[STAND_FILL]   = fill_start || fill_kload_start;
@@ -303,6 +331,7 @@ module tb_ctl
   assign stand_start[STAND_FREQ]   = freq_start;
   assign stand_start[STAND_GABOR]  = gabor_start;
   assign stand_start[STAND_WDMA]   = wdma_start;
+  assign stand_start[STAND_THIN]   = thin_start;
 
   // Model each unit on its gated clock
   for (genvar unit = 0; unit < STANDS; unit++) begin : g_stand
@@ -374,6 +403,12 @@ module tb_ctl
     assign stand_error_valid[unit] = error_valid_r;
     assign stand_error[unit] = error_r;
   end
+
+  // Report the thinning status in the last busy cycle of a pass 4 that was not stopped
+  assign thin_status_valid = g_stand[STAND_THIN].busy_r && !g_stand[STAND_THIN].stopping_r
+      && g_stand[STAND_THIN].remaining_r <= 1;
+  assign thin_iterations = THIN_ITERATION_WIDTH'(thin_result_iterations);
+  assign thin_converged = thin_result_converged;
 
   assign freq_fill_in = g_stand[STAND_FREQ].busy_r && !g_stand[STAND_FREQ].stopping_r
       && g_stand[STAND_FREQ].remaining_r <= fill_in_length;
@@ -471,12 +506,16 @@ module tb_ctl
   int unit_error_cycle;
   int fill_kload_start_count;
   int fill_kload_odd_start_count;
+  int thin_pass3_start_count;
+  int thin_status_count;
   logic expected_fill_odd_r;
   int stand_start_count[STANDS];
   int stand_abort_seen[STANDS];
   logic [31:0] model_cycles[CYCLE_COUNTERS];
   logic [31:0] model_enables[ENABLE_COUNTERS];
   logic [31:0] model_load_waits;
+  logic [31:0] model_pass4;
+  logic [UNIT_COUNT-1:0] enable_trace[$];
   int monitor_errors;
   logic window_valid_seen;
   int window_valid_cycle;
@@ -496,6 +535,9 @@ module tb_ctl
     unit_error_cycle = -1;
     fill_kload_start_count = 0;
     fill_kload_odd_start_count = 0;
+    thin_pass3_start_count = 0;
+    thin_status_count = 0;
+    enable_trace.delete();
     for (int unit = 0; unit < STANDS; unit++) begin
       stand_start_count[unit] = 0;
       stand_abort_seen[unit]  = 0;
@@ -529,6 +571,23 @@ module tb_ctl
         unit_error_cycle <= cycle;
       if (fill_kload_start) fill_kload_start_count++;
       if (fill_kload_start && fill_kload_odd) fill_kload_odd_start_count++;
+      if (thin_pass3_start) thin_pass3_start_count++;
+      if (thin_status_valid) thin_status_count++;
+      if (job_busy) enable_trace.push_back(unit_enables);
+
+      // Check the thinning clock: off with THIN clear, and only it and the write DMA in pass 4
+      if (!config_shadow.thin && unit_enables[UNIT_THIN] && !stand_busy[STAND_THIN]) begin
+        monitor_errors++;
+        $display("  monitor cycle %0d: thinning clock on with THIN clear", cycle);
+      end
+      if (phase == PHASE_PASS4 && unit_enables != PASS4_ENABLES) begin
+        monitor_errors++;
+        $display("  monitor cycle %0d: enables %b in pass 4", cycle, unit_enables);
+      end
+      if (stand_busy[STAND_THIN] && !(phase inside {PHASE_PASS4, PHASE_ABORT})) begin
+        monitor_errors++;
+        $display("  monitor cycle %0d: thinning unit busy in %s", cycle, phase.name());
+      end
 
       // Check the odd flag is high exactly through an odd kernel load
       if (kload_command || kload_odd_command) expected_fill_odd_r <= kload_odd_command;
@@ -571,6 +630,8 @@ module tb_ctl
           || kbank_start != gabor_start || wdma_start != gabor_start
           || orient_start != grad_start || segm_start != grad_start
           || wdma_map_start != (phase == PHASE_DRAIN && last_phase != PHASE_DRAIN)
+          || thin_start != (phase == PHASE_PASS4 && last_phase != PHASE_PASS4)
+          || thin_pass3_start != (gabor_start && config_shadow.thin)
           || unit_abort != (phase == PHASE_ABORT && last_phase != PHASE_ABORT)) begin
         monitor_errors++;
         $display("  monitor cycle %0d: start pulse outside the first cycle of its phase", cycle);
@@ -581,8 +642,10 @@ module tb_ctl
         for (int counter = 0; counter < CYCLE_COUNTERS; counter++) model_cycles[counter] <= 0;
         for (int counter = 0; counter < ENABLE_COUNTERS; counter++) model_enables[counter] <= 0;
         model_load_waits <= 0;
+        model_pass4 <= 0;
       end else if (job_busy) begin
-        model_cycles[0]  <= model_cycles[0] + 1;
+        model_cycles[0] <= model_cycles[0] + 1;
+        model_pass4 <= model_pass4 + 32'(phase == PHASE_PASS4);
         model_load_waits <= model_load_waits + 32'(load_wait);
         case (phase)
           PHASE_FILL: model_cycles[1] <= model_cycles[1] + 1;
@@ -594,17 +657,19 @@ module tb_ctl
           PHASE_DRAIN, PHASE_ABORT: model_cycles[7] <= model_cycles[7] + 1;
           default: ;
         endcase
-        for (int counter = 0; counter < UNIT_COUNT; counter++) begin
+        for (int counter = 0; counter < UNIT_THIN; counter++) begin
           model_enables[counter] <= model_enables[counter] + 32'(unit_enables[counter]);
         end
-        model_enables[UNIT_COUNT]   <= model_enables[UNIT_COUNT] + 32'(tree_enable);
-        model_enables[UNIT_COUNT+1] <= model_enables[UNIT_COUNT+1] + 32'(norm_enable);
+        model_enables[ENABLE_TREE] <= model_enables[ENABLE_TREE] + 32'(tree_enable);
+        model_enables[ENABLE_NORM] <= model_enables[ENABLE_NORM] + 32'(norm_enable);
+        model_enables[ENABLE_THIN] <= model_enables[ENABLE_THIN] + 32'(unit_enables[UNIT_THIN]);
       end
     end else begin
       last_phase <= PHASE_IDLE;
       for (int counter = 0; counter < CYCLE_COUNTERS; counter++) model_cycles[counter] <= 0;
       for (int counter = 0; counter < ENABLE_COUNTERS; counter++) model_enables[counter] <= 0;
       model_load_waits <= 0;
+      model_pass4 <= 0;
     end
   end
 
@@ -787,6 +852,10 @@ module tb_ctl
     end
     stand_abort_length[STAND_FILL] = 5;
     stand_abort_length[STAND_WDMA] = 7;
+    stand_length[STAND_THIN] = 18;
+    stand_abort_length[STAND_THIN] = 2;
+    thin_result_iterations = 3;
+    thin_result_converged = 1'b1;
     fill_in_length = 8;
     map_length = 12;
     kload_length = 30;
@@ -800,6 +869,7 @@ module tb_ctl
     stand_length[STAND_SEGM] = 70;
     stand_length[STAND_FREQ] = 80;
     stand_length[STAND_GABOR] = 40;
+    stand_length[STAND_THIN] = 60;
     fill_in_length = 40;
     map_length = 40;
     kload_length = 60;
@@ -867,6 +937,9 @@ module tb_ctl
     read_reg(LOAD_WAITS, data);
     check(data == model_load_waits, $sformatf(
           "load-wait counter read %0d expected %0d", data, model_load_waits));
+    read_reg(CYCLES_PASS4, data);
+    check(data == model_pass4, $sformatf("pass 4 counter read %0d expected %0d", data, model_pass4
+          ));
   endtask
 
   // Configuration check case
@@ -913,7 +986,7 @@ module tb_ctl
     expect_reg(KVALID, 0);
     expect_reg(ERR_CAUSE, 0);
     expect_reg(ERR_ADDR, 0);
-    for (logic [APB_ADDR_WIDTH-1:0] address = WIDTH; address <= ODD_KERNEL_BASE; address += 4) begin
+    for (logic [APB_ADDR_WIDTH-1:0] address = WIDTH; address <= THIN_STATUS; address += 4) begin
       expect_reg(address, 0);
     end
     for (int counter = 0; counter < CYCLE_COUNTERS; counter++) begin
@@ -924,6 +997,8 @@ module tb_ctl
     end
     expect_reg(MODE, 0);
     expect_reg(LOAD_WAITS, 0);
+    expect_reg(CYCLES_PASS4, 0);
+    expect_reg(ENABLES_THIN, 0);
     check(qacceptn && !qdeny && !qactive && !irq, "power or interrupt outputs after reset");
     check(!job_busy && !kload_busy && phase == PHASE_IDLE, "sequencer not idle after reset");
     check(unit_enables == '0, "unit clocks enabled when idle");
@@ -934,10 +1009,10 @@ module tb_ctl
     logic error;
     logic [31:0] data;
     logic [APB_ADDR_WIDTH-1:0] unmapped[8] = '{
-        15'h064,
+        15'h074,
         15'h07C,
-        15'h0A4,
-        15'h0F0,
+        15'h0A8,
+        15'h0F4,
         15'h100,
         15'h1FFC,
         15'h3900,
@@ -975,9 +1050,11 @@ module tb_ctl
     write_ok(KERNEL_BASE, 32'h4444_0000);
     expect_reg(KERNEL_BASE, SENSOR_BUILD ? 32'h0 : 32'h4444_0000);
     write_ok(MODE, 32'hFFFF_FFFF);
-    expect_reg(MODE, 32'h3);
+    expect_reg(MODE, 32'h7);
     apb_at(0, 1'b1, MODE, 32'h0, 4'b1110, data, error);
-    expect_reg(MODE, 32'h3);
+    expect_reg(MODE, 32'h7);
+    write_ok(MODE, MODE_THIN);
+    expect_reg(MODE, MODE_THIN);
     write_ok(MODE, 32'h2);
     expect_reg(MODE, 32'h2);
     write_ok(MODE, 32'h0);
@@ -998,6 +1075,34 @@ module tb_ctl
     write_ok(ODD_KERNEL_BASE, 32'h0);
     write_ok(ODD_BASE, 32'h0);
     write_ok(ODD_SHIFT, 32'h0);
+
+    // Write the thinning registers, field by field and byte by byte
+    write_ok(THIN_CTRL, 32'hFFFF_FFFF);
+    expect_reg(THIN_CTRL, THIN_CTRL_MASK);
+    apb_at(0, 1'b1, THIN_CTRL, 32'h0, 4'b0100, data, error);
+    expect_reg(THIN_CTRL, 32'h0000_01FF);
+    apb_at(0, 1'b1, THIN_CTRL, 32'h0, 4'b0010, data, error);
+    expect_reg(THIN_CTRL, 32'h0000_00FF);
+    apb_at(0, 1'b1, THIN_CTRL, 32'h00A5_0180, 4'b0101, data, error);
+    expect_reg(THIN_CTRL, 32'h0005_0080);
+    write_ok(BIN_BASE, 32'hFFFF_FFFF);
+    expect_reg(BIN_BASE, 32'hFFFF_FFFF);
+    apb_at(0, 1'b1, BIN_BASE, 32'h0, 4'b1000, data, error);
+    expect_reg(BIN_BASE, 32'h00FF_FFFF);
+    write_ok(SKEL_BASE, 32'h1357_9BDF);
+    expect_reg(SKEL_BASE, 32'h1357_9BDF);
+    expect_reg(BIN_BASE, 32'h00FF_FFFF);
+    write_ok(THIN_STATUS, 32'hFFFF_FFFF);
+    expect_reg(THIN_STATUS, 0);
+    write_ok(CYCLES_PASS4, 32'h5);
+    expect_reg(CYCLES_PASS4, 0);
+    write_ok(ENABLES_THIN, 32'h5);
+    expect_reg(ENABLES_THIN, 0);
+    check(config_shadow == '0, "shadow changed without a start");
+    write_ok(MODE, 32'h0);
+    write_ok(THIN_CTRL, 32'h0);
+    write_ok(BIN_BASE, 32'h0);
+    write_ok(SKEL_BASE, 32'h0);
     check(apb_waits == 0, "register access took wait states");
 
     // Write single bytes
@@ -1160,16 +1265,21 @@ module tb_ctl
     configure_good();
     write_ok(15'h028, 32'h1234);
     write_ok(15'h040, 32'h55);
-    write_ok(MODE, 32'h3);
+    write_ok(MODE, 32'h7);
     write_ok(ODD_BASE, 32'h4444_0008);
     write_ok(ODD_SHIFT, 32'h0D);
+    write_ok(THIN_CTRL, 32'h000C_01A7);
+    write_ok(BIN_BASE, 32'h7777_0010);
+    write_ok(SKEL_BASE, 32'h7778_0018);
     write_ok(KVALID, KVALID_BOTH);
     start_job();
     first = config_shadow;
     check(
         first.width == 64 && first.variance_threshold == 16'h1234 && first.fill_value == 8'h55
             && first.blend && first.quad && first.odd_base == 32'h4444_0008
-            && first.odd_shift == 5'h0D,
+            && first.odd_shift == 5'h0D && first.thin && first.thin_threshold == 8'hA7
+            && first.thin_polarity && first.thin_max_iterations == 4'hC
+            && first.bin_base == 32'h7777_0010 && first.skel_base == 32'h7778_0018,
         "shadow not loaded at start");
 
     // Write every job register during the job
@@ -1189,7 +1299,15 @@ module tb_ctl
     write_ok(ODD_BASE, 32'h5555_5550);
     write_ok(ODD_SHIFT, 32'h3);
     write_ok(ODD_KERNEL_BASE, 32'h6666_6660);
+    write_ok(THIN_CTRL, 32'h0003_0022);
+    write_ok(BIN_BASE, 32'h8888_0000);
+    write_ok(SKEL_BASE, 32'h9999_0008);
     check(config_shadow == first, "shadow changed during the job");
+    wait_phase(PHASE_PASS4);
+    write_ok(THIN_CTRL, 32'h0009_0133);
+    write_ok(SKEL_BASE, 32'h9999_0000);
+    check(config_shadow == first, "shadow changed in pass 4");
+    expect_reg(THIN_CTRL, 32'h0009_0133);
     expect_reg(MODE, 0);
     expect_reg(ODD_BASE, 32'h5555_5550);
     expect_reg(WIDTH, 256);
@@ -1214,7 +1332,10 @@ module tb_ctl
           && config_shadow.frame_base == (SENSOR_BUILD ? 32'h0 : 32'h1111_1110)
           && config_shadow.image_base == 32'h2222_2220 && config_shadow.map_base == 32'h3333_3330
           && !config_shadow.blend && !config_shadow.quad
-          && config_shadow.odd_base == 32'h5555_5550 && config_shadow.odd_shift == 5'h3,
+          && config_shadow.odd_base == 32'h5555_5550 && config_shadow.odd_shift == 5'h3
+          && !config_shadow.thin && config_shadow.thin_threshold == 8'h33
+          && config_shadow.thin_polarity && config_shadow.thin_max_iterations == 4'h9
+          && config_shadow.bin_base == 32'h8888_0000 && config_shadow.skel_base == 32'h9999_0000,
         "shadow not reloaded at the next start");
     wait_idle();
     check_end(1, 0, 0, IRQ_DONE);
@@ -1424,13 +1545,13 @@ module tb_ctl
     int same_edge_seen;
     int earlier_edge_seen;
     logic [STANDS-1:0] started_in[7] = '{
-        7'b0000001,
-        7'b0001110,
-        7'b0000000,
-        7'b0010000,
-        7'b0000000,
-        7'b1100000,
-        7'b1000000
+        8'b00000001,
+        8'b00001110,
+        8'b00000000,
+        8'b00010000,
+        8'b00000000,
+        8'b01100000,
+        8'b01000000
     };
     begin_test("abort_phases");
     targets = '{
@@ -2224,6 +2345,458 @@ module tb_ctl
     end_test();
   endtask
 
+  // Write a good configuration with THIN set
+  task automatic configure_thin();
+    configure_good();
+    write_ok(MODE, MODE_THIN);
+    write_ok(THIN_CTRL, 32'h0005_0080);
+    write_ok(BIN_BASE, 32'h4000_0000);
+    write_ok(SKEL_BASE, 32'h5000_0000);
+  endtask
+
+  function automatic logic [31:0] thin_status_value();
+    return 32'(thin_result_iterations) | (thin_result_converged ? THIN_CONVERGED : 32'h0);
+  endfunction
+
+  task automatic test_thin_sequence();
+    int job_start;
+    int plain_start;
+    int plain_offsets[$];
+    logic [UNIT_COUNT-1:0] plain_trace[$];
+    int pass3_index;
+    int drain_index;
+    begin_test("thin_sequence");
+    for (int trial = 0; trial < 6; trial++) begin
+      default_units();
+      if (trial > 0) begin
+        for (int unit = 0; unit < STANDS; unit++) begin
+          stand_length[unit] = $urandom_range(40, 1);
+        end
+        fill_in_length = $urandom_range(30, 0);
+        map_length = $urandom_range(30, 1);
+      end
+      thin_result_iterations = $urandom_range(15, 0);
+      thin_result_converged  = 1'($urandom_range(1));
+
+      // Run the job with THIN clear
+      configure_good();
+      write_ok(MODE, 0);
+      clear_status();
+      start_job();
+      plain_start = apb_access_cycle;
+      wait_idle();
+      check_phases('{PHASE_CHECK, PHASE_FILL, PHASE_PASS1, PHASE_FIELD, PHASE_PASS2, PHASE_FILLIN,
+                   PHASE_PASS3, PHASE_DRAIN, PHASE_IDLE});
+      check(stand_start_count[STAND_THIN] == 0 && thin_pass3_start_count == 0,
+            "thinning started with THIN clear");
+      check_end(1, 0, 0, IRQ_DONE);
+      check_counters();
+      expect_reg(CYCLES_PASS4, 0);
+      expect_reg(ENABLES_THIN, 0);
+      plain_offsets.delete();
+      foreach (phase_cycle_log[index])
+      plain_offsets.push_back(phase_cycle_log[index] - plain_start);
+      plain_trace = enable_trace;
+      clear_status();
+
+      // Run it again with THIN set
+      configure_thin();
+      start_job();
+      job_start = apb_access_cycle;
+      wait_idle();
+      check_phases('{PHASE_CHECK, PHASE_FILL, PHASE_PASS1, PHASE_FIELD, PHASE_PASS2, PHASE_FILLIN,
+                   PHASE_PASS3, PHASE_PASS4, PHASE_DRAIN, PHASE_IDLE});
+      check(stand_start_count[STAND_THIN] == 1 && thin_pass3_start_count == 1,
+            "thinning not started once in pass 3 and once in pass 4");
+      check(stand_start_count[STAND_WDMA] == 1 && stand_start_count[STAND_GABOR] == 1,
+            "write DMA or gabor not started once");
+      check(thin_status_count == 1, "thinning status not given once");
+      check(unit_abort_count == 0 && error_valid_count == 0, "abort or error in a good job");
+      check_end(1, 0, 0, IRQ_DONE);
+      check_counters();
+      expect_reg(THIN_STATUS, thin_status_value());
+      if (phase_log.size() == 10 && plain_offsets.size() == 9) begin
+        // Check every phase up to pass 3 at the cycles of the job with THIN clear
+        for (int index = 0; index <= 7; index++) begin
+          check(phase_cycle_log[index] - job_start == plain_offsets[index], $sformatf(
+                "%s at offset %0d, %0d with THIN clear",
+                phase_log[index].name(),
+                phase_cycle_log[index] - job_start,
+                plain_offsets[index]
+                ));
+        end
+        check(phase_cycle_log[8] - phase_cycle_log[7] == stand_length[STAND_THIN] + 2,
+              "pass 4 not two cycles longer than the thinning unit's busy time");
+
+        // Check the enables equal cycle for cycle up to pass 3 end, the thinning clock apart
+        pass3_index = plain_offsets[6] - 1;
+        drain_index = plain_offsets[7] - 1;
+        for (int index = 0; index < drain_index; index++) begin
+          logic [UNIT_COUNT-1:0] others;
+          others = enable_trace[index];
+          others[UNIT_THIN] = 1'b0;
+          check(others == plain_trace[index], $sformatf(
+                "enables %b at busy cycle %0d, %b with THIN clear",
+                enable_trace[index],
+                index,
+                plain_trace[index]
+                ));
+          check(enable_trace[index][UNIT_THIN] == (index >= pass3_index), $sformatf(
+                "thinning clock %0b at busy cycle %0d", enable_trace[index][UNIT_THIN], index));
+        end
+        foreach (plain_trace[index]) begin
+          check(!plain_trace[index][UNIT_THIN], "thinning clock on with THIN clear");
+        end
+      end
+      clear_status();
+    end
+
+    // Deny a power request in pass 4
+    default_units();
+    long_units();
+    configure_thin();
+    clear_status();
+    start_job();
+    wait_phase(PHASE_PASS4);
+    wait_cycles(3);
+    qreqn = 1'b0;
+    wait_qchannel(1'b0, 1'b1);
+    check(job_busy && phase == PHASE_PASS4 && qactive, "pass 4 stopped by a denied request");
+    write_refused(CTRL, START);
+    qreqn = 1'b1;
+    wait_qchannel(1'b0, 1'b0);
+    wait_idle();
+    check_end(1, 0, 0, IRQ_DONE);
+    clear_status();
+    write_ok(MODE, 0);
+    default_units();
+    end_test();
+  endtask
+
+  typedef struct {
+    logic [31:0] width;
+    logic [31:0] image_base;
+    logic [31:0] mode;
+    logic [31:0] bin_base;
+    logic [31:0] skel_base;
+    logic [31:0] kvalid;
+    cause_e cause;
+  } thin_case_t;
+
+  task automatic test_thin_config();
+    thin_case_t cases[$];
+    begin_test("thin_config");
+    default_units();
+    cases = '{
+        '{64, 0, MODE_THIN, 4, 0, 1, CAUSE_ALIGN},
+        '{64, 0, MODE_THIN, 0, 1, 1, CAUSE_ALIGN},
+        '{64, 0, MODE_THIN, 2, 6, 1, CAUSE_ALIGN},
+        '{64, 0, MODE_THIN | 32'h3, 32'h8000_0000, 32'h0000_0007, 3, CAUSE_ALIGN},
+        '{64, 0, 32'h0, 4, 1, 1, CAUSE_NONE},
+        '{64, 0, 32'h3, 4, 1, 3, CAUSE_NONE},
+        '{48, 0, MODE_THIN, 4, 0, 1, CAUSE_SIZE},
+        '{64, 0, MODE_THIN, 4, 0, 0, CAUSE_ALIGN},
+        '{64, 4, MODE_THIN, 0, 0, 1, CAUSE_ALIGN},
+        '{64, 0, MODE_THIN, 32'h8000_0008, 32'hFFFF_FFF8, 1, CAUSE_NONE},
+        '{64, 0, MODE_THIN, 0, 0, 0, CAUSE_KERNELS},
+        '{64, 0, MODE_THIN | 32'h2, 0, 0, 1, CAUSE_KERNELS},
+        '{64, 0, MODE_THIN | 32'h3, 0, 0, 3, CAUSE_NONE}
+    };
+    foreach (cases[index]) begin
+      configure_good();
+      write_ok(WIDTH, cases[index].width);
+      write_ok(IMAGE_BASE, cases[index].image_base);
+      write_ok(MODE, cases[index].mode);
+      write_ok(BIN_BASE, cases[index].bin_base);
+      write_ok(SKEL_BASE, cases[index].skel_base);
+      write_ok(KVALID, cases[index].kvalid);
+      clear_status();
+      start_job();
+      wait_idle();
+      if (cases[index].cause == CAUSE_NONE) begin
+        check(done_count == 1, $sformatf("case %0d did not end with DONE", index));
+        check(stand_start_count[STAND_THIN] == int'((cases[index].mode & MODE_THIN) != 0),
+              $sformatf("case %0d: pass 4 run %0d times", index, stand_start_count[STAND_THIN]));
+        expect_reg(ERR_CAUSE, 0);
+      end else begin
+        check_phases('{PHASE_CHECK, PHASE_IDLE});
+        check(end_cycle == start_cycle + 2, "configuration error not two cycles after start");
+        check(error_count == 1 && done_count == 0, $sformatf(
+              "case %0d did not end with ERROR", index));
+        check(thin_pass3_start_count == 0 && stand_start_count[STAND_THIN] == 0,
+              "thinning started after a configuration error");
+        expect_reg(IRQ_STATUS, IRQ_ERROR);
+        expect_reg(ERR_CAUSE, 32'(cases[index].cause));
+        expect_reg(ERR_ADDR, 0);
+      end
+    end
+    clear_status();
+    write_ok(MODE, 0);
+    write_ok(BIN_BASE, 0);
+    write_ok(SKEL_BASE, 0);
+    configure_good();
+    end_test();
+  endtask
+
+  task automatic test_thin_abort();
+    phase_e targets[3] = '{PHASE_PASS3, PHASE_PASS4, PHASE_DRAIN};
+    int pass4_first;
+    int status_cycle;
+    int delta;
+    begin_test("thin_abort");
+
+    // Abort early and late in pass 3, pass 4 and the drain after it
+    foreach (targets[index]) begin
+      for (int late = 0; late < 2; late++) begin
+        default_units();
+        long_units();
+        configure_thin();
+        clear_status();
+        start_job();
+        wait_phase(targets[index]);
+        if (late != 0) wait_cycles(5);
+        write_ok(CTRL, ABORT);
+        wait_idle();
+        check(
+            phase_log.size() >= 3 && phase_log[phase_log.size()-2] == PHASE_ABORT
+              && phase_log[phase_log.size()-3] == targets[index],
+            $sformatf("abort phase not entered from %s", targets[index].name()));
+        check(unit_abort_count == 1, "abort not pulsed once");
+        check_end(0, 0, 1, IRQ_ABORTED);
+        expect_reg(ERR_CAUSE, 0);
+        check_counters();
+        for (int unit = 0; unit < STANDS; unit++) begin
+          check(!stand_busy[unit], "unit busy after the abort drain");
+        end
+        if (targets[index] == PHASE_PASS3) begin
+          check(stand_start_count[STAND_THIN] == 0 && thin_pass3_start_count == 1,
+                "pass 4 started after an abort in pass 3");
+        end
+        if (targets[index] == PHASE_PASS4) begin
+          check(stand_abort_seen[STAND_THIN] == 1, "thinning unit missed the abort");
+          check(thin_status_count == 0, "stopped pass 4 gave a status");
+        end
+        expect_reg(THIN_STATUS, targets[index] == PHASE_DRAIN ? thin_status_value() : 32'h0);
+        clear_status();
+      end
+    end
+
+    // Abort in the first cycle of pass 4
+    default_units();
+    configure_thin();
+    clear_status();
+    start_job();
+    wait_idle();
+    pass4_first = phase_cycle_log[7] - start_cycle;
+    clear_status();
+    begin
+      logic [31:0] data;
+      logic error;
+      start_job();
+      apb_at(start_cycle + pass4_first, 1'b1, CTRL, ABORT, 4'hF, data, error);
+      wait_idle();
+      check(
+          !error && phase_log.size() == 10 && phase_log[7] == PHASE_PASS4
+              && phase_log[8] == PHASE_ABORT,
+          "abort in the first cycle of pass 4");
+      check(stand_start_count[STAND_THIN] == 1 && stand_abort_seen[STAND_THIN] == 1,
+            "thinning unit started in the first cycle of pass 4 missed the abort");
+      check(aborted_count == 1 && unit_abort_count == 1, "abort in pass 4 first cycle not ended");
+      expect_reg(THIN_STATUS, 0);
+      clear_status();
+    end
+
+    // Hold the abort drain until the thinning unit stops
+    default_units();
+    long_units();
+    stand_abort_length[STAND_THIN] = 25;
+    configure_thin();
+    clear_status();
+    start_job();
+    wait_phase(PHASE_PASS4);
+    wait_cycles(4);
+    write_ok(CTRL, ABORT);
+    wait_idle();
+    check(phase_cycle_log[phase_log.size()-1] - phase_cycle_log[phase_log.size()-2] >= 25,
+          "abort drain ended before the thinning unit stopped");
+    check_end(0, 0, 1, IRQ_ABORTED);
+    clear_status();
+
+    // End with ERROR on a write error in pass 4, and in pass 3 of a THIN job
+    for (int in_pass4 = 1; in_pass4 >= 0; in_pass4--) begin
+      default_units();
+      long_units();
+      stand_length[STAND_WDMA] = 100;
+      stand_abort_length[STAND_WDMA] = 10;
+      configure_thin();
+      clear_status();
+      start_job();
+      wait_phase(in_pass4 != 0 ? PHASE_PASS4 : PHASE_PASS3);
+      wait_cycles(2);
+      stand_error_at[STAND_WDMA] = g_stand[STAND_WDMA].age_r + 6;
+      wait_idle();
+      stand_error_at[STAND_WDMA] = 0;
+      check_phases(in_pass4 != 0 ?
+                   '{
+                       PHASE_CHECK,
+                       PHASE_FILL,
+                       PHASE_PASS1,
+                       PHASE_FIELD,
+                       PHASE_PASS2,
+                       PHASE_FILLIN,
+                       PHASE_PASS3,
+                       PHASE_PASS4,
+                       PHASE_ABORT,
+                       PHASE_IDLE
+                   } :
+                   '{
+                       PHASE_CHECK,
+                       PHASE_FILL,
+                       PHASE_PASS1,
+                       PHASE_FIELD,
+                       PHASE_PASS2,
+                       PHASE_FILLIN,
+                       PHASE_PASS3,
+                       PHASE_ABORT,
+                       PHASE_IDLE
+                   });
+      check_end(0, 1, 0, IRQ_ERROR);
+      expect_reg(ERR_CAUSE, 32'(CAUSE_WRITE));
+      check(stand_abort_seen[STAND_THIN] == in_pass4, "thinning unit abort after a write error");
+      check(stand_start_count[STAND_THIN] == in_pass4, "pass 4 run after a write error in pass 3");
+      check(thin_status_count == 0, "status given after a write error");
+      expect_reg(THIN_STATUS, 0);
+      check_counters();
+      clear_status();
+    end
+
+    // Sweep an ABORT across the end of pass 4: the status is kept only if pass 4 ended first
+    default_units();
+    configure_thin();
+    clear_status();
+    start_job();
+    wait_idle();
+    status_cycle = -1;
+    for (int index = 0; index < phase_log.size(); index++) begin
+      if (phase_log[index] == PHASE_DRAIN) status_cycle = phase_cycle_log[index] - 2;
+    end
+    delta = status_cycle - start_cycle;
+    clear_status();
+    for (int offset = -2; offset <= 2; offset++) begin
+      logic [31:0] data;
+      logic error;
+      start_job();
+      apb_at(start_cycle + delta + offset, 1'b1, CTRL, ABORT, 4'hF, data, error);
+      wait_idle();
+      $display("  ABORT %0d cycles from the status cycle, THIN_STATUS expected %s", offset,
+               offset >= 0 ? "written" : "zero");
+      check(!error && aborted_count == 1, "ABORT around the end of pass 4 not taken");
+      expect_reg(THIN_STATUS, offset >= 0 ? thin_status_value() : 32'h0);
+      clear_status();
+    end
+    write_ok(MODE, 0);
+    default_units();
+    end_test();
+  endtask
+
+  task automatic test_thin_status();
+    logic [31:0] data;
+    begin_test("thin_status");
+    default_units();
+
+    // Write the status at the end of a THIN job
+    configure_thin();
+    thin_result_iterations = 3;
+    thin_result_converged  = 1'b1;
+    clear_status();
+    start_job();
+    wait_idle();
+    check_end(1, 0, 0, IRQ_DONE);
+    expect_reg(THIN_STATUS, 32'h103);
+    clear_status();
+
+    // Keep it through a job with THIN clear
+    write_ok(MODE, 0);
+    start_job();
+    wait_idle();
+    check_end(1, 0, 0, IRQ_DONE);
+    expect_reg(THIN_STATUS, 32'h103);
+    clear_status();
+
+    // Clear it at a THIN start and keep it clear through an abort in pass 3
+    long_units();
+    write_ok(MODE, MODE_THIN);
+    thin_result_iterations = 7;
+    thin_result_converged  = 1'b0;
+    start_job();
+    read_reg(THIN_STATUS, data);
+    check(data == 0, $sformatf("THIN_STATUS 0x%03h after a THIN start", data));
+    wait_phase(PHASE_PASS3);
+    write_ok(CTRL, ABORT);
+    wait_idle();
+    check_end(0, 0, 1, IRQ_ABORTED);
+    expect_reg(THIN_STATUS, 0);
+    clear_status();
+
+    // Write the full fields, then clear them by a THIN job with a write error in pass 4
+    default_units();
+    thin_result_iterations = 15;
+    thin_result_converged  = 1'b1;
+    start_job();
+    wait_idle();
+    check_end(1, 0, 0, IRQ_DONE);
+    expect_reg(THIN_STATUS, 32'h10F);
+    clear_status();
+    stand_length[STAND_WDMA] = 100;
+    stand_length[STAND_THIN] = 40;
+    thin_result_iterations   = 2;
+    start_job();
+    wait_phase(PHASE_PASS4);
+    stand_error_at[STAND_WDMA] = g_stand[STAND_WDMA].age_r + 5;
+    wait_idle();
+    stand_error_at[STAND_WDMA] = 0;
+    check_end(0, 1, 0, IRQ_ERROR);
+    expect_reg(ERR_CAUSE, 32'(CAUSE_WRITE));
+    expect_reg(THIN_STATUS, 0);
+    clear_status();
+
+    // Clear it by a THIN start that fails its checks, but not by one with THIN clear
+    default_units();
+    thin_result_iterations = 1;
+    thin_result_converged  = 1'b0;
+    start_job();
+    wait_idle();
+    expect_reg(THIN_STATUS, 32'h001);
+    clear_status();
+    write_ok(MODE, 0);
+    write_ok(WIDTH, 48);
+    start_job();
+    wait_idle();
+    check_end(0, 1, 0, IRQ_ERROR);
+    expect_reg(THIN_STATUS, 32'h001);
+    clear_status();
+    write_ok(WIDTH, 64);
+    write_ok(MODE, MODE_THIN);
+    write_ok(SKEL_BASE, 32'h5000_0004);
+    start_job();
+    wait_idle();
+    check_end(0, 1, 0, IRQ_ERROR);
+    expect_reg(ERR_CAUSE, 32'(CAUSE_ALIGN));
+    expect_reg(THIN_STATUS, 0);
+    clear_status();
+    write_ok(SKEL_BASE, 32'h5000_0000);
+
+    // Clear it by a reset
+    start_job();
+    wait_idle();
+    expect_reg(THIN_STATUS, 32'h001);
+    clear_status();
+    apply_reset();
+    expect_reg(THIN_STATUS, 0);
+    default_units();
+    end_test();
+  endtask
+
   task automatic test_reset_in_job();
     begin_test("reset_in_job");
     default_units();
@@ -2280,6 +2853,10 @@ module tb_ctl
     test_kernel_load_odd();
     test_window_odd();
     test_qchannel();
+    test_thin_sequence();
+    test_thin_config();
+    test_thin_abort();
+    test_thin_status();
     test_reset_in_job();
 
     // Count monitor findings as one test
