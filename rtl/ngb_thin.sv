@@ -141,7 +141,8 @@ module ngb_thin
       read_request[bank] = pass_read && (pass_read_bank == BANK_WIDTH'(bank));
       write_request[bank] = pack_request[bank] ||
           (pass_write && (pass_write_bank == BANK_WIDTH'(bank)));
-      bank_enable[bank] = read_request[bank] || write_request[bank];
+      // Keep the banks idle in reset, when the flops behind the requests are not yet set
+      bank_enable[bank] = i_rst_n && (read_request[bank] || write_request[bank]);
       if (pack_request[bank]) begin
         bank_address[bank]    = pack_write_address;
         bank_write_data[bank] = pack_write_data;
