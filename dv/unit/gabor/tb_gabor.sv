@@ -192,6 +192,7 @@ module tb_gabor;
   // Output bytes
   logic                                                        pixel_valid;
   logic          [       PIXEL_WIDTH-1:0]                      pixel;
+  logic                                                        pixel_foreground;
   logic                                                        credit_return;
   logic                                                        odd_valid;
   logic          [       PIXEL_WIDTH-1:0]                      odd_pixel;
@@ -238,6 +239,7 @@ module tb_gabor;
       .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
+      .o_pixel_foreground   (pixel_foreground),
       .i_credit_return      (credit_return),
       .o_odd_valid          (odd_valid),
       .o_odd_pixel          (odd_pixel),
@@ -716,6 +718,7 @@ module tb_gabor;
   credit_mode_e       credit_mode;
   int                 bytes_received;
   logic         [7:0] received           [MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT];
+  logic               received_foreground[MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT];
   int                 credit_due         [                                 $];
   int                 last_due;
   int                 start_cycle;
@@ -783,6 +786,7 @@ module tb_gabor;
       end
       if (bytes_received < MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT) begin
         received[bytes_received] = pixel;
+        received_foreground[bytes_received] = pixel_foreground;
       end
       bytes_received++;
       if (bytes_received % (2 * int'(job_config.width)) == 0) begin
@@ -1193,6 +1197,14 @@ module tb_gabor;
       int expected;
       strip_position(job, index, y, x);
       expected = ref_output(y, x);
+      if (received_foreground[index] != ((records[(y/16)*(job.width/16)+x/16] & MASK_FOREGROUND) != 0))
+      begin
+        mismatches++;
+        if (mismatches <= 8) begin
+          $display("  %s: byte (%0d, %0d) foreground %0b, block record %08x", job.name, y, x,
+                   received_foreground[index], records[(y/16)*(job.width/16)+x/16]);
+        end
+      end
       if (int'(received[index]) != expected) begin
         mismatches++;
         if (mismatches <= 8) begin

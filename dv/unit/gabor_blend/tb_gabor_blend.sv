@@ -64,6 +64,7 @@ module tb_gabor_blend;
     longint cycle;
     int     value;
     bit     last;
+    bit     foreground;
   } expect_t;
 
   // One block of a planner case
@@ -92,6 +93,7 @@ module tb_gabor_blend;
   logic signed [  ACC_WIDTH-1:0] acc;
   logic                          pixel_valid;
   logic        [PIXEL_WIDTH-1:0] pixel;
+  logic                          pixel_foreground;
   logic                          pixel_last;
   logic                          odd_valid;
   logic        [PIXEL_WIDTH-1:0] odd_pixel;
@@ -99,23 +101,24 @@ module tb_gabor_blend;
   logic                          empty;
 
   ngb_gabor_blend u_blend (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_flush        (flush),
-      .i_quad         (quad),
-      .i_output_shift (output_shift),
-      .i_output_offset(output_offset),
-      .i_fill_value   (fill_value),
-      .i_odd_shift    (odd_shift),
-      .i_pass         (pass),
-      .i_acc          (acc),
-      .o_pixel_valid  (pixel_valid),
-      .o_pixel        (pixel),
-      .o_pixel_last   (pixel_last),
-      .o_odd_valid    (odd_valid),
-      .o_odd_pixel    (odd_pixel),
-      .o_enable       (enable),
-      .o_empty        (empty)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_flush           (flush),
+      .i_quad            (quad),
+      .i_output_shift    (output_shift),
+      .i_output_offset   (output_offset),
+      .i_fill_value      (fill_value),
+      .i_odd_shift       (odd_shift),
+      .i_pass            (pass),
+      .i_acc             (acc),
+      .o_pixel_valid     (pixel_valid),
+      .o_pixel           (pixel),
+      .o_pixel_foreground(pixel_foreground),
+      .o_pixel_last      (pixel_last),
+      .o_odd_valid       (odd_valid),
+      .o_odd_pixel       (odd_pixel),
+      .o_enable          (enable),
+      .o_empty           (empty)
   );
 
   // Planner
@@ -275,11 +278,12 @@ module tb_gabor_blend;
   endfunction
 
   // Queue an expected byte on a lane
-  function automatic void expect_byte(int lane, int value, bit last);
+  function automatic void expect_byte(int lane, int value, bit last, bit foreground);
     expect_t expected;
     expected.cycle = -1;
     expected.value = value;
-    expected.last  = last;
+    expected.last = last;
+    expected.foreground = foreground;
     expect_queue[lane].push_back(expected);
   endfunction
 
@@ -442,7 +446,7 @@ module tb_gabor_blend;
                        ));
           end
         end
-        expect_byte(lane, value, (lane == EVEN_LANE) && strip_last && (second == 1));
+        expect_byte(lane, value, (lane == EVEN_LANE) && strip_last && (second == 1), foreground);
       end
     end
   endtask
@@ -555,7 +559,7 @@ module tb_gabor_blend;
   end
 
   // Drive one queued pass per cycle, with gaps between steps, and check bytes
-  task automatic check_lane(int lane, bit valid, int value, bit last);
+  task automatic check_lane(int lane, bit valid, int value, bit last, bit foreground);
     if (!valid) return;
     if (expect_index[lane] >= expect_queue[lane].size()) begin
       errors.add_at(cycle, $sformatf("lane %0d byte without a row", lane));
@@ -578,6 +582,14 @@ module tb_gabor_blend;
                       expected.last
                       ));
       end
+      if (lane == EVEN_LANE && foreground != expected.foreground) begin
+        errors.add_at(cycle, $sformatf(
+                      "even byte %0d foreground %0b, expected %0b",
+                      expect_index[lane],
+                      foreground,
+                      expected.foreground
+                      ));
+      end
       expect_index[lane]++;
     end
   endtask
@@ -585,8 +597,8 @@ module tb_gabor_blend;
   always @(posedge clk) begin
     // Check the bytes of the cycle that ended
     if (rst_n && !flush) begin
-      check_lane(EVEN_LANE, pixel_valid, int'(pixel), pixel_last);
-      check_lane(ODD_LANE, odd_valid, int'(odd_pixel), 1'b0);
+      check_lane(EVEN_LANE, pixel_valid, int'(pixel), pixel_last, pixel_foreground);
+      check_lane(ODD_LANE, odd_valid, int'(odd_pixel), 1'b0, 1'b0);
     end
 
     // Move the tree results
@@ -837,7 +849,7 @@ module tb_gabor_blend;
           sum += term;
         end
         value = lane_byte(lane, foreground, sum, shift, offset);
-        expect_byte(lane, value, (lane == EVEN_LANE) && strip_last && (second == 1));
+        expect_byte(lane, value, (lane == EVEN_LANE) && strip_last && (second == 1), foreground);
       end
     end
   endtask

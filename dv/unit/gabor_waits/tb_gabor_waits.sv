@@ -103,6 +103,7 @@ module tb_gabor_waits;
   logic pixel_valid;
   // verilator lint_off UNUSEDSIGNAL
   logic [PIXEL_WIDTH-1:0] pixel;
+  logic pixel_foreground;
   logic [PIXEL_WIDTH-1:0] odd_pixel;
   logic tree_enable;
   logic norm_enable;
@@ -151,6 +152,7 @@ module tb_gabor_waits;
       .o_load_wait          (load_wait),
       .o_pixel_valid        (pixel_valid),
       .o_pixel              (pixel),
+      .o_pixel_foreground   (pixel_foreground),
       .i_credit_return      (credit_return),
       .o_odd_valid          (odd_valid),
       .o_odd_pixel          (odd_pixel),
