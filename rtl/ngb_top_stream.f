@@ -30,6 +30,7 @@ rtl/ngb_gabor_window.sv
 rtl/ngb_gabor_tree.sv
 rtl/ngb_gabor_blend.sv
 rtl/ngb_gabor.sv
+rtl/ngb_wdma_bits.sv
 rtl/ngb_wdma.sv
 rtl/ngb_thin_decide.sv
 rtl/ngb_thin_pack.sv
