@@ -1294,6 +1294,15 @@ after a random delay.
        both images returned after a random delay, and some aborts and resets
        in mid-job
      - 13
+   * - ``thin_decide``
+     - 20,000 cycles of random rows of random ridge density with a random
+       subiteration
+     - 3
+   * - ``thin``
+     - 12 jobs on the real store at 64 x 64, 80 x 80, 144 x 96 and 256 x 64
+       with random thresholds, polarities, iteration limits, byte gaps and
+       ready inputs, two aborted in pass 3 and two in pass 4
+     - 3
 
 Deliberate test bugs
 --------------------

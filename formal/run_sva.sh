@@ -10,13 +10,15 @@ seed=${SEED:-1}
 
 # Harnesses: name and the design files each needs
 harnesses=(
-  "wdma rtl/ngb_pkg.sv rtl/ngb_fifo.sv rtl/ngb_wdma.sv"
+  "wdma rtl/ngb_pkg.sv rtl/ngb_fifo.sv rtl/ngb_wdma_bits.sv rtl/ngb_wdma.sv"
   "kbank rtl/ngb_pkg.sv rtl/ngb_clock_gate.sv rtl/ngb_sram_sp.sv rtl/ngb_kbank.sv"
   "ctl rtl/ngb_pkg.sv rtl/ngb_ctl.sv"
   "blend rtl/ngb_pkg.sv rtl/ngb_gabor_pkg.sv rtl/ngb_clock_gate.sv rtl/ngb_gabor_blend.sv"
   "gabor rtl/ngb_pkg.sv rtl/ngb_gabor_pkg.sv rtl/ngb_clock_gate.sv rtl/ngb_fifo.sv rtl/ngb_gabor_add_level.sv rtl/ngb_gabor_records.sv rtl/ngb_gabor_plan.sv rtl/ngb_gabor_issue.sv rtl/ngb_gabor_prenorm.sv rtl/ngb_gabor_column.sv rtl/ngb_gabor_window.sv rtl/ngb_gabor_tree.sv rtl/ngb_gabor_blend.sv rtl/ngb_gabor.sv formal/ngb_formal_gabor_frame.sv formal/ngb_formal_gabor_traffic.sv formal/ngb_formal_gabor_odd_credit.sv"
   "kbank_tag rtl/ngb_pkg.sv rtl/ngb_clock_gate.sv rtl/ngb_sram_sp.sv rtl/ngb_kbank.sv formal/ngb_formal_pool_contract.sv"
   "gabor_tag rtl/ngb_pkg.sv rtl/ngb_gabor_pkg.sv rtl/ngb_clock_gate.sv rtl/ngb_fifo.sv rtl/ngb_gabor_add_level.sv rtl/ngb_gabor_records.sv rtl/ngb_gabor_plan.sv rtl/ngb_gabor_issue.sv rtl/ngb_gabor_prenorm.sv rtl/ngb_gabor_column.sv rtl/ngb_gabor_window.sv rtl/ngb_gabor_tree.sv rtl/ngb_gabor_blend.sv rtl/ngb_gabor.sv rtl/ngb_sram_sp.sv rtl/ngb_kbank.sv formal/ngb_formal_pool_contract.sv formal/ngb_formal_gabor_frame.sv formal/ngb_formal_gabor_traffic.sv formal/ngb_formal_gabor_odd_credit.sv"
+  "thin_decide rtl/ngb_pkg.sv rtl/ngb_thin_decide.sv"
+  "thin rtl/ngb_pkg.sv rtl/ngb_fifo.sv rtl/ngb_sram_sp.sv rtl/ngb_thin_decide.sv rtl/ngb_thin_pack.sv rtl/ngb_thin_pass.sv rtl/ngb_thin.sv"
 )
 
 # Pick harnesses by name when names are given
