@@ -177,6 +177,7 @@ module ngb_formal_blend
   blend_pass_t                   pass;
   logic                          pixel_valid;
   logic        [PIXEL_WIDTH-1:0] pixel;
+  logic                          pixel_foreground;
   logic                          pixel_last;
   logic                          odd_valid;
   logic        [PIXEL_WIDTH-1:0] odd_pixel;
@@ -184,23 +185,24 @@ module ngb_formal_blend
   logic                          empty;
 
   ngb_gabor_blend u_blend (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_flush        (i_flush),
-      .i_output_shift (i_output_shift),
-      .i_output_offset(i_output_offset),
-      .i_fill_value   (i_fill_value),
-      .i_quad         (quad_r),
-      .i_odd_shift    (i_odd_shift),
-      .i_pass         (pass),
-      .i_acc          (acc),
-      .o_pixel_valid  (pixel_valid),
-      .o_pixel        (pixel),
-      .o_pixel_last   (pixel_last),
-      .o_odd_valid    (odd_valid),
-      .o_odd_pixel    (odd_pixel),
-      .o_enable       (enable),
-      .o_empty        (empty)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_output_shift    (i_output_shift),
+      .i_output_offset   (i_output_offset),
+      .i_fill_value      (i_fill_value),
+      .i_quad            (quad_r),
+      .i_odd_shift       (i_odd_shift),
+      .i_pass            (pass),
+      .i_acc             (acc),
+      .o_pixel_valid     (pixel_valid),
+      .o_pixel           (pixel),
+      .o_pixel_foreground(pixel_foreground),
+      .o_pixel_last      (pixel_last),
+      .o_odd_valid       (odd_valid),
+      .o_odd_pixel       (odd_pixel),
+      .o_enable          (enable),
+      .o_empty           (empty)
   );
 
   assign o_pixel_valid = pixel_valid;

@@ -85,6 +85,7 @@ module ngb_formal_gabor
   logic          [KERNEL_INDEX_WIDTH-1:0] next_kernel;
   logic          [   TRANSFORM_WIDTH-1:0] next_transform;
   logic          [       PIXEL_WIDTH-1:0] pixel;
+  logic                                   pixel_foreground;
   logic          [       PIXEL_WIDTH-1:0] odd_pixel;
   logic                                   read_odd;
   logic                                   tree_enable;
@@ -135,6 +136,7 @@ module ngb_formal_gabor
       .o_load_wait          (load_wait),
       .o_pixel_valid        (o_pixel_valid),
       .o_pixel              (pixel),
+      .o_pixel_foreground   (pixel_foreground),
       .i_credit_return      (i_credit_return),
       .o_odd_valid          (o_odd_valid),
       .o_odd_pixel          (odd_pixel),
@@ -147,7 +149,7 @@ module ngb_formal_gabor
 
   // Outputs the properties do not read
   logic unused_signals;
-  assign unused_signals = ^{tile_request.col_word, write_col_word, write_data, bmap_request.write,
+  assign unused_signals = ^{ pixel_foreground,tile_request.col_word, write_col_word, write_data, bmap_request.write,
                             bmap_request.write_data, bmap_request.write_mask, next_kernel,
                             next_transform, pixel, odd_pixel, read_odd, tree_enable,
                             norm_enable, assign_valid, assign_tag, release_files, read_file,

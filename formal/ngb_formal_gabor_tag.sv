@@ -154,6 +154,7 @@ module ngb_formal_gabor_tag
   logic          [   TRANSFORM_WIDTH-1:0] next_transform;
   logic                                   advance;
   logic          [       PIXEL_WIDTH-1:0] pixel;
+  logic                                   pixel_foreground;
   logic                                   tree_enable;
   logic                                   norm_enable;
   logic                                   load_wait;
@@ -198,6 +199,7 @@ module ngb_formal_gabor_tag
       .o_load_wait          (load_wait),
       .o_pixel_valid        (o_pixel_valid),
       .o_pixel              (pixel),
+      .o_pixel_foreground   (pixel_foreground),
       .i_credit_return      (i_credit_return),
       .o_odd_valid          (o_odd_valid),
       .o_odd_pixel          (),
@@ -210,7 +212,7 @@ module ngb_formal_gabor_tag
 
   // Outputs the properties do not read
   logic unused_signals;
-  assign unused_signals = ^{tile_request, write_valid, write_row, write_col_word, write_data,
+  assign unused_signals = ^{ pixel_foreground,tile_request, write_valid, write_row, write_col_word, write_data,
                             bmap_request.write, bmap_request.write_data, bmap_request.write_mask,
                             next_valid, next_kernel, next_transform, advance, pixel, tree_enable,
                             norm_enable, load_wait};
