@@ -309,6 +309,15 @@ def lead_gap(width, height, seed):
     return block_stripes(lead_spec(width, height, seed)[0], seed)
 
 
+def block_layout(rows):
+    """Bind a block layout, one string per block row with F for stripes and . for background, to
+    a frame of stripes at 60 degrees."""
+    def frame(width, height, seed):
+        spec = [[(60.0, 8.0, 95.0) if kind == "F" else None for kind in row] for row in rows]
+        return block_stripes(spec, seed)
+    return frame
+
+
 def mixed_rows(top):
     """Rows of the largest mixed frame from row top on."""
     def frame(width, height, seed):
@@ -350,6 +359,11 @@ CASES = {
                             "background tabs whose stored bins are far from their neighbours"),
     "quad_lead_256x128": (lead_gap, 256, 128, 15,
                          "block rows starting with six background blocks under a foreground row"),
+    "mixed_144x64": (mixed, 144, 64, 116,
+                     "random stripe patches, rows of two full bit-image words and a partial one"),
+    "thin_words_144x128": (block_layout(["FFFF....."] * 4 + ["....FFFFF"] * 4), 144, 128, 16,
+                          "foreground edges on bits 0 and 63 of bit-image words and on the frame "
+                          "edges"),
 }
 
 # Block specifications of the blend cases, for the report

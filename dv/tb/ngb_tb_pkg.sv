@@ -38,6 +38,12 @@ package ngb_tb_pkg;
   localparam bit [14:0] REG_ODD_KERNEL_BASE = 15'h060;
   localparam bit [14:0] ODD_WINDOW_BASE = 15'h4000;
   localparam bit [14:0] ODD_WINDOW_LAST = 15'h58FC;
+  localparam bit [14:0] REG_THIN_CTRL = 15'h064;
+  localparam bit [14:0] REG_BIN_BASE = 15'h068;
+  localparam bit [14:0] REG_SKEL_BASE = 15'h06C;
+  localparam bit [14:0] REG_THIN_STATUS = 15'h070;
+  localparam bit [14:0] REG_PASS4_CYCLES = 15'h0A4;
+  localparam bit [14:0] REG_THIN_ENABLES = 15'h0F0;
 
   // Command and status bits
   localparam bit [31:0] CMD_START = 32'h1;
@@ -57,13 +63,21 @@ package ngb_tb_pkg;
   localparam bit [31:0] KVALID_ODD = 32'h2;
   localparam bit [31:0] MODE_BLEND = 32'h1;
   localparam bit [31:0] MODE_QUAD = 32'h2;
-  localparam int ID_VALUE = 32'h4E47_4232;
+  localparam bit [31:0] MODE_THIN = 32'h4;
+  localparam bit [31:0] THIN_STATUS_CONVERGED = 32'h100;
+  localparam int ID_VALUE = 32'h4E47_4233;
+
+  // Index of the pass 3 cycle counter among the eight from REG_CYCLES
+  localparam int PASS3_COUNTER = 6;
+  localparam int DRAIN_COUNTER = 7;
 
   // Error cause of a read burst protocol error, named here because the design package may lack it
   localparam bit [3:0] ERROR_CAUSE_PROTOCOL = 4'd8;
 
   localparam int KERNEL_BYTES = 6400;
   localparam int MAX_PIXELS = MAX_FRAME_WIDTH * MAX_FRAME_HEIGHT;
+  // Bytes of the largest bit image, one bit per pixel
+  localparam int MAX_BIT_BYTES = MAX_PIXELS / 8;
 
   // Points of a clock cycle, in ns after the falling edge. The clock loop alone runs at
   // DRIVE_TIME, where it drives the bus models, and at COUNT_TIME, where it counts the edge and
@@ -96,7 +110,51 @@ package ngb_tb_pkg;
     bit [31:0]   odd_base;
     int unsigned odd_shift;
     bit [31:0]   odd_kernel_base;
+    bit          thin;
+    int unsigned thin_threshold;
+    bit          thin_polarity;
+    int unsigned thin_max_iterations;
+    bit [31:0]   bin_base;
+    bit [31:0]   skel_base;
   } ngb_job_t;
+
+  // Outcome of pass 4: iterations that removed a pixel, CONVERGED and passes over the store
+  typedef struct {
+    int unsigned iterations;
+    bit          converged;
+    int unsigned passes;
+  } ngb_thin_status_t;
+
+  // Cycle figures of a thin job. The binary and skeleton passes are measured from the beats of
+  // their images, the binary pass from the start of pass 4 to its last beat.
+  typedef struct {
+    int unsigned job;
+    int unsigned pass3;
+    int unsigned clear_pass3;
+    int unsigned pass4;
+    int unsigned drain;
+    int unsigned passes;
+    int unsigned pass_bound;
+    int unsigned bound;
+    int unsigned binary_pass;
+    int unsigned skeleton_pass;
+  } ngb_thin_figures_t;
+
+  // Bytes of one bit-image row, 8 * ceil(W / 64)
+  function automatic int unsigned bit_row_bytes(int unsigned width);
+    return 8 * ((width + 63) / 64);
+  endfunction
+
+  // Cycles of one pass over the thinning store with the write channel always ready
+  function automatic int unsigned thin_pass_bound(int unsigned width, int unsigned height);
+    return height * ((width + 63) / 64 + 1) + 32;
+  endfunction
+
+  // Cycles of pass 4, the W beats of pass 3 still queued added to the first pass
+  function automatic int unsigned pass4_bound(int unsigned width, int unsigned height,
+                                              int unsigned passes);
+    return passes * thin_pass_bound(width, height) + width;
+  endfunction
 
   // Read burst protocol faults of the read slave
   typedef enum int {
@@ -842,6 +900,20 @@ package ngb_tb_pkg;
     byte unsigned odd_count[];
     int unsigned outside_bytes;
     int unsigned double_bytes;
+    // Bit images of a thin job, each contiguous from its base, and the edges of their first
+    // and last beats
+    bit [31:0] bin_base;
+    bit [31:0] skel_base;
+    int unsigned bit_bytes;
+    int unsigned bit_row;
+    byte unsigned bin_count[];
+    byte unsigned skel_count[];
+    int unsigned bin_beats;
+    int unsigned skel_beats;
+    int unsigned bin_first_edge;
+    int unsigned bin_last_edge;
+    int unsigned skel_first_edge;
+    int unsigned skel_last_edge;
 
     // State
     burst_t bursts[$];
@@ -996,6 +1068,12 @@ package ngb_tb_pkg;
       map_count = new[4 * records];
       odd_bytes = 0;
       odd_count = new[0];
+      bit_bytes = 0;
+      bit_row = 0;
+      bin_count = new[0];
+      skel_count = new[0];
+      bin_beats = 0;
+      skel_beats = 0;
       outside_bytes = 0;
       double_bytes = 0;
       error_cycle = -1;
@@ -1010,6 +1088,25 @@ package ngb_tb_pkg;
       odd_base  = base;
       odd_bytes = image_bytes;
       odd_count = new[odd_bytes];
+    endfunction
+
+    // Add the binary image and the skeleton of a thin job
+    function void set_bit_regions(bit [31:0] bin, bit [31:0] skel, int unsigned width,
+                                  int unsigned height);
+      bin_base = bin;
+      skel_base = skel;
+      bit_row = bit_row_bytes(width);
+      bit_bytes = bit_row * height;
+      bin_count = new[bit_bytes];
+      skel_count = new[bit_bytes];
+    endfunction
+
+    function bit in_bin(bit [31:0] address);
+      return bit_bytes > 0 && address >= bin_base && address < bin_base + bit_bytes;
+    endfunction
+
+    function bit in_skel(bit [31:0] address);
+      return bit_bytes > 0 && address >= skel_base && address < skel_base + bit_bytes;
     endfunction
 
     function int unsigned map_span();
@@ -1058,6 +1155,8 @@ package ngb_tb_pkg;
       foreach (image_count[i]) if (image_count[i] == 0) count++;
       foreach (odd_count[i]) if (odd_count[i] == 0) count++;
       foreach (map_count[i]) if (map_count[i] == 0) count++;
+      foreach (bin_count[i]) if (bin_count[i] == 0) count++;
+      foreach (skel_count[i]) if (skel_count[i] == 0) count++;
       return count;
     endfunction
 
@@ -1066,6 +1165,8 @@ package ngb_tb_pkg;
       foreach (image_count[i]) if (image_count[i] != 0) count++;
       foreach (odd_count[i]) if (odd_count[i] != 0) count++;
       foreach (map_count[i]) if (map_count[i] != 0) count++;
+      foreach (bin_count[i]) if (bin_count[i] != 0) count++;
+      foreach (skel_count[i]) if (skel_count[i] != 0) count++;
       return count;
     endfunction
 
@@ -1124,6 +1225,12 @@ package ngb_tb_pkg;
       end else if (in_map(address)) begin
         if (last >= map_base + map_span())
           log.fail($sformatf("AW 0x%08h len %0d runs past the map", address, length));
+      end else if (in_bin(address)) begin
+        if (last >= bin_base + bit_bytes)
+          log.fail($sformatf("AW 0x%08h len %0d runs past the binary image", address, length));
+      end else if (in_skel(address)) begin
+        if (last >= skel_base + bit_bytes)
+          log.fail($sformatf("AW 0x%08h len %0d runs past the skeleton", address, length));
       end else begin
         log.fail($sformatf("AW 0x%08h len %0d outside the images and map", address, length));
       end
@@ -1145,6 +1252,38 @@ package ngb_tb_pkg;
                    ));
       end
       count[offset]++;
+    endfunction
+
+    // Count a write of one bit-image byte and report the first bytes written twice
+    function void count_bit_byte(bit [31:0] byte_address, string name, bit [31:0] base,
+                                 ref byte unsigned count[]);
+      int unsigned offset = byte_address - base;
+      if (count[offset] != 0) begin
+        double_bytes++;
+        if (double_bytes <= 5)
+          log.fail($sformatf(
+                   "%s byte 0x%08h (row %0d, pixels %0d to %0d) written twice",
+                   name,
+                   byte_address,
+                   offset / bit_row,
+                   8 * (offset % bit_row),
+                   8 * (offset % bit_row) + 7
+                   ));
+      end
+      count[offset]++;
+    endfunction
+
+    // Note the edge of a bit-image beat
+    function void note_bit_beat(bit [31:0] address);
+      if (in_bin(address)) begin
+        if (bin_beats == 0) bin_first_edge = log.cycle;
+        bin_last_edge = log.cycle;
+        bin_beats++;
+      end else if (in_skel(address)) begin
+        if (skel_beats == 0) skel_first_edge = log.cycle;
+        skel_last_edge = log.cycle;
+        skel_beats++;
+      end
     endfunction
 
     // Apply one beat to its burst
@@ -1173,6 +1312,10 @@ package ngb_tb_pkg;
           count_image_byte(byte_address, "image", image_base, image_count);
         end else if (in_odd(byte_address)) begin
           count_image_byte(byte_address, "odd image", odd_base, odd_count);
+        end else if (in_bin(byte_address)) begin
+          count_bit_byte(byte_address, "binary image", bin_base, bin_count);
+        end else if (in_skel(byte_address)) begin
+          count_bit_byte(byte_address, "skeleton", skel_base, skel_count);
         end else if (map_records > 0 && byte_address >= map_base &&
                      byte_address < map_base + 4 * map_records) begin
           int unsigned offset = byte_address - map_base;
@@ -1191,6 +1334,7 @@ package ngb_tb_pkg;
         // Store error bursts too, so their data is checked like any other
         memory.write_byte(byte_address, beat.data[8*i+:8]);
       end
+      note_bit_beat(address);
       beat_count++;
       if (is_last) begin
         response_t response;
@@ -1469,6 +1613,15 @@ package ngb_tb_pkg;
     int unsigned width;
     int unsigned height;
     bit quad;
+    // Thin job: both bit images and the status, and the image, odd image and map of the same
+    // job with THIN clear
+    bit thin;
+    byte unsigned binary[MAX_BIT_BYTES];
+    byte unsigned skeleton[MAX_BIT_BYTES];
+    ngb_thin_status_t thin_status;
+    int unsigned clear_records[MAX_BLOCKS];
+    byte unsigned clear_image[MAX_PIXELS];
+    byte unsigned clear_odd_image[MAX_PIXELS];
 
     function new(ngb_log log, ngb_memory memory);
       this.log = log;
@@ -1500,6 +1653,8 @@ package ngb_tb_pkg;
       width  = job.width;
       height = job.height;
       quad   = job.quad;
+      thin   = job.thin;
+      if (job.thin) return predict_thin(frame_case, job);
       if (job.quad) return predict_quad(frame_case, job);
       return predict_plain(frame_case, job, "", records, image);
     endfunction
@@ -1559,6 +1714,76 @@ package ngb_tb_pkg;
         return 0;
       end
       return 1;
+    endfunction
+
+    // Run the job with THIN clear, then with THIN set, so the model's last job is the thin one
+    function bit predict_thin(ngb_case frame_case, ngb_job_t job);
+      ngb_job_t clear_job = job;
+      clear_job.thin = 1'b0;
+      if (job.quad) begin
+        if (!predict_quad(frame_case, clear_job)) return 0;
+        clear_records = records;
+        clear_image = image;
+        clear_odd_image = odd_image;
+      end else if (!predict_plain(frame_case, clear_job, " with THIN clear", clear_records,
+                                  clear_image)) begin
+        return 0;
+      end
+      return model_thin_job(frame_case, job);
+    endfunction
+
+    // Run the model's whole job with THIN set, the bit images in the memory layout
+    function bit model_thin_job(ngb_case frame_case, ngb_job_t job);
+      int unsigned iterations;
+      int unsigned converged;
+      int unsigned passes;
+      int status = ngb_dpi_run_thin_job(
+          job.width,
+          job.height,
+          job.variance_threshold,
+          job.coherence_threshold,
+          job.target_deviation,
+          job.default_frequency,
+          job.output_shift,
+          job.output_offset,
+          job.fill_value,
+          frame_case.frame,
+          kernels,
+          odd_kernels,
+          records,
+          image,
+          odd_image,
+          binary,
+          skeleton,
+          job.blend,
+          job.quad,
+          job.odd_shift,
+          job.thin,
+          job.thin_threshold,
+          job.thin_polarity,
+          job.thin_max_iterations,
+          iterations,
+          converged,
+          passes
+      );
+      if (status != 0) begin
+        log.fail($sformatf("model returned %0d for %s with THIN set", status, frame_case.name));
+        return 0;
+      end
+      thin_status.iterations = iterations;
+      thin_status.converged = converged[0];
+      thin_status.passes = passes;
+      return 1;
+    endfunction
+
+    // Ridge pixels of the predicted binary image and skeleton
+    function void bit_counts(output int unsigned binary_pixels, output int unsigned skeleton_pixels);
+      binary_pixels = 0;
+      skeleton_pixels = 0;
+      for (int unsigned i = 0; i < bit_row_bytes(width) * height; i++) begin
+        binary_pixels += $countones(binary[i]);
+        skeleton_pixels += $countones(skeleton[i]);
+      end
     endfunction
 
     // Odd bytes of the last prediction that saturate at -128 and 127, from the model's sums
@@ -1644,6 +1869,7 @@ package ngb_tb_pkg;
         end
       end
       if (quad) mismatches += compare_quad(job, partial, writes, what);
+      if (thin) mismatches += compare_thin(job, partial, writes, what);
       if (mismatches > 0)
         log.fail($sformatf("%s: %0d mismatches in the images and map", what, mismatches));
       return mismatches;
@@ -1706,6 +1932,111 @@ package ngb_tb_pkg;
       return odd_mismatches + plain_mismatches;
     endfunction
 
+    // Compare one bit image in memory with its prediction, only where written if partial
+    function int unsigned compare_bits(
+        bit [31:0] base, const ref byte unsigned expected[MAX_BIT_BYTES], input bit partial,
+        const ref byte unsigned count[], input string name, input string what);
+      int unsigned row = bit_row_bytes(width);
+      int unsigned mismatches = 0;
+      for (int unsigned i = 0; i < row * height; i++) begin
+        byte unsigned seen;
+        if (partial && count[i] == 0) continue;
+        seen = memory.read_byte(base + i);
+        if (seen != expected[i]) begin
+          mismatches++;
+          if (mismatches <= 8)
+            log.fail($sformatf(
+                     "%s: %s byte at 0x%08h (row %0d, pixels %0d to %0d) is %02h, expected %02h",
+                     what,
+                     name,
+                     base + i,
+                     i / row,
+                     8 * (i % row),
+                     8 * (i % row) + 7,
+                     seen,
+                     expected[i]
+                     ));
+        end
+      end
+      return mismatches;
+    endfunction
+
+    // Compare both bit images with the prediction, and the image, odd image and map with the
+    // job with THIN clear
+    function int unsigned compare_thin(ngb_job_t job, bit partial, ngb_axi_write_slave writes,
+                                       string what);
+      int unsigned bytes = bit_row_bytes(width) * height;
+      int unsigned blocks = (width / 16) * (height / 16);
+      int unsigned bit_mismatches;
+      int unsigned clear_mismatches = 0;
+      // A job whose bit regions were not set is checked everywhere
+      bit bit_partial = partial && writes.bin_count.size() == bytes;
+      bit_mismatches = compare_bits(
+          job.bin_base, binary, bit_partial, writes.bin_count, "binary image", what
+      );
+      bit_mismatches += compare_bits(
+          job.skel_base, skeleton, bit_partial, writes.skel_count, "skeleton", what
+      );
+      for (int unsigned i = 0; i < width * height; i++) begin
+        byte unsigned seen;
+        if (!partial || writes.image_count[i] != 0) begin
+          seen = memory.read_byte(job.image_base + i);
+          if (seen != clear_image[i]) begin
+            clear_mismatches++;
+            if (clear_mismatches <= 4)
+              log.fail($sformatf(
+                       "%s: pixel (row %0d, col %0d) is %0d, the same job with THIN clear gives %0d",
+                       what,
+                       i / width,
+                       i % width,
+                       seen,
+                       clear_image[i]
+                       ));
+          end
+        end
+        if (quad && (!partial || writes.odd_count.size() != width * height ||
+                     writes.odd_count[i] != 0)) begin
+          seen = memory.read_byte(job.odd_base + i);
+          if (seen != clear_odd_image[i]) begin
+            clear_mismatches++;
+            if (clear_mismatches <= 4)
+              log.fail($sformatf(
+                       "%s: odd pixel (row %0d, col %0d) is %0d, the same job with THIN clear gives %0d",
+                       what,
+                       i / width,
+                       i % width,
+                       int'(byte'(seen)),
+                       int'(byte'(clear_odd_image[i]))
+                       ));
+          end
+        end
+      end
+      for (int unsigned b = 0; b < blocks; b++) begin
+        bit [31:0] seen;
+        if (partial && writes.map_count[4*b] == 0) continue;
+        for (int i = 0; i < 4; i++) seen[8*i+:8] = memory.read_byte(job.map_base + 4 * b + i);
+        if (seen != clear_records[b]) begin
+          clear_mismatches++;
+          if (clear_mismatches <= 8)
+            log.fail($sformatf(
+                     "%s: record %0d is %08h, the same job with THIN clear gives %08h",
+                     what,
+                     b,
+                     seen,
+                     clear_records[b]
+                     ));
+        end
+      end
+      if (bit_mismatches > 0)
+        log.fail($sformatf("%s: %0d mismatches in the bit images", what, bit_mismatches));
+      if (clear_mismatches > 0)
+        log.fail(
+            $sformatf(
+            "%s: %0d bytes and records differ from the job with THIN clear", what, clear_mismatches
+            ));
+      return bit_mismatches + clear_mismatches;
+    endfunction
+
     // Write the map and image in memory for the Python checks
     function void dump(ngb_job_t job, string directory);
       int file;
@@ -1723,6 +2054,24 @@ package ngb_tb_pkg;
       $fclose(file);
       if (!dump_image(job.image_base, directory, "image.hex")) return;
       if (quad) void'(dump_image(job.odd_base, directory, "odd.hex"));
+      if (thin) begin
+        if (!dump_bits(job.bin_base, directory, "binary.hex")) return;
+        void'(dump_bits(job.skel_base, directory, "skeleton.hex"));
+      end
+    endfunction
+
+    // Write one bit image in memory as 64-bit words
+    function bit dump_bits(bit [31:0] base, string directory, string name);
+      int file = $fopen({directory, "/", name}, "w");
+      if (file == 0) begin
+        log.fail($sformatf("cannot write %s/%s", directory, name));
+        return 0;
+      end
+      for (int unsigned w = 0; w < bit_row_bytes(width) * height / 8; w++) begin
+        $fdisplay(file, "%016h", memory.read_word(base + 8 * w));
+      end
+      $fclose(file);
+      return 1;
     endfunction
 
     // Write one image in memory as 64-bit words
@@ -2070,6 +2419,12 @@ package ngb_tb_pkg;
       job.odd_base = 32'h000C_0F58;
       job.odd_shift = 13;
       job.odd_kernel_base = 32'h0003_1F08;
+      job.thin = 1'b0;
+      job.thin_threshold = 128;
+      job.thin_polarity = 1'b0;
+      job.thin_max_iterations = 15;
+      job.bin_base = 32'h000E_0FC8;
+      job.skel_base = 32'h000F_1FE0;
       return job;
     endfunction
 
@@ -2087,16 +2442,31 @@ package ngb_tb_pkg;
       write(REG_IMAGE_BASE, job.image_base);
       write(REG_MAP_BASE, job.map_base);
       write(REG_KERNEL_BASE, job.kernel_base);
-      // Write MODE only once a blend or quad job used it, so plain tests keep their cycle timing
-      if (job.blend || job.quad || mode_written) begin
-        write(REG_MODE, (job.quad ? MODE_QUAD : 0) | (job.blend ? MODE_BLEND : 0));
-        mode_written = job.blend || job.quad;
+      // Write MODE only once a blend, quad or thin job used it, so plain tests keep their cycle
+      // timing
+      if (job.blend || job.quad || job.thin || mode_written) begin
+        write(REG_MODE, mode_value(job));
+        mode_written = job.blend || job.quad || job.thin;
       end
       if (job.quad) begin
         write(REG_ODD_BASE, job.odd_base);
         write(REG_ODD_SHIFT, job.odd_shift);
       end
+      if (job.thin) begin
+        write(REG_THIN_CTRL, thin_control(job));
+        write(REG_BIN_BASE, job.bin_base);
+        write(REG_SKEL_BASE, job.skel_base);
+      end
     endtask
+
+    // MODE and THIN_CTRL of a job
+    function bit [31:0] mode_value(ngb_job_t job);
+      return (job.thin ? MODE_THIN : 0) | (job.quad ? MODE_QUAD : 0) | (job.blend ? MODE_BLEND : 0);
+    endfunction
+
+    function bit [31:0] thin_control(ngb_job_t job);
+      return {12'h0, 4'(job.thin_max_iterations), 7'h0, job.thin_polarity, 8'(job.thin_threshold)};
+    endfunction
 
     // Place a frame and the kernels in memory
     function void place_frame(ngb_case frame_case, ngb_job_t job);
@@ -2180,6 +2550,7 @@ package ngb_tb_pkg;
       writer.set_regions(job.image_base, job.width, job.height, job.map_base,
                          (job.width / 16) * (job.height / 16));
       if (job.quad) writer.set_odd_region(job.odd_base);
+      if (job.thin) writer.set_bit_regions(job.bin_base, job.skel_base, job.width, job.height);
 `ifdef NGB_STREAM
       stream.clear();
       stream.push_frame(frame_case.frame, frame_case.width, frame_case.height);
@@ -2191,7 +2562,10 @@ package ngb_tb_pkg;
 
     // Cycle bound of one job with backpressure
     function int unsigned job_bound(ngb_job_t job);
-      return 40_000 + (job.quad ? 24 : 12) * job.width * job.height;
+      int unsigned thin_cycles = 0;
+      // Allow four times the pass 4 bound at MAX_ITER 15 for backpressure
+      if (job.thin) thin_cycles = 4 * pass4_bound(job.width, job.height, 31);
+      return 40_000 + (job.quad ? 24 : 12) * job.width * job.height + thin_cycles;
     endfunction
 
     // Start a job and wait for its end
@@ -2287,6 +2661,111 @@ package ngb_tb_pkg;
                board.foreground_blocks(),
                (job.width / 16) * (job.height / 16)
                ));
+    endtask
+
+    //-------------------------------------------------------------------------
+    // Thin jobs
+    //-------------------------------------------------------------------------
+    // Check THIN_STATUS against the model's status of the last thin prediction
+    task automatic check_thin_status(string what);
+      bit [31:0] expected = board.thin_status.iterations;
+      if (board.thin_status.converged) expected |= THIN_STATUS_CONVERGED;
+      expect_read(REG_THIN_STATUS, expected, {what, ": THIN_STATUS"});
+    endtask
+
+    // Read the cycle counters of a finished thin job. With the write channel always ready (ready
+    // set) check pass 4 against the bound of the model's passes, and hold the first pass,
+    // measured to the last beat of the binary image, and the read-out pass, measured over the
+    // beats of the skeleton, to the bound of one pass, the first plus W.
+    task automatic check_pass4(ngb_job_t job, bit ready, string what,
+                               output ngb_thin_figures_t figures);
+      bit [31:0] value;
+      int unsigned pass4_start;
+      read(REG_CYCLES, value);
+      figures.job = value;
+      read(REG_CYCLES + 4 * PASS3_COUNTER, value);
+      figures.pass3 = value;
+      read(REG_CYCLES + 4 * DRAIN_COUNTER, value);
+      figures.drain = value;
+      read(REG_PASS4_CYCLES, value);
+      figures.pass4 = value;
+      figures.passes = board.thin_status.passes;
+      figures.pass_bound = thin_pass_bound(job.width, job.height);
+      figures.bound = pass4_bound(job.width, job.height, figures.passes);
+      // Place pass 4 from the START edge and the counters, which follow each other
+      pass4_start = writer.pattern_origin + figures.job - figures.drain - figures.pass4;
+      figures.binary_pass = writer.bin_beats == 0 ? 0 : writer.bin_last_edge - pass4_start;
+      figures.skeleton_pass = writer.skel_beats == 0 ? 0 :
+          writer.skel_last_edge - writer.skel_first_edge + 1;
+      log.note($sformatf(
+               "%s: pass 4 %0d cycles in %0d passes, bound %0d (%0d a pass plus W %0d); binary pass %0d, read-out pass %0d; pass 3 %0d, job %0d",
+               what,
+               figures.pass4,
+               figures.passes,
+               figures.bound,
+               figures.pass_bound,
+               job.width,
+               figures.binary_pass,
+               figures.skeleton_pass,
+               figures.pass3,
+               figures.job
+               ));
+      if (figures.pass4 == 0) log.fail($sformatf("%s: the pass 4 counter is 0", what));
+      if (!ready) return;
+      if (figures.pass4 > figures.bound)
+        log.fail($sformatf(
+                 "%s: pass 4 took %0d cycles in %0d passes, over its bound of %0d",
+                 what,
+                 figures.pass4,
+                 figures.passes,
+                 figures.bound
+                 ));
+      if (writer.bin_beats == 0 || writer.skel_beats == 0)
+        log.fail($sformatf("%s: no beat of the binary image or the skeleton seen", what));
+      if (figures.binary_pass > figures.pass_bound + job.width)
+        log.fail($sformatf(
+                 "%s: the last binary image beat came %0d cycles into pass 4, over the first pass's bound of %0d",
+                 what,
+                 figures.binary_pass,
+                 figures.pass_bound + job.width
+                 ));
+      if (figures.skeleton_pass > figures.pass_bound)
+        log.fail($sformatf(
+                 "%s: the skeleton beats span %0d cycles, over the bound of one pass, %0d",
+                 what,
+                 figures.skeleton_pass,
+                 figures.pass_bound
+                 ));
+    endtask
+
+    // Run a job with THIN clear, then with THIN set, each bit exact against the model. Check that
+    // the THIN-clear job keeps THIN_STATUS and leaves the pass 4 and thinning enable counters at
+    // 0, and that the thin job's THIN_STATUS and pass 4 match the model, and, with same_cycles
+    // set, that its pass 3 took the cycles of the THIN-clear job.
+    task automatic thin_job_on_case(ngb_case frame_case, ngb_job_t job, bit same_cycles,
+                                    bit ready, string what, output ngb_thin_figures_t figures);
+      ngb_job_t clear_job = job;
+      bit [31:0] status_before;
+      bit [31:0] clear_pass3;
+      clear_job.thin = 1'b0;
+      read(REG_THIN_STATUS, status_before);
+      job_on_case(frame_case, clear_job, {what, ", THIN clear"});
+      read(REG_CYCLES + 4 * PASS3_COUNTER, clear_pass3);
+      expect_read(REG_THIN_STATUS, status_before, {what, ", THIN clear: THIN_STATUS kept"});
+      expect_read(REG_PASS4_CYCLES, 0, {what, ", THIN clear: pass 4 counter"});
+      expect_read(REG_THIN_ENABLES, 0, {what, ", THIN clear: thinning enable counter"});
+      job_on_case(frame_case, job, what);
+      expect_read(REG_MODE, mode_value(job), {what, ": MODE after the job"});
+      check_thin_status(what);
+      check_pass4(job, ready, what, figures);
+      figures.clear_pass3 = clear_pass3;
+      if (same_cycles && figures.pass3 != clear_pass3)
+        log.fail($sformatf(
+                 "%s: pass 3 took %0d cycles, the same job with THIN clear %0d",
+                 what,
+                 figures.pass3,
+                 clear_pass3
+                 ));
     endtask
 
     // Set random backpressure on every channel

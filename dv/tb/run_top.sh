@@ -62,7 +62,8 @@ tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_tests.sv dv/tb/ngb_tb_collide_tests.sv dv/tb/ngb_tb_collide_blend_tests.sv
   dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_random_quad.sv dv/tb/ngb_tb_quad_tests.sv
   dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_collide_quad_tests.sv
-  dv/tb/ngb_tb_quad_command_tests.sv dv/tb/ngb_tb_quad_access_tests.sv dv/tb/ngb_tb_cover.sv
+  dv/tb/ngb_tb_quad_command_tests.sv dv/tb/ngb_tb_quad_access_tests.sv dv/tb/ngb_tb_thin_tests.sv
+  dv/tb/ngb_tb_cover.sv
   dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
@@ -146,6 +147,13 @@ mem_tests+=(quad_odd_write_overflow quad_stopped_qactive quad_refused_writes qua
 stream_tests+=(stream_quad_odd_write_overflow stream_quad_window_reset stream_quad_stopped_qactive
   stream_quad_window_end_sweep stream_quad_refused_writes stream_quad_blend_example
   stream_quad_window_waits)
+
+# Thin-mode tests: every mode against THIN clear, settings, word and frame edges, pass 4 cycles
+mem_tests+=(thin_job_64x64 thin_job_80x80 thin_job_144x64 thin_job_256x400 thin_settings thin_edges
+  thin_blob thin_pass4_80x80 thin_budget_256x400 thin_budget_whorl)
+stream_tests+=(stream_thin_job_64x64 stream_thin_job_80x80 stream_thin_job_144x64
+  stream_thin_job_256x400 stream_thin_settings stream_thin_edges stream_thin_blob
+  stream_thin_pass4_80x80)
 
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)
