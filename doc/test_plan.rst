@@ -1668,6 +1668,78 @@ run.
      - 2.0 s
      - 2 s
 
+Thin-mode tests
+---------------
+
+Every thin test compares both bit images byte for byte with the C model's
+thin job, and the enhanced image, the odd image and the map both with the
+model's thin job and with the model's job with THIN clear, under the write
+model that flags a byte written twice or outside the images, the map and the
+two bit images, and fails on any byte of them left unwritten. After each
+job it reads ``MODE`` back and checks ``THIN_STATUS`` against the model's
+ITERATIONS and CONVERGED. The pass 4 check takes the model's pass count
+``P`` and, with the write channel always ready, fails when the pass 4
+counter (0x0A4) exceeds ``P * (H * (ceil(W / 64) + 1) + 32) + W``, when the
+last binary-image beat comes later than one pass bound plus ``W`` after
+pass 4 begins, or when the skeleton beats span more than one pass bound.
+The passes between the first and the last are checked through the counter
+only. ``THRESHOLD`` is 128, ``POLARITY`` 0 and ``MAX_ITER`` 15 unless a test
+says otherwise. A block-mask job sets ``OUT_SHIFT`` 31 and ``THRESHOLD``
+200, so that every foreground pixel is ridge and the binary image is the
+foreground block mask. ``dv/py/ngb_thin_agreement.py`` compares the C
+model's thinning with the NumPy reference ``dv/py/ngb_thin_reference.py``
+bit for bit on the synthetic prints and reports its agreement with
+scikit-image's ``skeletonize(method='zhang')``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Thin test
+     - What it checks
+   * - ``thin_job_64x64``, ``thin_job_80x80``, ``thin_job_144x64`` and
+       their ``stream_`` twins
+     - on ``mixed_64x64``, ``mixed_80x80`` and ``mixed_144x64``, a job with
+       THIN clear, then with THIN set, in plain, blend, quad and blend quad
+       mode, write channel always ready. The THIN-clear job must leave
+       ``THIN_STATUS`` as it was and read 0 at 0x0A4 and 0x0F0. The thin
+       job must take the pass 3 cycles of the THIN-clear job and meet the
+       pass 4 check. Together they give the bit-exact skeletons at W 64, 80,
+       144 and 256 of review finding 22
+   * - ``thin_job_256x400``, ``stream_thin_job_256x400``
+     - the same on ``mixed_256x400`` in plain, blend and quad mode, and in
+       the stream build in plain mode only, to save time
+   * - ``thin_settings``, ``stream_thin_settings``
+     - ``THIN_CTRL`` reads 0x000F01FF after a write of all ones. On
+       ``mixed_64x64`` at backpressure level 1, POLARITY 0 and 1 at
+       THRESHOLD 128, 0 and 255, then ``MAX_ITER`` 0, 1 and 15 (the model
+       must give 2 passes and CONVERGED 0 at 0), then an all-background
+       frame, ``flat_64x64``
+   * - ``thin_edges``, ``stream_thin_edges``
+     - block-mask jobs on ``thin_words_144x128``, whose two foreground
+       rectangles end on bit 63 of a word and begin on bit 0 of the next and
+       touch all four frame edges, at ``MAX_ITER`` 1 with QUAD clear and 2
+       with QUAD set, write channel always ready. The model must remove
+       pixels at bit 0 inside the row, at bit 63 and on each frame edge, or
+       the test fails. Then a blend job on ``mixed_144x64`` at backpressure
+       level 2
+   * - ``thin_blob``, ``stream_thin_blob``
+     - block-mask jobs on ``stripes_000_64x64`` (a 64 x 64 square) and
+       ``thin_words_144x128`` that 15 iterations do not thin: the model must
+       give ITERATIONS 15 and CONVERGED 0, and the pass 4 check holds at 31
+       passes
+   * - ``thin_pass4_80x80``, ``stream_thin_pass4_80x80``,
+       ``thin_budget_256x400``
+     - review finding 21: on ``mixed_80x80`` or ``allfg_256x400``, the
+       write channel always ready, ``MAX_ITER`` 0, 1 and 15 and a
+       block-mask job at 15 (31 passes), with QUAD clear and set, each with
+       the pass 4 check. The 256 x 400 run leaves out the block-mask job
+       with QUAD set
+   * - ``thin_budget_whorl``
+     - ``whorl_256x400`` at ``MAX_ITER`` 15, write channel always ready. The
+       line ``thin budget NAME: ...`` gives the iterations, passes, pass 4
+       cycles against their bound and the job time
+
 Unreachable points
 ------------------
 
