@@ -1732,47 +1732,79 @@ package ngb_tb_pkg;
       return model_thin_job(frame_case, job);
     endfunction
 
-    // Run the model's whole job with THIN set, the bit images in the memory layout
+    // Run the model's whole job with THIN set, and take the bit images in the memory layout and
+    // the status
     function bit model_thin_job(ngb_case frame_case, ngb_job_t job);
-      int unsigned iterations;
-      int unsigned converged;
-      int unsigned passes;
-      int status = ngb_dpi_run_thin_job(
-          job.width,
-          job.height,
-          job.variance_threshold,
-          job.coherence_threshold,
-          job.target_deviation,
-          job.default_frequency,
-          job.output_shift,
-          job.output_offset,
-          job.fill_value,
-          frame_case.frame,
-          kernels,
-          odd_kernels,
-          records,
-          image,
-          odd_image,
-          binary,
-          skeleton,
-          job.blend,
-          job.quad,
-          job.odd_shift,
-          job.thin,
-          job.thin_threshold,
-          job.thin_polarity,
-          job.thin_max_iterations,
-          iterations,
-          converged,
-          passes
-      );
+      int status;
+      int bytes;
+      bit [31:0] value;
+      if (job.quad)
+        status = ngb_dpi_run_quad_job(
+            job.width,
+            job.height,
+            job.variance_threshold,
+            job.coherence_threshold,
+            job.target_deviation,
+            job.default_frequency,
+            job.output_shift,
+            job.output_offset,
+            job.fill_value,
+            frame_case.frame,
+            kernels,
+            odd_kernels,
+            records,
+            image,
+            odd_image,
+            job.blend,
+            job.odd_shift,
+            job.thin,
+            job.thin_threshold,
+            job.thin_polarity,
+            job.thin_max_iterations
+        );
+      else
+        status = ngb_dpi_run_job(
+            job.width,
+            job.height,
+            job.variance_threshold,
+            job.coherence_threshold,
+            job.target_deviation,
+            job.default_frequency,
+            job.output_shift,
+            job.output_offset,
+            job.fill_value,
+            frame_case.frame,
+            kernels,
+            records,
+            image,
+            job.blend,
+            0,
+            job.odd_shift,
+            job.thin,
+            job.thin_threshold,
+            job.thin_polarity,
+            job.thin_max_iterations
+        );
       if (status != 0) begin
         log.fail($sformatf("model returned %0d for %s with THIN set", status, frame_case.name));
         return 0;
       end
-      thin_status.iterations = iterations;
-      thin_status.converged = converged[0];
-      thin_status.passes = passes;
+      bytes = ngb_dpi_get_bit_images(binary, skeleton);
+      if (bytes != bit_row_bytes(job.width) * job.height) begin
+        log.fail($sformatf(
+                 "model gave %0d bytes of each bit image for %s, expected %0d",
+                 bytes,
+                 frame_case.name,
+                 bit_row_bytes(
+                     job.width
+                 ) * job.height
+                 ));
+        return 0;
+      end
+      value = ngb_dpi_get_thin_status();
+      thin_status.iterations = value[3:0];
+      thin_status.converged = value[8];
+      thin_status.passes = ngb_dpi_get_thin_passes();
       return 1;
     endfunction
 
