@@ -84,13 +84,12 @@ def model_thin_job(frame, kernel_bytes, odd_kernel_bytes):
     """Run the C model's whole job with THIN set. Return the image, the block mask, the binary
     image and the skeleton as 0/1 pixels and the status."""
     height, width = frame.shape
-    result = ngb_model.run_thin_job(frame, kernel_bytes, odd_kernel_bytes, thin=1,
-                                    thin_threshold=THRESHOLD, thin_polarity=POLARITY,
-                                    thin_max_iterations=MAX_ITERATIONS, **JOB)
-    records = result["records"]
-    binary = reference.unpack_bits(result["binary"], width, height)
-    skeleton = reference.unpack_bits(result["skeleton"], width, height)
-    return result["image"], (records >> 7) & 1, binary, skeleton, result["status"]
+    records, image, _, binary, skeleton, status, _ = ngb_model.run_thin_job(
+        frame, kernel_bytes, odd_kernel_bytes, thin=1, thin_threshold=THRESHOLD,
+        thin_polarity=POLARITY, thin_max_iterations=MAX_ITERATIONS, **JOB)
+    binary = reference.unpack_bits(np.asarray(binary, dtype=np.uint8).ravel(), width, height)
+    skeleton = reference.unpack_bits(np.asarray(skeleton, dtype=np.uint8).ravel(), width, height)
+    return image, (records >> 7) & 1, binary, skeleton, status
 
 
 def compare_print(name, frame, kernel_bytes, odd_kernel_bytes, skeletonize):
