@@ -24,6 +24,8 @@ mutants=(
   "wdma_odd_at_image_base|wdma.sby|address_bmc|ngb_wdma.sv|(queue / ROWS == IMAGE_ODD) ? i_config.odd_base :|(queue / ROWS == IMAGE_ODD) ? i_config.image_base :"
   "wdma_odd_rows_swapped|wdma.sby|quad_data_bmc|ngb_wdma.sv|odd_buffer_r[HEAD_QUEUE.row][read_copies[queue][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH] :|odd_buffer_r[ROW_SECOND][read_copies[queue_of(IMAGE_ODD, ROW_SECOND)][slice]][slice*SLICE_WIDTH+:SLICE_WIDTH] :"
   "wdma_odd_credit_early|wdma.sby|quad_credit_bmc|ngb_wdma.sv|if (image_beat_sent[SECOND_QUEUE] \&\& beat_balance_r > 0) begin|if (image_beat_sent[SECOND_QUEUE] \&\& ((image == IMAGE_ODD) ? beat_balance_r >= 0 : beat_balance_r > 0)) begin"
+  "wdma_skeleton_at_binary_base|wdma.sby|address|ngb_wdma_bits.sv|plan_address_r    <= i_skel_base;|plan_address_r    <= i_bin_base;"
+  "wdma_skeleton_from_binary_lane|wdma.sby|data_bits|ngb_wdma_bits.sv|assign take_data = (input_image_r == IMAGE_SKELETON) ? i_skel_data : i_bin_data;|assign take_data = i_bin_data;"
   "blend_sum_kept|blend.sby|bmc|ngb_gabor_blend.sv|assign sum = product_pass_r.first ? product_r : accumulator_r[product_pass_r.second] + product_r;|assign sum = accumulator_r[product_pass_r.second] + product_r;"
   "blend_fill_early|blend.sby|bmc|ngb_gabor_blend.sv|pixel_r <= sum_pass_r.foreground ? pixel_filtered : i_fill_value;|pixel_r <= product_pass_r.foreground ? pixel_filtered : i_fill_value;"
   "blend_output_every_term|blend.sby|bmc|ngb_gabor_blend.sv|assign even_due = sum_pass_r.valid \&\& sum_pass_r.final_term \&\& !sum_pass_r.odd;|assign even_due = sum_pass_r.valid \&\& !sum_pass_r.odd;"
@@ -49,6 +51,11 @@ mutants=(
   "kbank_tag_quad_valid_early|tag.sby|bank_bmc|ngb_kbank.sv|assign load_done = word_valid_r \&\& (word_index_r == load_words - 1'b1);|assign load_done = word_valid_r \&\& (word_index_r == WORD_INDEX_WIDTH'(KERNEL_WORDS - 1));"
   "kbank_tag_odd_other_file|tag.sby|bank_bmc|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = file_write[file^1] \&\& word_odd;"
   "kbank_tag_odd_unwritten|tag.sby|bank_bmc|ngb_kbank.sv|assign file_write_odd[file] = file_write[file] \&\& word_odd;|assign file_write_odd[file] = 1'b0;"
+  "thin_decide_count_seven|thin.sby|decide|ngb_thin_decide.sv|ridge_count <= COUNT_WIDTH'(6)|ridge_count <= COUNT_WIDTH'(7)"
+  "thin_decide_products_swapped|thin.sby|decide|ngb_thin_decide.sv|!(i_subiteration ? keep_second : keep_first);|!(i_subiteration ? keep_first : keep_second);"
+  "thin_write_row_early|thin.sby|bank|ngb_thin_pass.sv|localparam int WRITE_LAG = 3;|localparam int WRITE_LAG = 2;"
+  "thin_write_row_early_bmc|thin.sby|bank_bmc|ngb_thin_pass.sv|localparam int WRITE_LAG = 3;|localparam int WRITE_LAG = 2;"
+  "thin_short_row_early_bmc|thin.sby|bank_bmc|ngb_thin_pass.sv|localparam int WRITE_LAG_SHORT = 5;|localparam int WRITE_LAG_SHORT = 4;"
 )
 
 # Pick bugs by name when names are given
