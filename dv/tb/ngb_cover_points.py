@@ -23,7 +23,9 @@ GROUPS = (
     "cover_error_log", "cover_write_error", "cover_read_error", "cover_axi", "cover_stream",
     "cover_kernel", "cover_gather", "cover_abort", "cover_qchannel", "cover_blend",
     "cover_blend_edge", "cover_blend_jobs", "cover_pool", "cover_pool_state", "cover_quad",
-    "cover_quad_sign", "cover_quad_sigma", "cover_odd_byte", "cover_lanes",
+    "cover_quad_sign", "cover_quad_sigma", "cover_odd_byte", "cover_lanes", "cover_thin",
+    "cover_thin_result", "cover_thin_removal", "cover_thin_stall", "cover_thin_error",
+    "cover_thin_qchannel",
 )
 
 # Points that no legal run reaches, with the reason the test plan gives

@@ -70,6 +70,24 @@ module ngb_tb_cover
   localparam int ODD_HIGHEST = 8'h7F;
   localparam int LANES_BOTH_WAITING = 0;
 
+  // Thinning jobs by mode, how pass 4 stopped, the passes that feed a bit image, the bit images
+  localparam int THIN_PLAIN = 0;
+  localparam int THIN_BLEND = 1;
+  localparam int THIN_QUAD = 2;
+  localparam int THIN_BLEND_QUAD = 3;
+  localparam int STOP_MAX_ITER = 0;
+  localparam int STOP_CONVERGED = 1;
+  localparam int STOP_ZERO = 2;
+  localparam int PASS_FIRST = 0;
+  localparam int PASS_READ_OUT = 1;
+  localparam int PASS_BINARY_READ = 2;
+  localparam int PASS_SKELETON_READ = 3;
+  localparam int IMAGE_BINARY = 0;
+  localparam int IMAGE_SKELETON = 1;
+  localparam int BIT_WORD = 64;
+  localparam int BIT_ROW_WORDS = MAX_FRAME_WIDTH / BIT_WORD;
+  localparam int BIT_WORDS = MAX_FRAME_HEIGHT * BIT_ROW_WORDS;
+
   // Operations that own the read master
   localparam int MODE_IDLE = 0;
   localparam int MODE_JOB = 1;
@@ -284,11 +302,61 @@ module ngb_tb_cover
   cover_blend blend_cover = new();
   cover_blend_edge blend_edge_cover = new();
   cover_blend_jobs blend_jobs_cover = new();
+  // A START with THIN set, in each combination of BLEND and QUAD
+  covergroup cover_thin with function sample (int code);
+    cp_mode: coverpoint code {
+      bins thin_plain = {THIN_PLAIN};
+      bins thin_blend = {THIN_BLEND};
+      bins thin_quad = {THIN_QUAD};
+      bins thin_blend_quad = {THIN_BLEND_QUAD};
+    }
+  endgroup
+
+  // A complete skeleton equal to the replay of the binary image written beside it: how the
+  // replay stopped, and a width that leaves the last word of each row partial
+  covergroup cover_thin_result with function sample (int stop_reason, bit partial_word);
+    cp_stop: coverpoint stop_reason {
+      bins max_iter_reached = {STOP_MAX_ITER};
+      bins converged = {STOP_CONVERGED};
+      bins max_iter_zero = {STOP_ZERO};
+    }
+    cp_partial_word: coverpoint partial_word {bins seen = {1};}
+  endgroup
+
+  // A subiteration of such a replay that removed pixels
+  covergroup cover_thin_removal with function sample (int subiteration);
+    cp_subiteration: coverpoint subiteration {bins first = {0}; bins second = {1};}
+  endgroup
+
+  // WVALID waits for WREADY with a beat of a bit image, by the pass that feeds it
+  covergroup cover_thin_stall with function sample (int pass);
+    cp_pass: coverpoint pass {
+      bins first_pass = {PASS_FIRST};
+      bins read_out_pass = {PASS_READ_OUT};
+      bins binary_read_pass = {PASS_BINARY_READ};
+      bins skeleton_read_pass = {PASS_SKELETON_READ};
+    }
+  endgroup
+
+  // A write response with SLVERR or DECERR to a burst of a bit image
+  covergroup cover_thin_error with function sample (int response, int image);
+    cp_response: coverpoint response {
+      bins slverr = {AXI_RESP_SLVERR}; bins decerr = {AXI_RESP_DECERR};
+    }
+    cp_image: coverpoint image {bins binary = {IMAGE_BINARY}; bins skeleton = {IMAGE_SKELETON};}
+    x_response_image: cross cp_response, cp_image;
+  endgroup
+
   cover_quad quad_cover = new();
   cover_quad_sign quad_sign_cover = new();
   cover_quad_sigma quad_sigma_cover = new();
   cover_odd_byte odd_byte_cover = new();
   cover_lanes lanes_cover = new();
+  cover_thin thin_cover = new();
+  cover_thin_result thin_result_cover = new();
+  cover_thin_removal thin_removal_cover = new();
+  cover_thin_stall thin_stall_cover = new();
+  cover_thin_error thin_error_cover = new();
 
   //---------------------------------------------------------------------------
   // Register state seen on APB
@@ -306,6 +374,9 @@ module ngb_tb_cover
   bit [31:0] register_image_base;
   bit [31:0] register_odd_base;
   bit [31:0] register_odd_shift;
+  bit [31:0] register_thin_ctrl;
+  bit [31:0] register_bin_base;
+  bit [31:0] register_skel_base;
   bit job_blend;
   bit job_quad;
   bit [31:0] job_image_base;
@@ -319,6 +390,23 @@ module ngb_tb_cover
   int unsigned job_blocks;
   int mode;
   bit size_sampled;
+
+  // Bit images of the running thinning job, as written
+  bit job_thin;
+  int unsigned job_max_iterations;
+  bit [31:0] job_bin_base;
+  bit [31:0] job_skel_base;
+  int unsigned job_bit_words;
+  bit [BIT_WORD-1:0] bin_words[BIT_WORDS];
+  bit [BIT_WORD-1:0] skel_words[BIT_WORDS];
+  bit bin_seen[BIT_WORDS];
+  bit skel_seen[BIT_WORDS];
+  int unsigned bin_count;
+  int unsigned skel_count;
+  bit thin_replayed;
+  // Rows of the replay, the image at the start of a subiteration and the one it writes
+  bit [MAX_FRAME_WIDTH-1:0] thin_rows[MAX_FRAME_HEIGHT];
+  bit [MAX_FRAME_WIDTH-1:0] thin_next[MAX_FRAME_HEIGHT];
 
   // Blend job sequence
   bit job_seen;
@@ -336,6 +424,8 @@ module ngb_tb_cover
   burst_t write_bursts[$];
   bit [71:0] early_beats[$];
   int unsigned writes_outstanding;
+  // Addresses of the bursts whose responses are due, in order
+  bit [31:0] response_addresses[$];
 
   // Read channel
   int unsigned reads_outstanding;
@@ -379,6 +469,7 @@ module ngb_tb_cover
     job_pixels = job_blocks == 0 ? 0 : job_width * job_height;
     model_matches = 0;
     if (job_quad && job_blocks > 0) quad_cover.sample(job_blend ? QUAD_BLEND : QUAD_PLAIN);
+    start_thin_job();
     mode = MODE_JOB;
     size_sampled = 1'b0;
     records_seen = 0;
@@ -401,6 +492,9 @@ module ngb_tb_cover
         REG_IMAGE_BASE: register_image_base = merge(register_image_base, bus.pwdata, bus.pstrb);
         REG_ODD_BASE: register_odd_base = merge(register_odd_base, bus.pwdata, bus.pstrb);
         REG_ODD_SHIFT: register_odd_shift = merge(register_odd_shift, bus.pwdata, bus.pstrb);
+        REG_THIN_CTRL: register_thin_ctrl = merge(register_thin_ctrl, bus.pwdata, bus.pstrb);
+        REG_BIN_BASE: register_bin_base = merge(register_bin_base, bus.pwdata, bus.pstrb);
+        REG_SKEL_BASE: register_skel_base = merge(register_skel_base, bus.pwdata, bus.pstrb);
         REG_CTRL: begin
           if (bus.pstrb[0] && bus.pwdata[2:0] == CMD_START[2:0]) start_job();
           if (bus.pstrb[0] && (bus.pwdata[3:0] == CMD_KLOAD[3:0] ||
@@ -637,6 +731,140 @@ module ngb_tb_cover
     return image && odd;
   endfunction
 
+  //---------------------------------------------------------------------------
+  // Bit images of thinning jobs
+  //---------------------------------------------------------------------------
+  // Copy the thinning fields at START and forget the last job's bit images
+  function automatic void start_thin_job();
+    job_thin = register_mode[2] && job_blocks > 0 && job_width <= MAX_FRAME_WIDTH &&
+        job_height <= MAX_FRAME_HEIGHT;
+    job_max_iterations = register_thin_ctrl[19:16];
+    job_bin_base = register_bin_base;
+    job_skel_base = register_skel_base;
+    job_bit_words = job_height * ((job_width + BIT_WORD - 1) / BIT_WORD);
+    bin_count = 0;
+    skel_count = 0;
+    thin_replayed = 1'b0;
+    foreach (bin_seen[i]) begin
+      bin_seen[i]  = 1'b0;
+      skel_seen[i] = 1'b0;
+    end
+    if (job_thin) thin_cover.sample(2 * job_quad + job_blend);
+  endfunction
+
+  // Bit image of an address, -1 when it is in neither
+  function automatic int bit_image_of(bit [31:0] address);
+    if (!job_thin) return -1;
+    if (address >= job_bin_base && address < job_bin_base + 8 * job_bit_words) return IMAGE_BINARY;
+    if (address >= job_skel_base && address < job_skel_base + 8 * job_bit_words)
+      return IMAGE_SKELETON;
+    return -1;
+  endfunction
+
+  // Keep one beat of a bit image and replay the thinning once both images are complete
+  function automatic void take_bit_beat(bit [31:0] address, bit [63:0] data);
+    int image = bit_image_of(address);
+    int unsigned index;
+    if (image == IMAGE_BINARY) begin
+      index = (address - job_bin_base) / 8;
+      if (!bin_seen[index]) bin_count++;
+      bin_seen[index]  = 1'b1;
+      bin_words[index] = data;
+    end else if (image == IMAGE_SKELETON) begin
+      index = (address - job_skel_base) / 8;
+      if (!skel_seen[index]) skel_count++;
+      skel_seen[index]  = 1'b1;
+      skel_words[index] = data;
+    end
+    if (!thin_replayed && bin_count == job_bit_words && skel_count == job_bit_words) replay_thin();
+  endfunction
+
+  // Run one subiteration on thin_rows, deciding on the image at its start, and return the
+  // pixels it removed
+  function automatic int unsigned thin_subiteration(int subiteration);
+    int unsigned removed = 0;
+    for (int y = 0; y < job_height; y++) thin_next[y] = thin_rows[y];
+    for (int y = 0; y < job_height; y++) begin
+      for (int x = 0; x < job_width; x++) begin
+        bit p[10];
+        int neighbours = 0;
+        int steps = 0;
+        if (!thin_rows[y][x]) continue;
+        // Take P2 to P9 from north clockwise, 0 outside the frame
+        p[2] = y > 0 && thin_rows[y-1][x];
+        p[3] = y > 0 && x + 1 < job_width && thin_rows[y-1][x+1];
+        p[4] = x + 1 < job_width && thin_rows[y][x+1];
+        p[5] = y + 1 < job_height && x + 1 < job_width && thin_rows[y+1][x+1];
+        p[6] = y + 1 < job_height && thin_rows[y+1][x];
+        p[7] = y + 1 < job_height && x > 0 && thin_rows[y+1][x-1];
+        p[8] = x > 0 && thin_rows[y][x-1];
+        p[9] = y > 0 && x > 0 && thin_rows[y-1][x-1];
+        for (int i = 2; i <= 9; i++) begin
+          neighbours += int'(p[i]);
+          if (!p[i] && p[i == 9 ? 2 : i+1]) steps++;
+        end
+        if (neighbours < 2 || neighbours > 6 || steps != 1) continue;
+        if (subiteration == 0 && ((p[2] && p[4] && p[6]) || (p[4] && p[6] && p[8]))) continue;
+        if (subiteration == 1 && ((p[2] && p[4] && p[8]) || (p[2] && p[6] && p[8]))) continue;
+        thin_next[y][x] = 1'b0;
+        removed++;
+      end
+    end
+    for (int y = 0; y < job_height; y++) thin_rows[y] = thin_next[y];
+    return removed;
+  endfunction
+
+  // Thin the binary image as written and sample the result when it equals the skeleton
+  function automatic void replay_thin();
+    int unsigned row_words = (job_width + BIT_WORD - 1) / BIT_WORD;
+    bit removed_first = 1'b0;
+    bit removed_second = 1'b0;
+    bit converged = 1'b0;
+    int stop;
+    thin_replayed = 1'b1;
+    for (int y = 0; y < job_height; y++) begin
+      thin_rows[y] = '0;
+      for (int w = 0; w < row_words; w++) thin_rows[y][BIT_WORD*w+:BIT_WORD] = bin_words[y*row_words+w];
+    end
+    for (int i = 0; i < job_max_iterations && !converged; i++) begin
+      int unsigned first = thin_subiteration(0);
+      int unsigned second = thin_subiteration(1);
+      if (first > 0) removed_first = 1'b1;
+      if (second > 0) removed_second = 1'b1;
+      converged = first + second == 0;
+    end
+    for (int y = 0; y < job_height; y++) begin
+      for (int w = 0; w < row_words; w++) begin
+        if (thin_rows[y][BIT_WORD*w+:BIT_WORD] != skel_words[y*row_words+w]) begin
+          $display("cover ports: skeleton word %0d of row %0d differs from the replay", w, y);
+          return;
+        end
+      end
+    end
+    stop = job_max_iterations == 0 ? STOP_ZERO : converged ? STOP_CONVERGED : STOP_MAX_ITER;
+    thin_result_cover.sample(stop, job_width % BIT_WORD != 0);
+    if (removed_first) thin_removal_cover.sample(0);
+    if (removed_second) thin_removal_cover.sample(1);
+  endfunction
+
+  // Sample a W beat of a bit image that waits for WREADY, by the pass that fed it
+  function automatic void sample_bit_stall();
+    int image;
+    if (mode != MODE_JOB || !job_thin || early_beats.size() != 0 || write_bursts.size() == 0)
+      return;
+    image = bit_image_of(write_bursts[0].address + 8 * write_bursts[0].beat);
+    if (image == IMAGE_BINARY)
+      thin_stall_cover.sample(job_max_iterations == 0 ? PASS_BINARY_READ : PASS_FIRST);
+    if (image == IMAGE_SKELETON)
+      thin_stall_cover.sample(job_max_iterations == 0 ? PASS_SKELETON_READ : PASS_READ_OUT);
+  endfunction
+
+  // Sample a failing write response to a burst of a bit image
+  function automatic void sample_bit_error(bit [1:0] response, bit [31:0] address);
+    int image = mode == MODE_JOB ? bit_image_of(address) : -1;
+    if (image >= 0) thin_error_cover.sample(int'(response), image);
+  endfunction
+
   // Match write beats to bursts in address order and pick out the map
   function automatic void place_beats();
     while (write_bursts.size() > 0 && early_beats.size() > 0) begin
@@ -651,6 +879,7 @@ module ngb_tb_cover
       if (mode == MODE_JOB && job_quad && job_pixels > 0 && address + 7 >= job_odd_base &&
           address < job_odd_base + job_pixels)
         take_odd_beat(address, beat);
+      if (mode == MODE_JOB && job_thin) take_bit_beat(address, beat[63:0]);
       if (write_bursts[0].beat == write_bursts[0].length) void'(write_bursts.pop_front());
       else write_bursts[0].beat++;
     end
@@ -663,6 +892,7 @@ module ngb_tb_cover
     write_bursts.delete();
     early_beats.delete();
     writes_outstanding = 0;
+    response_addresses.delete();
     reads_outstanding = 0;
     read_beats = 0;
     mode = MODE_IDLE;
@@ -673,6 +903,10 @@ module ngb_tb_cover
     register_image_base = 0;
     register_odd_base = 0;
     register_odd_shift = 0;
+    register_thin_ctrl = 0;
+    register_bin_base = 0;
+    register_skel_base = 0;
+    job_thin = 1'b0;
     job_blend = 1'b0;
     job_quad = 1'b0;
     job_pixels = 0;
@@ -728,12 +962,16 @@ module ngb_tb_cover
       if (bus.wvalid && !bus.wready) axi_cover.sample(AXI_W_STALL);
       if (bus.wvalid && !bus.wready && both_images_waiting())
         lanes_cover.sample(LANES_BOTH_WAITING);
+      if (bus.wvalid && !bus.wready) sample_bit_stall();
       if (writes_outstanding == WRITE_LIMIT && !bus.bvalid) axi_cover.sample(AXI_B_WAIT_FULL);
       // Count the bursts outstanding before this edge
       if (bus.bvalid && bus.bready) begin
-        if (bus.bresp == AXI_RESP_SLVERR || bus.bresp == AXI_RESP_DECERR)
+        if (bus.bresp == AXI_RESP_SLVERR || bus.bresp == AXI_RESP_DECERR) begin
           write_error_cover.sample(int'(bus.bresp), writes_outstanding);
+          if (response_addresses.size() > 0) sample_bit_error(bus.bresp, response_addresses[0]);
+        end
         if (writes_outstanding > 0) writes_outstanding--;
+        if (response_addresses.size() > 0) void'(response_addresses.pop_front());
       end
       if (bus.wvalid && bus.wready) begin
         if (write_bursts.size() == 0 && !(bus.awvalid && bus.awready))
@@ -751,6 +989,7 @@ module ngb_tb_cover
         else image_bursts++;
         write_bursts.push_back(burst);
         writes_outstanding++;
+        response_addresses.push_back(bus.awaddr);
       end
       place_beats();
 

@@ -77,6 +77,7 @@ module ngb_tb_cover_bind
       bins drain = {PHASE_DRAIN};
       bins abort_drain = {PHASE_ABORT};
       bins kernel_load = {PHASE_KLOAD};
+      bins pass4 = {PHASE_PASS4};
     }
   endgroup
 
@@ -92,10 +93,16 @@ module ngb_tb_cover_bind
     }
   endgroup
 
+  // A Q-channel request denied with pass 4 running in its decision cycle
+  covergroup cover_thin_qchannel with function sample (int decision_phase);
+    cp_phase: coverpoint decision_phase {bins denied_pass4 = {PHASE_PASS4};}
+  endgroup
+
   cover_kernel kernel_cover = new();
   cover_gather gather_cover = new();
   cover_abort abort_cover = new();
   cover_qchannel qchannel_cover = new();
+  cover_thin_qchannel thin_qchannel_cover = new();
 
   //---------------------------------------------------------------------------
   // Sampling
@@ -107,6 +114,7 @@ module ngb_tb_cover_bind
   logic context_kload_r;
   logic context_window_r;
   logic context_pending_r;
+  phase_e context_phase_r;
   logic qacceptn_r;
   logic qdeny_r;
 
@@ -159,6 +167,7 @@ module ngb_tb_cover_bind
       context_kload_r <= 1'b0;
       context_window_r <= 1'b0;
       context_pending_r <= 1'b0;
+      context_phase_r <= PHASE_IDLE;
     end else begin
       // Sample the Q-channel answer
       if (qacceptn_r && !qacceptn) begin
@@ -168,6 +177,7 @@ module ngb_tb_cover_bind
       end
       if (!qdeny_r && qdeny) begin
         qchannel_cover.sample(q_answer(1'b0));
+        if (context_phase_r == PHASE_PASS4) thin_qchannel_cover.sample(context_phase_r);
         if (q_answer(1'b0) == Q_DENY_UNEXPLAINED)
           $display(
               "cover monitor: Q-channel request denied with no activity in its decision cycle"
@@ -181,6 +191,7 @@ module ngb_tb_cover_bind
       context_kload_r <= kload_busy || kload_command;
       context_window_r <= window_active;
       context_pending_r <= status_pending;
+      context_phase_r <= phase;
 
       // Sample the phase of an ABORT command
       if (abort_command) abort_cover.sample(phase);

@@ -63,7 +63,7 @@ tb_sources=(dv/model/ngb_model_dpi_pkg.sv dv/tb/ngb_tb_if.sv dv/tb/ngb_tb_pkg.sv
   dv/tb/ngb_tb_blend_tests.sv dv/tb/ngb_tb_random_quad.sv dv/tb/ngb_tb_quad_tests.sv
   dv/tb/ngb_tb_quad_regs_tests.sv dv/tb/ngb_tb_collide_quad_tests.sv
   dv/tb/ngb_tb_quad_command_tests.sv dv/tb/ngb_tb_quad_access_tests.sv dv/tb/ngb_tb_thin_tests.sv
-  dv/tb/ngb_tb_cover.sv
+  dv/tb/ngb_tb_random_thin.sv dv/tb/ngb_tb_thin_collide_tests.sv dv/tb/ngb_tb_cover.sv
   dv/tb/ngb_tb_cover_bind.sv dv/tb/ngb_tb_cover_pool.sv dv/tb/tb_top.sv)
 c_sources=(dv/model/ngb_model.c dv/model/ngb_model_dpi.c)
 
@@ -155,10 +155,20 @@ stream_tests+=(stream_thin_job_64x64 stream_thin_job_80x80 stream_thin_job_144x6
   stream_thin_job_256x400 stream_thin_settings stream_thin_edges stream_thin_blob
   stream_thin_pass4_80x80)
 
+# Thin-mode collision tests: write errors on the bit images, ABORT, reset and the Q-channel in
+# pass 4, THIN_STATUS across jobs that stop early
+mem_tests+=(thin_write_slverr thin_write_decerr thin_abort_pass3 thin_abort_pass4 thin_reset_pass4
+  thin_qchannel thin_modes thin_status_stops)
+stream_tests+=(stream_thin_write_slverr stream_thin_write_decerr stream_thin_abort_pass3
+  stream_thin_abort_pass4 stream_thin_reset_pass4 stream_thin_qchannel stream_thin_modes
+  stream_thin_status_stops)
+
 # Random tests, each with its fixed seeds
 mem_tests+=(random_jobs random_errors random_seeds pass3_stalls random_blend random_quad)
 stream_tests+=(random_jobs_stream random_frames_stream random_errors_stream stream_pass3_stalls
   random_blend_stream random_quad_stream)
+mem_tests+=(random_thin)
+stream_tests+=(random_thin_stream)
 declare -A seed_table=(
   [random_jobs]="1 2"
   [pass3_stalls]="1 2"
@@ -171,6 +181,8 @@ declare -A seed_table=(
   [random_blend_stream]="1 2"
   [random_quad]="1 2"
   [random_quad_stream]="1 2"
+  [random_thin]="1 2"
+  [random_thin_stream]="1 2"
 )
 # Keep seed 8, whose initial state once left the blend file select outside the pool
 seed_table[blend_job_64x64]="1 8"

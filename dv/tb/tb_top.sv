@@ -10,6 +10,7 @@ module tb_top;
   import ngb_tb_quad_command_tests_pkg::*;
   import ngb_tb_quad_access_tests_pkg::*;
   import ngb_tb_thin_tests_pkg::*;
+  import ngb_tb_thin_collide_tests_pkg::*;
 
   // Generate the clock and hold the pins
   ngb_tb_if bus ();
@@ -113,9 +114,13 @@ module tb_top;
     ngb_quad_command_tests quad_command_tests;
     ngb_quad_access_tests quad_access_tests;
     ngb_thin_tests thin_tests;
+    ngb_thin_collide_tests thin_collide_tests;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "";
-    if (ngb_thin_tests::owns(name)) begin
+    if (ngb_thin_collide_tests::owns(name)) begin
+      thin_collide_tests = new(bus);
+      thin_collide_tests.run();
+    end else if (ngb_thin_tests::owns(name)) begin
       thin_tests = new(bus);
       thin_tests.run();
     end else if (ngb_quad_command_tests::owns(name)) begin
