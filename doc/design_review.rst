@@ -308,3 +308,59 @@ its design work. These cases held for the plan and were fixed in it.
        frame with 15 foreground blocks on kernel 0 in the C model),
        ``unit/sram_sp_macro`` (every word of the 800 x 128 RAM on the IHP
        macro models), the address assertion of ``ngb_sram_sp``
+
+Thin mode
+---------
+
+The plan for binarization and thinning was reviewed in the same way before its
+design work. These cases held for the plan and were fixed in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 256 x 400 with THIN set and ``MAX_ITER`` 0. One read-out pass feeding
+       both bit images puts 3,200 beats on the one W channel against a pass
+       bound of 2,032 cycles (320 beats against 272 at 80 x 80). The first
+       pass also starts behind up to 64 beats of the last strip's image
+       bursts (QUAD set, W 256), and a bit-image buffer of one burst stalls
+       it past the bound.
+     - medium
+     - Each pass feeds at most one bit image, so ``MAX_ITER`` 0 runs two
+       read-only passes. The bound of the first pass adds the pass-3 W beats
+       still queued when pass 4 starts.
+     - ``top/thin_pass4_80x80``, ``top/stream_thin_pass4_80x80`` and
+       ``top/thin_budget_256x400`` (the pass 4 counter against the bound at
+       ``MAX_ITER`` 0, 1 and 15 and at 31 passes, QUAD set and clear, write
+       channel always ready)
+   * - 80 x 80, row ends. Row ``y`` is written while row ``y + 1`` is read,
+       but the last word of row ``y`` can be decided only after the last
+       word of row ``y + 1``, when the reads have moved to row ``y + 2`` on
+       the same bank. With one idle cycle per row a read and a write meet on
+       one bank, or the pass needs more idle cycles.
+     - medium
+     - A decided row is held until the reads are on the other bank (decided
+       when row ``y + 1`` is in, written while row ``y + 3`` is read), in two
+       decided-row registers, with no idle cycle. Every row is read before
+       it is rewritten.
+     - the bank proof of ``make formal`` (``formal/thin.sby``),
+       ``top/thin_job_64x64``, ``top/thin_job_80x80``,
+       ``top/thin_job_144x64``, ``top/thin_job_256x400`` and their
+       ``stream_`` twins (bit-exact skeletons at W 64, 80, 144 and 256 with
+       the pass 4 check), ``top/thin_edges``
+   * - A THIN job that ends by error or abort before pass 4 ends, after a
+       THIN job that completed. Keeping ``THIN_STATUS`` until a pass 4
+       completes shows the old job's iterations as this job's.
+     - low
+     - ``THIN_STATUS`` is cleared on the edge that accepts a START with
+       THIN set, also one that then fails its checks, and written only when
+       pass 4 ends normally.
+     - ``top/thin_status_stops`` and ``top/stream_thin_status_stops`` (a
+       THIN job, then THIN jobs aborted in pass 3, with SLVERR on the binary
+       image and on the skeleton, with SLVERR on the last skeleton burst, a
+       THIN START that fails ALIGN and plain jobs that stop early, reading
+       ``THIN_STATUS`` after each), ``top/thin_abort_pass4``

@@ -387,6 +387,25 @@ Features, tests and cover points
        back to back and in the denied state (Kernel window)
      - ``stream_quad_window_waits``
      - none, the test counts the wait states of each access
+   * - Thin mode in every combination of BLEND and QUAD, ``THIN_STATUS``
+       of each way pass 4 stops, a partial last word, removals in both
+       subiterations (Binarization and thinning)
+     - the thin tests, ``thin_modes``, ``stream_thin_modes``,
+       ``random_thin``, ``random_thin_stream``
+     - ``cover_thin.cp_mode``, ``cover_thin_result.cp_stop``,
+       ``cover_thin_result.cp_partial_word``,
+       ``cover_thin_removal.cp_subiteration``
+   * - SLVERR and DECERR on bit-image bursts, ABORT in pass 3 and in each
+       kind of pass of pass 4 and on the edges where pass 4 ends, reset in
+       pass 4, Q-channel requests in pass 4, ``THIN_STATUS`` across jobs that
+       stop early (Pass 4 under errors, abort, reset and power, Pass 4
+       status)
+     - ``thin_write_slverr``, ``thin_write_decerr``, ``thin_abort_pass3``,
+       ``thin_abort_pass4``, ``thin_reset_pass4``, ``thin_qchannel``,
+       ``thin_status_stops``, their ``stream_`` twins, ``random_thin``,
+       ``random_thin_stream``
+     - ``cover_thin_error``, ``cover_abort.cp_phase`` pass4,
+       ``cover_thin_qchannel.cp_phase``, ``cover_thin_stall.cp_pass``
 
 Cover points
 ------------
@@ -504,6 +523,31 @@ Cover points
    * - ``cover_lanes.cp_stall``
      - WVALID waits for WREADY while bursts of the image and of the odd
        image both have their address accepted and not all their data
+   * - ``cover_thin.cp_mode``
+     - a START is accepted with ``MODE.THIN`` set, in each combination of
+       BLEND and QUAD
+   * - ``cover_thin_result.cp_stop``
+     - both bit images of a thin job are complete, and the port monitor's
+       own thinning of the binary image as written, from the rule of the
+       specification, equals the skeleton as written. The bin is how that
+       replay stopped: after ``MAX_ITER`` iterations that all removed
+       pixels, after an iteration that removed none, or at ``MAX_ITER`` 0
+   * - ``cover_thin_result.cp_partial_word``
+     - such a job has a width that is not a multiple of 64
+   * - ``cover_thin_removal.cp_subiteration``
+     - such a replay removed pixels in a first or a second subiteration
+   * - ``cover_thin_stall.cp_pass``
+     - WVALID waits for WREADY with a beat of the binary image or the
+       skeleton at the head of the write bursts, named by the pass that
+       feeds it: the first pass or the read-out pass, or read pass A or B at
+       ``MAX_ITER`` 0. The middle passes feed no bit image, so the write
+       channel cannot stall them
+   * - ``cover_thin_error``
+     - a B response with SLVERR or DECERR answers a burst of the binary
+       image or of the skeleton
+   * - ``cover_thin_qchannel.cp_phase``
+     - a Q-channel request is denied with pass 4 running in its decision
+       cycle
 
 The engine monitor also prints a line ``cover monitor: ...`` when a request
 is accepted with activity in its decision cycle, when one is denied with none,
@@ -1739,6 +1783,122 @@ scikit-image's ``skeletonize(method='zhang')``.
      - ``whorl_256x400`` at ``MAX_ITER`` 15, write channel always ready. The
        line ``thin budget NAME: ...`` gives the iterations, passes, pass 4
        cycles against their bound and the job time
+
+Thin-mode collision and random tests
+------------------------------------
+
+These tests stop thin jobs in pass 3 and pass 4 and check ``THIN_STATUS``
+across jobs, in ``dv/tb/ngb_tb_thin_collide_tests.sv``, and mix thin jobs
+with the other modes in ``dv/tb/ngb_tb_random_thin.sv``. Every job is
+compared with the C model as in the thin tests, a stopped one only where it
+wrote, under the write model that fails any AW issued more than one edge
+after a failing response or 4 edges after an ABORT, and a stopped job must
+leave no burst without its data or response. A test that aims at a pass
+first measures the job with the write channel always ready. It reads the
+job, pass 3, drain and pass 4 counters and the model's pass count, and takes
+the edge that ends pass 4 as the START edge plus the job count minus the
+drain count. To stop the job in a pass it waits for ``STATUS.PHASE`` 11,
+reads the pass 4 counter and writes on the edge that puts the counter at the
+middle of that pass, taking the passes as equally long. It then checks from
+the bit-image bytes written that the stop was in that pass: in the first
+pass (or pass A) part of the binary image and no skeleton, in a middle pass
+the whole binary image and no skeleton, in the read-out pass (or pass B) the
+whole binary image and part of the skeleton. ``THRESHOLD`` is 128,
+``POLARITY`` 0 and ``MAX_ITER`` 15 unless a test says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``thin_write_slverr``, ``thin_write_decerr`` and their ``stream_``
+       twins
+     - on ``mixed_144x64`` at backpressure level 1 with write responses 10
+       to 40 cycles late, the error on the second beat of row 3 of the
+       binary image, then of the skeleton, then of the enhanced image in
+       pass 3. Each job must end with ERROR, cause WRITE and the burst
+       address in ``ERR_ADDR``, ``THIN_STATUS`` 0 and the bytes written
+       correct. After a binary-image error no skeleton byte may be written,
+       before a skeleton error the whole binary image must be, and after the
+       image error pass 4 must not start (counter 0x0A4 at 0, no bit-image
+       byte). Then a clean thin job
+   * - ``thin_abort_pass3`` and its twin
+     - on ``mixed_80x80`` at backpressure level 1, an ABORT in pass 3 once a
+       write is in flight, of a plain and of a blend quad thin job. The job
+       must end ABORTED with ``THIN_STATUS`` 0, no bit-image byte, the pass
+       4 counter at 0 and the thin enable count (0x0F0) equal to the pass 3
+       count. Then a clean blend quad thin job
+   * - ``thin_abort_pass4`` and its twin
+     - on ``mixed_80x80``, write channel always ready, an ABORT in the
+       first, a middle and the read-out pass at ``MAX_ITER`` 15 (11 passes
+       in the model), and in read passes A and B at ``MAX_ITER`` 0. Each job
+       must end ABORTED with ``THIN_STATUS`` 0, the pass 4 counter within one
+       of the aimed cycle and the thin enable count equal to pass 3 plus
+       pass 4 plus the first abort drain cycle. Then an ABORT on each edge
+       from ``E - 2`` to ``E + 2``, ``E`` the edge that writes
+       ``THIN_STATUS``, and on ``E - 1`` and ``E`` at ``MAX_ITER`` 0. Before
+       ``E`` the job must leave ``THIN_STATUS`` at 0, the pass 4 counter
+       stopped ``E + 1 - a`` short of the measured count for an ABORT on
+       edge ``a``, and the enable count with the abort drain cycle. On ``E``
+       and later ``THIN_STATUS`` must hold the model's result and the enable
+       count leave out the abort drain
+   * - ``thin_reset_pass4`` and its twin
+     - on ``mixed_80x80``, write channel always ready, a reset of 4 cycles
+       in the first, a middle and the read-out pass, an ID read whose setup
+       phase is in the first cycle after reset (no wait state, ``NGB3``),
+       then ``STATUS``, ``IRQ_STATUS``, ``MODE``, ``THIN_CTRL``,
+       ``BIN_BASE``, ``SKEL_BASE``, ``THIN_STATUS`` and the counters at
+       0x0A4 and 0x0F0 at 0 and no AW or W for 100 cycles. After each reset
+       both kernel sets are loaded again and a clean thin job runs. Last, a
+       reset in pass 3 of a plain job after a thin job clears the
+       ``THIN_STATUS`` that the plain job kept
+   * - ``thin_qchannel`` and its twin
+     - on ``mixed_80x80``, write channel always ready, a Q-channel request
+       in the first, a middle and the read-out pass, then requests lowered
+       6, 4, 2 and 0 edges before the edge that ends pass 4. Every request
+       must be denied, and every job must end with DONE on the measured edge,
+       bit exact, with the model's ``THIN_STATUS``. Then a request after the
+       jobs must be accepted
+   * - ``thin_modes`` and its twin
+     - nine jobs back to back on ``mixed_64x64`` at backpressure level 1:
+       thin plain, plain, thin blend (``MAX_ITER`` 1, POLARITY 1, THRESHOLD
+       140), plain quad, thin quad (``MAX_ITER`` 0, THRESHOLD 110), blend,
+       thin blend quad (``MAX_ITER`` 2), plain, thin plain. After each job
+       ``MODE`` must read back its value and ``THIN_STATUS`` the model's
+       result of the last thin job, and after a THIN-clear job the counters
+       at 0x0A4 and 0x0F0 must read 0
+   * - ``thin_status_stops`` and its twin
+     - review finding 23, on ``mixed_80x80``, write channel always ready. A
+       thin job that completes, then thin jobs aborted in pass 3, with
+       SLVERR on row 3 of the binary image and of the skeleton, each
+       followed by a thin job that completes. Each stopped job must leave
+       ``THIN_STATUS`` at 0. SLVERR on the last skeleton burst must end the
+       job with ERROR and every bit-image byte written, and leave the
+       model's result, because that response comes after ``THIN_STATUS`` is
+       written. A thin START with ``SKEL_BASE`` 4 bytes off must end with
+       ALIGN at address 0 and clear ``THIN_STATUS``. A plain job aborted in
+       pass 3 and one with SLVERR must keep the result of the thin job before
+   * - ``random_thin@1``, ``random_thin@2``, ``random_thin_stream@1``,
+       ``random_thin_stream@2``
+     - 12 jobs in the memory build and 8 in the stream build, at least one
+       thin job in each combination of BLEND and QUAD, about a fifth with
+       THIN clear, mostly 64 to 144 pixels wide and 64 to 128 high, on the
+       frames of ``random_blend``. ``THRESHOLD`` is near ``OUT_OFFSET`` or
+       anywhere, ``MAX_ITER`` 0, 1, 2, 15 or between, and the bit images
+       are placed in free slots near page ends or right after the map or the
+       binary image. A thin job runs under random backpressure with the long
+       stalls, register rewrites and Q-channel requests of ``random_jobs``,
+       or with AW, W or B stalled again and again while ``STATUS`` shows pass
+       4, or aborted at a random cycle of pass 4, or with one failing write
+       beat of the binary image, the skeleton or the image. A job that ends
+       DONE must be bit exact with the model's ``THIN_STATUS``, its pass 4
+       counter nonzero and its thin enable count the sum of pass 3 and pass
+       4. A stopped thin job may leave ``THIN_STATUS`` at 0 or at the model's
+       result, because the test does not time the stop against ``E``. A job
+       with THIN clear must keep the last ``THIN_STATUS`` and read 0 at
+       0x0A4 and 0x0F0. The run fails without a thin job in every mode, one
+       with pass 4 stalled and one with a bit-image error
 
 Unreachable points
 ------------------
