@@ -351,16 +351,16 @@ package ngb_tb_collide_blend_tests_pkg;
       check_modes_differ(frame_case, job);
       env.write_job(job);
 
-      log.note("MODE bits 31:2 read 0 and ignore writes, byte 0 needs its strobe");
-      mode_field(32'hFFFF_FFFC, 4'hF, 0);
+      log.note("MODE bits 31:3 read 0 and ignore writes, byte 0 needs its strobe");
+      mode_field(32'hFFFF_FFF8, 4'hF, 0);
       mode_field(32'hFFFF_FFFF, 4'b1110, 0);
       mode_field(32'h0000_0001, 4'b0001, 1);
       mode_field(32'hFFFF_FFFE, 4'b1110, 1);
       job.blend = 1'b1;
       next_job(frame_case, job, "job after MODE 0xFFFFFFFE with strobes 1110");
-      env.write(REG_MODE, 32'hFFFF_FFFC);
+      env.write(REG_MODE, 32'hFFFF_FFF8);
       job.blend = 1'b0;
-      next_job(frame_case, job, "job after MODE 0xFFFFFFFC");
+      next_job(frame_case, job, "job after MODE 0xFFFFFFF8");
 
       log.note("MODE written on the edge before and after START");
       for (int order = 0; order < 2; order++) begin

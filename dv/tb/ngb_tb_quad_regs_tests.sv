@@ -356,7 +356,7 @@ package ngb_tb_quad_regs_tests_pkg;
       env.expect_read(REG_STATUS, 0, "STATUS reset");
 
       log.note("read-back with strobes");
-      field_case(REG_MODE, MODE_BLEND | MODE_QUAD, "MODE");
+      field_case(REG_MODE, MODE_BLEND | MODE_QUAD | MODE_THIN, "MODE");
       field_case(REG_ODD_BASE, 32'hFFFF_FFFF, "ODD_BASE");
       field_case(REG_ODD_SHIFT, 32'h0000_001F, "ODD_SHIFT");
       field_case(REG_ODD_KERNEL_BASE, ODD_KERNEL_BASE_MASK, "ODD_KERNEL_BASE");
@@ -384,12 +384,12 @@ package ngb_tb_quad_regs_tests_pkg;
       env.expect_read(REG_KERNEL_BASE, 0, "KERNEL_BASE in the stream build");
       env.expect_read(REG_ODD_KERNEL_BASE, 0, "ODD_KERNEL_BASE in the stream build");
 `endif
-      env.expect_read(REG_MODE, MODE_BLEND | MODE_QUAD, "MODE beside the quad registers");
+      env.expect_read(REG_MODE, MODE_BLEND | MODE_QUAD | MODE_THIN, "MODE beside the quad registers");
       env.expect_read(REG_ODD_BASE, 32'h2468_ACE0, "ODD_BASE beside the other registers");
       env.expect_read(REG_ODD_SHIFT, 32'h15, "ODD_SHIFT beside the other registers");
-      for (bit [13:0] a = 14'h064; a <= 14'h07C; a += 4) begin
+      for (bit [13:0] a = 14'h074; a <= 14'h07C; a += 4) begin
         env.write(a, 32'hFFFF_FFFF);
-        env.expect_read(a, 0, "unmapped word after the quad registers");
+        env.expect_read(a, 0, "unmapped word after the thinning registers");
       end
       env.expect_read(REG_ODD_KERNEL_BASE, 32'h0F0F_0F08 & ODD_KERNEL_BASE_MASK,
                       "ODD_KERNEL_BASE after unmapped writes");

@@ -383,7 +383,7 @@ package ngb_tb_quad_tests_pkg;
 
       // Check the MODE field
       env.write(REG_MODE, 32'hFFFF_FFFF);
-      env.expect_read(REG_MODE, MODE_BLEND | MODE_QUAD, "MODE after writing all ones");
+      env.expect_read(REG_MODE, MODE_BLEND | MODE_QUAD | MODE_THIN, "MODE after writing all ones");
       env.write(REG_MODE, 0);
       env.expect_read(REG_MODE, 0, "MODE after writing zero");
 

@@ -169,11 +169,11 @@ package ngb_tb_tests_pkg;
       } field_t;
       field_t fields[$];
       bit [13:0] unmapped[9] = '{
-          14'h064,
+          14'h074,
           14'h07C,
-          14'h0A4,
+          14'h0A8,
           14'h0BC,
-          14'h0F0,
+          14'h0F4,
           14'h100,
           14'h1FFC,
           14'h3900,
@@ -206,7 +206,7 @@ package ngb_tb_tests_pkg;
       fields.push_back('{REG_IMAGE_BASE, 32'hFFFF_FFFF, "IMAGE_BASE"});
       fields.push_back('{REG_MAP_BASE, 32'hFFFF_FFFF, "MAP_BASE"});
       fields.push_back('{REG_KERNEL_BASE, 32'hFFFF_FFFF, "KERNEL_BASE"});
-      fields.push_back('{REG_MODE, 32'h0000_0003, "MODE"});
+      fields.push_back('{REG_MODE, 32'h0000_0007, "MODE"});
       foreach (fields[i]) begin
         env.write(fields[i].address, 32'hFFFF_FFFF);
         env.expect_read(fields[i].address, fields[i].mask, {fields[i].name, " all ones"});
