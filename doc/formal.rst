@@ -88,16 +88,13 @@ counts were added. ``blend_weight`` and ``gabor_tag_cover`` come from a later
 run of the same command on those two names, with a load average near 20,
 after the written-row-sum property was added and the cover task left out the
 helpers. The other rows were not run again then. The write-master rows were
-measured after the odd image was added, beside other jobs with a load average
-near 20.
-``wdma_address``, ``wdma_write`` and ``wdma_data_map`` come from
-``FORMAL_TIMEOUT=990 formal/run_formal.sh`` with their names, the first two
-side by side. An earlier run of those two under a heavier load took 404 s and
-410 s, past the default limit of 330 s. The four image data tasks ran two at
-a time as ``sby -f wdma.sby TASK`` under the same 990 s limit.
-``run_formal.sh`` runs the two quad tasks as ``wdma_data_quad_even`` and
-``wdma_data_quad_odd``. The ``gabor_tag``, ``gabor_tag_cover``, ``kbank`` and
-``blend_weight`` rows were measured again after the half property and a free
+measured again after the bit images were added, on a machine shared with
+other jobs. ``wdma_address``, ``wdma_write`` and ``wdma_data_bits`` come from
+``nice -n 10 sby -f wdma.sby TASK``, two at a time. The other seven come from
+``FORMAL_JOBS=2 FORMAL_TIMEOUT=990 nice -n 10 formal/run_formal.sh`` with
+their names. ``run_formal.sh`` runs the two quad tasks as
+``wdma_data_quad_even`` and ``wdma_data_quad_odd``. The ``gabor_tag``,
+``gabor_tag_cover``, ``kbank`` and ``blend_weight`` rows were measured again after the half property and a free
 quad mode were added to the filter half of the tag proof, each beside other
 jobs with a load average near 20. ``gabor_tag`` comes from
 ``FORMAL_TIMEOUT=1500 nice -n 5 formal/run_formal.sh gabor_tag``,
@@ -132,19 +129,20 @@ through clock gates.
      - Result
    * - ``wdma_address``
      - ``ngb_wdma``
-     - every address burst stays inside one of the two images or the map, and
-       no beat is covered by two bursts
+     - every address burst stays inside one of the two images, the two bit
+       images or the map, and no beat is covered by two bursts
      - smtbmc bitwuzla
      - 3
-     - 90 s
+     - 119 s
      - PASS
    * - ``wdma_write``
      - ``ngb_wdma``
-     - the chosen byte is written at most once, never outside the images and
-       the map, and always by the end of a job without error or abort
+     - the chosen byte is written at most once, never outside the images, the
+       bit images and the map, and always by the end of a job without error or
+       abort
      - smtbmc bitwuzla
      - 3
-     - 90 s
+     - 113 s
      - PASS
    * - ``wdma_data_even``
      - ``ngb_wdma``
@@ -153,14 +151,14 @@ through clock gates.
        the buffer
      - smtbmc bitwuzla
      - 2
-     - 375 s
+     - 162 s
      - PASS
    * - ``wdma_data_odd``
      - ``ngb_wdma``
      - the same for a chosen byte of an odd row of the enhanced image
      - smtbmc bitwuzla
      - 2
-     - 214 s
+     - 163 s
      - PASS
    * - ``wdma_data_quad_even``
      - ``ngb_wdma``
@@ -168,21 +166,29 @@ through clock gates.
        of the odd lane, and the odd lane's credits never exceed the buffer
      - smtbmc bitwuzla
      - 2
-     - 208 s
+     - 158 s
      - PASS
    * - ``wdma_data_quad_odd``
      - ``ngb_wdma``
      - the same for a chosen byte of an odd row of the odd image
      - smtbmc bitwuzla
      - 2
-     - 159 s
+     - 158 s
      - PASS
    * - ``wdma_data_map``
      - ``ngb_wdma``
      - a chosen map byte is written with the byte of its block-map record
      - smtbmc bitwuzla
      - 2
-     - 207 s
+     - 64 s
+     - PASS
+   * - ``wdma_data_bits``
+     - ``ngb_wdma``
+     - a chosen byte of the binary image or the skeleton is written with the
+       byte of the word the thinning unit gave for it
+     - smtbmc bitwuzla
+     - 2
+     - 215 s
      - PASS
    * - ``wdma_quad_data_bmc``
      - ``ngb_wdma``
@@ -190,7 +196,7 @@ through clock gates.
        the right-data property of a chosen byte of the odd image
      - abc bmc3
      - none, bounded
-     - 43 s
+     - 28 s
      - PASS
    * - ``wdma_quad_credit_bmc``
      - ``ngb_wdma``
@@ -198,7 +204,7 @@ through clock gates.
        credits and the odd bytes held pass the odd buffer
      - abc bmc3
      - none, bounded
-     - 15 s
+     - 8 s
      - PASS
    * - ``kbank``
      - ``ngb_kbank``
@@ -340,17 +346,19 @@ Write master
 ------------
 
 The harness ``ngb_formal_wdma`` fixes the frame at 64 x 64 pixels, the smallest
-size the specification allows, so the map has 16 records in 8 full beats. The
-image base, the odd image base, the map base, the chosen byte address and
-``MODE.QUAD`` are free constants. The chosen byte may lie in the enhanced
-image, in the odd image, in the map or anywhere else in the 4 GB space. With
-QUAD clear the odd image is not part of the job, so a byte there counts as
+size the specification allows, so the map has 16 records in 8 full beats and
+each bit image has 64 words of 8 bytes. The image base, the odd image base, the
+map base, ``BIN_BASE``, ``SKEL_BASE``, the chosen byte address, ``MODE.QUAD``
+and ``MODE.THIN`` are free constants. The chosen byte may lie in the enhanced
+image, in the odd image, in the binary image, in the skeleton, in the map or
+anywhere else in the 4 GB space. With QUAD clear the odd image is not part of
+the job, and with THIN clear neither bit image is, so a byte there counts as
 outside.
 
 The harness follows the chosen byte through a job. It finds the burst whose
 address covers the chosen beat, counts bursts and beats on the data channel to
 find the data beat that carries it, and captures the byte that the filter lane
-of its image or the block map delivered for that address.
+of its image, the thinning unit or the block map delivered for that address.
 
 .. list-table::
    :header-rows: 1
@@ -361,12 +369,13 @@ of its image or the block map delivered for that address.
      - no address burst covers the chosen beat while an earlier one of the same
        job already did
    * - inside
-     - every address burst lies in one row of an image or in the map
+     - every address burst lies in one row of an image, in a bit image or in
+       the map
    * - written once
      - the chosen byte is written at most once per job
    * - written inside
-     - a write to the chosen byte happens only when it lies in an image of the
-       job or in the map
+     - a write to the chosen byte happens only when it lies in an image or a
+       bit image of the job or in the map
    * - right data
      - the chosen byte is written with the captured byte
    * - written by the end
@@ -396,6 +405,11 @@ The harness drives the write master as its neighbours do.
        2 credits at a column start, none after an abort; data is free
    * - ``i_odd_valid``, ``i_odd_pixel``
      - the same rule with the odd lane's own credits, and only in quad mode
+   * - ``i_bin_valid``, ``i_bin_data``, ``i_skel_valid``, ``i_skel_data``
+     - only with thinning and before an abort, the 64 binary words in order,
+       then the 64 skeleton words; a word is held with its data until it is
+       taken, unless the job stops; data is free; the words may come at any
+       time of the job
    * - block map
      - grant free; the read data comes one cycle after a grant and is free, but
        the chosen record returns the same value on every read
@@ -403,19 +417,27 @@ The harness drives the write master as its neighbours do.
      - ``i_awready``, ``i_wready``, ``i_bresp`` and ``i_bid`` free; a response
        only for a burst whose address and last beat are through
    * - bases
-     - 8-byte aligned, no two of the images (the odd image only in quad mode)
-       and the map share an 8-byte beat, none wraps past the top of the
-       address space
+     - 8-byte aligned, no two of the images (the odd image only in quad mode),
+       the bit images (only with thinning) and the map share an 8-byte beat,
+       none wraps past the top of the address space
 
 The induction closes through helper invariants in the harness. They relate the
 harness counters to the planners, the two burst FIFOs, the four row queues,
 the credit counters of both images and the map buffer inside the write master,
 and they are proved together with the properties. One of them states that
-every burst waiting for the data channel names a row queue of the job or the
-map, so that with QUAD clear no state reaches the odd queues. The data proof
-is split in five tasks, by whether the chosen byte lies in an even or an odd
-row of the enhanced image, an even or an odd row of the odd image or the map,
-so that each run stays inside its time limit. An image task proves the queue
+every burst waiting for the data channel names a row queue of the job, the
+bit images or the map, so that with QUAD clear no state reaches the odd queues
+and with THIN clear no state reaches the bit-image buffer. The two bit images
+share one buffer and one planner, so their helpers count the words of both as
+one sequence, the binary image first. They tie the words taken, the words given
+to bursts, the beats queued for the data channel and the buffer pointers to the
+planner, and they state that a new bit-image burst ends where the planner
+stands. The data proof is split in six tasks, by whether the chosen byte lies in
+an even or an odd row of the enhanced image, an even or an odd row of the odd
+image, a bit image or the map, so that each run stays inside its time limit. The
+deliberate test bugs of the bit images end as induction failures rather than
+traces, because a job reaches the skeleton or the end of both bit images only
+after more than 64 steps. An image task proves the queue
 and credit helpers of its own image only. A single task for both images per
 row ran past 990 s without a verdict.
 
@@ -1127,10 +1149,11 @@ after a random delay.
      - Stimulus
      - Checks
    * - ``wdma``
-     - 32 jobs of 64 x 64, every other one in quad mode with both lanes, with
-       random bases, a chosen byte in either image, the map or just outside,
-       random back-pressure, some aborts and write errors
-     - 28
+     - 32 jobs of 64 x 64, every other one in quad mode with both lanes and
+       every other pair with both bit images, with random bases, a chosen byte
+       in either image, either bit image, the map or just outside, random
+       back-pressure, some aborts and write errors
+     - 31
    * - ``kbank``
      - 12 jobs, alternately plain with kernel requests and advances and blend
        with tag assignments, reads and releases over four slots, every other
@@ -1232,6 +1255,16 @@ These are deliberate test bugs, never part of the design.
        beat ahead
      - ``wdma.sby`` task ``quad_credit_bmc``
      - counterexample at step 23, the held-credit property fails
+   * - the skeleton is planned from ``BIN_BASE`` instead of ``SKEL_BASE``
+     - ``wdma_address``
+     - induction fails
+   * - the bit-image buffer takes skeleton words from the binary stream's
+       data
+     - ``wdma_data_bits``
+     - induction fails
+   * - busy falls before the bit images are planned
+     - ``wdma_write``
+     - induction fails
    * - a strip starts while the block row of its last row is still being
        normalized (``>`` becomes ``>=`` in ``ngb_gabor``)
      - ``gabor.sby`` task ``bare``
