@@ -17,6 +17,7 @@ proofs=(
   "wdma_data_quad_even wdma.sby data_quad_even"
   "wdma_data_quad_odd wdma.sby data_quad_odd"
   "wdma_data_map wdma.sby data_map"
+  "wdma_data_bits wdma.sby data_bits"
   "wdma_quad_data_bmc wdma.sby quad_data_bmc"
   "wdma_quad_credit_bmc wdma.sby quad_credit_bmc"
   "kbank kbank.sby prove"
