@@ -46,7 +46,10 @@ synchronizer of the Q-channel request, one clock gate per unit and the units.
      - pass 3 normalization pre-pass, strips, window, MAC tree, output bytes,
        and in blend mode the planner and the weight stage
    * - ``ngb_wdma``
-     - image, odd image and map writes over AXI4
+     - image, odd image, bit image and map writes over AXI4
+   * - ``ngb_thin``
+     - binarizer in pass 3, two-bank store of the binary image, thinning
+       passes and read-out in pass 4
 
 Unit control
 ------------
@@ -126,6 +129,10 @@ for a memory.
      - gabor on the tile port and the write port
      - gabor
      - gabor is not busy
+   * - pass 4, THIN set only
+     - none, the thinning unit owns its store
+     - none
+     - thin is not busy
    * - drain
      - none
      - wdma
@@ -134,6 +141,33 @@ for a memory.
      - fill unit on the kernel bank's load port
      - none
      - the fill unit is not busy
+
+With ``MODE.THIN`` set the sequencer runs pass 4 (phase 11) between pass 3 and
+the drain. Pass 3 still ends when the filter is idle, so its length does not
+change. The thinning unit gets a start pulse in the first cycle of pass 3 for
+its binarizer and another in the first cycle of pass 4. Pass 4 ends in the
+cycle after the thinning unit drops busy, which it does once the write master
+has taken its last skeleton word. The drain then starts the map writes as it
+does after pass 3 with THIN clear. A write error or ABORT in pass 4 leads to the
+abort drain like in any running phase, and the drain also waits for the
+thinning unit. The clock enables of a THIN job differ only in two units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Clock enable
+   * - 10 thin
+     - THIN set and pass 3 or pass 4, or the thinning unit busy
+   * - 8 write DMA
+     - pass 3, pass 4, drain, or busy
+   * - all others
+     - unchanged, so a job with THIN clear has the same enables cycle for cycle
+
+The binarizer needs the foreground bit of each output byte. In blend mode it
+is a flop beside the output byte in ``ngb_gabor_blend``. In plain mode the
+bytes come from the tree, so ``ngb_gabor`` delays each tree pass's foreground
+bit by the tree latency plus one cycle.
 
 Ports between units
 -------------------
