@@ -903,10 +903,9 @@ which is measured with ``MODE.QUAD`` and ``MODE.THIN`` clear.
 
 With ``MODE.THIN`` set the pass 3 count equals that of the same job with THIN
 clear. The thinning unit's clock is enabled in every cycle of pass 3 and of
-pass 4, and in the first cycle of an abort drain that the job enters from pass
-4 before ``THIN_STATUS`` is written. The counter at 0x0F0 is therefore the sum
-of the pass 3 and pass 4 counts, plus 1 when the job left pass 4 for the abort
-drain with ``THIN_STATUS`` still 0. The write DMA clock (unit 8) is
+pass 4, and in the first cycle of the abort drain. The counter at 0x0F0 is
+therefore the sum of the pass 3 and pass 4 counts, plus 1 when the job entered
+the abort drain, whichever phase it left for it. The write DMA clock (unit 8) is
 also enabled in every cycle of pass 4. Pass 4 cycles are bounded in Pass 4
 cycles.
 
@@ -1835,12 +1834,10 @@ the edge that writes ``THIN_STATUS`` and ``E + 1`` the edge that ends pass 4:
      - the job stops in the first cycle of pass 4, so the pass 4 counter
        reads 1, job ends with ERROR, ``THIN_STATUS`` 0
    * - ABORT accepted in pass 4 before ``E``
-     - job ends ABORTED, ``THIN_STATUS`` 0, the counter at 0x0F0 counts the
-       first abort drain cycle
+     - job ends ABORTED, ``THIN_STATUS`` 0
    * - ABORT accepted on ``E`` or on ``E + 1``
      - the ABORT wins over the end of pass 4, job ends ABORTED from pass 4,
-       ``THIN_STATUS`` holds the result, the counter at 0x0F0 does not count
-       the abort drain
+       ``THIN_STATUS`` holds the result
    * - ABORT accepted in the drain, before the edge that sets DONE
      - job ends ABORTED, ``THIN_STATUS`` holds the result
    * - write response with an error taken on ``E - 2`` or earlier

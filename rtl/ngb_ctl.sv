@@ -378,8 +378,10 @@ module ngb_ctl
     enables[UNIT_WDMA] = state_r inside {PHASE_PASS3, PHASE_PASS4, PHASE_DRAIN} || i_wdma_busy;
     enables[UNIT_BMAP] = state_r inside {PHASE_PASS1, PHASE_FIELD, PHASE_PASS2, PHASE_FILLIN,
                                          PHASE_PASS3, PHASE_DRAIN, PHASE_ABORT};
+    // Open the thinning clock in the first abort drain cycle too, so that the unit sees the
+    // abort pulse and drops the binarizer state of a pass 3 that was cut short.
     enables[UNIT_THIN] = (i_config.thin && state_r inside {PHASE_PASS3, PHASE_PASS4})
-        || i_thin_busy;
+        || (i_config.thin && o_abort) || i_thin_busy;
   end
 
   assign o_unit_enables = enables | {UNIT_COUNT{~i_rst_n}};

@@ -401,7 +401,7 @@ package ngb_tb_thin_collide_tests_pkg;
                  what,
                  bin_written() + skel_written()
                  ));
-      check_thin_enables(0, what);
+      check_thin_enables(1, what);
       log.note($sformatf("%s: %0d image bytes written before the abort", what,
                          env.writer.written_bytes()));
     endtask
@@ -489,7 +489,7 @@ package ngb_tb_thin_collide_tests_pkg;
       if (pass4 != expected_pass4)
         log.fail($sformatf(
                  "%s: the pass 4 counter reads %0d, expected %0d", what, pass4, expected_pass4));
-      check_thin_enables(delta < 0 ? 1 : 0, what);
+      check_thin_enables(1, what);
       log.note($sformatf(
                "%s: ABORTED, pass 4 counter %0d, %0d skeleton bytes of %0d written",
                what,
