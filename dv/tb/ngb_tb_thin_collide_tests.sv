@@ -206,7 +206,8 @@ package ngb_tb_thin_collide_tests_pkg;
       figures.status = predicted_status();
       figures.end_offset = figures.job - figures.drain;
       expect_status(figures.status, what);
-      if (status_edge() - start_edge != figures.job)
+      // BUSY reads low on the edge that sets DONE, so the job counter is one short of the edges
+      if (status_edge() - start_edge != figures.job + 1)
         log.fail($sformatf(
                  "%s: DONE %0d edges after START, the job counter reads %0d",
                  what,
@@ -367,8 +368,28 @@ package ngb_tb_thin_collide_tests_pkg;
                  bin_written() + skel_written()
                  ));
 
-      log.note("a clean thin job after the errors");
+      log.note("clean thin jobs after the errors, of the same width and narrower");
       clean_thin(frame_case, job, "thin job after the errors", status);
+      wide_image_error(resp, {name, " on an image burst of a 256 x 64 thin job"});
+      narrow_job("after the image error");
+    endtask
+
+    // Fail an image beat in the middle of pass 3 of a 256 x 64 thin job
+    task automatic wide_image_error(bit [1:0] resp, string what);
+      ngb_case frame_case = env.load_case("rowsfb_256x64");
+      ngb_job_t job = thin_job(frame_case, 0);
+      env.writer.error_ranges.push_back(beat_error(job.image_base + job.width * 33 + 136, resp));
+      env.prepare_job(frame_case, job);
+      env.run_job(job, IRQ_ERROR, what);
+      check_write_stop(job, 0, what);
+    endtask
+
+    // A clean thin job on a 64 x 64 frame, narrower than the one before
+    task automatic narrow_job(string what);
+      ngb_case frame_case = env.load_case("mixed_64x64");
+      ngb_job_t job = thin_job(frame_case, 15);
+      bit [31:0] status;
+      clean_thin(frame_case, job, {"64 x 64 thin job ", what}, status);
     endtask
 
     //-------------------------------------------------------------------------
@@ -418,6 +439,8 @@ package ngb_tb_thin_collide_tests_pkg;
       job.quad  = 1'b1;
       abort_in_pass3(frame_case, job, "ABORT in pass 3 of a blend quad thin job");
       clean_thin(frame_case, job, "blend quad thin job after the aborts", status);
+      abort_in_pass3(frame_case, job, "ABORT in pass 3 before a narrower job");
+      narrow_job("after the abort in pass 3");
     endtask
 
     //-------------------------------------------------------------------------
@@ -651,12 +674,12 @@ package ngb_tb_thin_collide_tests_pkg;
       env.expect_irq_status(IRQ_DONE, what);
       env.check_done(job, what);
       expect_status(figures.status, what);
-      if (status_edge() - start_edge != figures.job)
+      if (status_edge() - start_edge != figures.job + 1)
         log.fail($sformatf(
                  "%s: DONE %0d edges after START, %0d when measured",
                  what,
                  status_edge() - start_edge,
-                 figures.job
+                 figures.job + 1
                  ));
     endtask
 
