@@ -1900,6 +1900,42 @@ whole binary image and part of the skeleton. ``THRESHOLD`` is 128,
        0x0A4 and 0x0F0. The run fails without a thin job in every mode, one
        with pass 4 stalled and one with a bit-image error
 
+One run of each test with ``bash dv/tb/run_top.sh -j 2`` on the integrated
+thin-mode RTL gave the results below. The wall times are those of the runner,
+two runs at a time. The coverage files of these runs hit every bin of
+``cover_thin``, ``cover_thin_result``, ``cover_thin_removal``,
+``cover_thin_stall``, ``cover_thin_error``, ``cover_thin_qchannel`` and
+``cover_abort.cp_phase`` pass4, and no run printed a ``cover ports`` line, so
+the port monitor's own thinning of every complete binary image equalled the
+skeleton written beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Result
+   * - ``thin_write_slverr``, ``thin_write_decerr``, ``thin_abort_pass3``,
+       ``thin_reset_pass4``, ``thin_qchannel``, ``thin_modes``,
+       ``thin_status_stops`` and their ``stream_`` twins
+     - pass, in 6 to 16 s each
+   * - ``thin_abort_pass4``, ``stream_thin_abort_pass4``
+     - pass, in 15 s and 17 s. On ``mixed_80x80`` pass 4 took 1,842 cycles
+       in 11 passes and ended 14,485 edges after START. The ABORTs aimed at
+       pass 4 cycles 83, 921 and 1,758 stopped the counter one cycle later
+       and left 568 of 1,280 binary-image bytes, the whole binary image, and
+       the whole binary image with 672 skeleton bytes. At ``MAX_ITER`` 0 pass
+       4 took 339 cycles
+   * - ``random_thin@2``, ``random_thin_stream@1``,
+       ``random_thin_stream@2``
+     - pass, in 31 s, 19 s and 21 s
+   * - ``random_thin@1``
+     - fails. In round 2, a 64 x 112 thin job after a 256 x 224 thin job that
+       ended with ERROR on an enhanced-image write in pass 3, the assertion
+       of ``ngb_thin_pack`` (column past the row end) stops the simulation.
+       The run gives no testbench verdict, so it cannot be listed in
+       ``dv/tb/known_issues.txt`` and fails the suite
+
 Unreachable points
 ------------------
 
