@@ -1733,8 +1733,7 @@ scikit-image's ``skeletonize(method='zhang')``.
      - review finding 21: on ``mixed_80x80`` or ``allfg_256x400``, the
        write channel always ready, ``MAX_ITER`` 0, 1 and 15 and a
        block-mask job at 15 (31 passes), with QUAD clear and set, each with
-       the pass 4 check. The 256 x 400 run leaves out the block-mask job
-       with QUAD set
+       the pass 4 check
    * - ``thin_budget_whorl``
      - ``whorl_256x400`` at ``MAX_ITER`` 15, write channel always ready. The
        line ``thin budget NAME: ...`` gives the iterations, passes, pass 4

@@ -58,8 +58,8 @@ package ngb_tb_thin_tests_pkg;
         "thin_settings", "stream_thin_settings": test_settings();
         "thin_edges", "stream_thin_edges": test_edges();
         "thin_blob", "stream_thin_blob": test_blob();
-        "thin_pass4_80x80", "stream_thin_pass4_80x80": test_pass4("mixed_80x80", 1'b1);
-        "thin_budget_256x400": test_pass4("allfg_256x400", 1'b0);
+        "thin_pass4_80x80", "stream_thin_pass4_80x80": test_pass4("mixed_80x80");
+        "thin_budget_256x400": test_pass4("allfg_256x400");
         "thin_budget_whorl": test_budget("whorl_256x400");
         default: log.fail($sformatf("unknown thin test '%s'", test_name));
       endcase
@@ -317,9 +317,8 @@ package ngb_tb_thin_tests_pkg;
     // Pass 4 cycles
     //-------------------------------------------------------------------------
     // Every pass within its bound at MAX_ITER 0, 1 and 15, and 15 iterations on the block mask,
-    // with QUAD clear and set and the write channel always ready. The 256 x 400 run leaves out
-    // the block mask with QUAD set to save time.
-    task automatic test_pass4(string name, bit full);
+    // with QUAD clear and set and the write channel always ready
+    task automatic test_pass4(string name);
       ngb_case frame_case = env.load_case(name);
       int unsigned iterations[4] = '{0, 1, 15, 15};
       env.cycle_limit = 40_000_000;
@@ -330,7 +329,6 @@ package ngb_tb_thin_tests_pkg;
           string what;
           if (i == 3) job = mask_job(frame_case, quad, 15);
           else job = thin_job(frame_case, 1'b0, quad, iterations[i]);
-          if (i == 3 && quad == 1 && !full) continue;
           what = $sformatf("pass 4 %s, %s", name, settings_name(job));
           bring_up(job);
           env.backpressure(0);
