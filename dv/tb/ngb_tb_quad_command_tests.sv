@@ -405,22 +405,29 @@ package ngb_tb_quad_command_tests_pkg;
       arm_odd_reload(job, 1'b0);
     endtask
 
+    // Arm the test set of a load and issue its command four edges on, with KLOAD_DONE enabled.
+    // With chain set the bus is not idled after the command, so the next access may follow.
+    task automatic load_command(ngb_job_t job, bit [31:0] command, bit failing, bit chain,
+                                string what, output int unsigned command_edge);
+      bit [31:0] rdata;
+      bit refused;
+      arm_load(job, command, failing);
+      env.write(REG_IRQ_ENABLE, IRQ_KLOAD_DONE);
+      clear_events();
+      env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, log.cycle + 4, chain, rdata, refused,
+                        command_edge);
+      if (refused) log.fail({what, ": command refused"});
+    endtask
+
     // Edges from the command to the edge that sets KLOAD_DONE
     task automatic measure_load(ngb_job_t job, bit [31:0] command, bit failing,
                                 output int unsigned length);
       string what = $sformatf(
           "%s%s to measure", failing ? string'("failing ") : string'(""), command_name(command)
       );
-      bit [31:0] rdata;
-      bit refused;
       int unsigned command_edge;
       clear_status();
-      arm_load(job, command, failing);
-      env.write(REG_IRQ_ENABLE, IRQ_KLOAD_DONE);
-      clear_events();
-      env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, log.cycle + 4, 1'b0, rdata, refused,
-                        command_edge);
-      if (refused) log.fail({what, ": refused"});
+      load_command(job, command, failing, 1'b0, what, command_edge);
       env.wait_irq(40000, what);
       env.wait_idle(40000, what);
       length = status_edge() - command_edge;
@@ -471,7 +478,6 @@ package ngb_tb_quad_command_tests_pkg;
           offset
       );
       bit [31:0] end_bits = failing ? IRQ_KLOAD_DONE | IRQ_ERROR : IRQ_KLOAD_DONE;
-      bit [31:0] rdata;
       bit [31:0] status = 0;
       bit [31:0] irq_status;
       bit error;
@@ -481,13 +487,8 @@ package ngb_tb_quad_command_tests_pkg;
       int unsigned status_edge_read = 0;
       int unsigned irq_edge;
       clear_status();
-      arm_load(job, CMD_KLOAD_ODD, failing);
       env.write(REG_KVALID, KVALID_EVEN | KVALID_ODD);
-      env.write(REG_IRQ_ENABLE, IRQ_KLOAD_DONE);
-      clear_events();
-      env.apb.access_at(1'b1, REG_CTRL, CMD_KLOAD_ODD, 4'hF, log.cycle + 4, 1'b0, rdata, error,
-                        command_edge);
-      if (error) log.fail({what, ": KLOAD_ODD refused"});
+      load_command(job, CMD_KLOAD_ODD, failing, 1'b0, what, command_edge);
       if (status_first) begin
         env.apb.access_at(1'b0, REG_STATUS, 0, 4'h0, command_edge + length + offset, 1'b1, status,
                           error, status_edge_read);
@@ -596,7 +597,6 @@ package ngb_tb_quad_command_tests_pkg;
       bit [31:0] own = own_bit(command);
       bit [31:0] during = kvalid_before & ~own;
       bit [31:0] kvalid_after = failing ? during : during | own;
-      bit [31:0] rdata;
       bit [31:0] first;
       bit [31:0] around;
       bit error;
@@ -604,13 +604,8 @@ package ngb_tb_quad_command_tests_pkg;
       int unsigned first_edge;
       int unsigned around_edge;
       clear_status();
-      arm_load(job, command, failing);
       env.write(REG_KVALID, kvalid_before);
-      env.write(REG_IRQ_ENABLE, IRQ_KLOAD_DONE);
-      clear_events();
-      env.apb.access_at(1'b1, REG_CTRL, command, 4'hF, log.cycle + 4, 1'b1, rdata, error,
-                        command_edge);
-      if (error) log.fail({what, ": command refused"});
+      load_command(job, command, failing, 1'b1, what, command_edge);
       env.apb.access_at(1'b0, REG_KVALID, 0, 4'h0, command_edge + 2, 1'b0, first, error,
                         first_edge);
       if (error) log.fail({what, ": KVALID read got PSLVERR"});
