@@ -46,14 +46,42 @@ Running the proofs
 
 Each script fails when names are given and none of them matches.
 
-``run_formal.sh`` prints one line per proof with the engine, mode, induction
-depth and run time, then ``N passed, N failed``. A proof ends as PASS, as FAIL
-with the failing assertion when a counterexample is found, or as FAIL marked
-UNDECIDED when the induction step fails or the time limit (``FORMAL_TIMEOUT``,
-330 s by default and 990 s in ``.ci/run``, which runs the proofs beside the
-other targets) runs out. Any failure gives a non-zero exit status, except for proofs
-that you name in ``FORMAL_KNOWN_ISSUES``, which still print FAIL. Logs and
-counterexample traces are in ``build/formal/NAME``.
+``run_formal.sh`` prints the time limit of each proof and how it was found,
+then one line per proof with the engine, mode, induction depth and run time,
+then ``N passed, N failed``. A proof ends as PASS, as FAIL with the failing
+assertion when a counterexample is found, or as FAIL marked UNDECIDED when the
+induction step fails or the time limit runs out. Any failure gives a non-zero
+exit status, except for proofs that you name in ``FORMAL_KNOWN_ISSUES``, which
+still print FAIL. Logs and counterexample traces are in ``build/formal/NAME``.
+
+The time limit is wall-clock time, so it scales with the cores that the run
+may use, as ``nproc`` counts them (``taskset`` lowers the count). The
+variables below set it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Effect
+   * - ``FORMAL_BASE_TIMEOUT``
+     - 330
+     - limit of one proof, in seconds, on a machine with 8 cores or more. With
+       fewer cores the limit is multiplied by 8/cores and rounded up, so 2
+       cores give four times the limit.
+   * - ``FORMAL_LIMIT_FACTOR``
+     - 1, 3 in ``.ci/run``
+     - multiplies the limit. ``.ci/run`` sets 3 because the proofs share the
+       cores with the other targets.
+   * - ``FORMAL_TIMEOUT``
+     - unset
+     - limit of one proof, in seconds, used as it is in place of the two
+       above
+   * - ``FORMAL_JOBS``
+     - half the cores
+     - proofs run side by side
+
+A setting that is not a positive whole number fails the run.
 
 The tools are ``sby`` with ``yosys`` (``read_slang``), ``yosys-smtbmc``,
 ``yosys-abc``, ``yosys-witness`` and the solvers ``bitwuzla`` and
@@ -108,7 +136,8 @@ formal/run_formal.sh kbank blend_weight``. The seven Gabor filter rows,
 ``FORMAL_JOBS=2 FORMAL_TIMEOUT=1800 nice -n 5 formal/run_formal.sh`` on those
 names, beside other jobs with a load average near 15 to 19, after the harness
 testbenches shared their odd credit model. ``gabor_tag_cover`` took 801 s,
-inside the 990 s limit of ``.ci/run`` but past the default limit of 330 s. An
+inside the 990 s limit of ``.ci/run`` on 8 cores but past the default limit
+of 330 s. An
 earlier run of it, before the harness took quad mode in reset as well, took
 1,201 s. The whole ``make formal`` was not run again. The rows
 ``wdma_quad_data_bmc`` and ``wdma_quad_credit_bmc`` come from

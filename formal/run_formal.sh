@@ -6,7 +6,6 @@ set -uo pipefail
 # shellcheck source=formal/common.sh
 source "$(dirname "$0")/common.sh"
 build_dir=$root/build/formal
-time_limit=${FORMAL_TIMEOUT:-330}
 
 # Proofs: name, SymbiYosys file, task
 proofs=(
@@ -49,6 +48,12 @@ for tool in sby yosys yosys-smtbmc yosys-abc yosys-witness bitwuzla yices-smt2; 
     exit 1
   fi
 done
+
+# Scale the time limit to the cores
+if ! scale_time_limit formal; then
+  echo "formal: 0 passed, ${#proofs[@]} failed"
+  exit 1
+fi
 
 mkdir -p "$build_dir"
 cd "$root/formal"
@@ -93,7 +98,7 @@ for proof in "${proofs[@]}"; do
   names+=("$name")
   rm -f "$build_dir/$name.result"
   wait_for_slot
-  echo "formal: $name running, log in build/formal/$name.log"
+  echo "formal: $name running, limit $time_limit s, log in build/formal/$name.log"
   prove "$name" "$file" "$task" &
 done
 wait
