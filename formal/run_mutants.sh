@@ -6,7 +6,7 @@ set -uo pipefail
 # shellcheck source=formal/common.sh
 source "$(dirname "$0")/common.sh"
 build_dir=$root/build/formal/mutants
-time_limit=${FORMAL_TIMEOUT:-330}
+scale_time_limit mutants || exit 1
 
 # Deliberate test bugs: name, proof file, task, RTL file, text, replacement
 mutants=(
