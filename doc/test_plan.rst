@@ -1739,6 +1739,58 @@ scikit-image's ``skeletonize(method='zhang')``.
        line ``thin budget NAME: ...`` gives the iterations, passes, pass 4
        cycles against their bound and the job time
 
+One run of each thin test with ``bash dv/tb/run_top.sh -j 2`` on the
+integrated RTL gave the results below. Every thin job's pass 3 took exactly
+the cycles of the job with THIN clear, and a pass over the store took
+``H * ceil(W / 64)`` plus 4 to 12 cycles with the write channel always ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Thin test
+     - Result
+   * - ``thin_job_64x64``, ``stream_thin_job_64x64``
+     - pass. Pass 4 635 cycles in 9 passes against 1,504 in every mode
+   * - ``thin_job_80x80``, ``stream_thin_job_80x80``
+     - pass. Pass 4 1,842 or 1,843 cycles in 11 passes against 3,072
+   * - ``thin_job_144x64``, ``stream_thin_job_144x64``
+     - pass. Pass 4 1,823 cycles in 9 passes against 2,736
+   * - ``thin_job_256x400``, ``stream_thin_job_256x400``
+     - pass. Pass 4 17,748 cycles (17,773 in quad mode) in 11 passes against
+       22,608
+   * - ``thin_settings``, ``stream_thin_settings``
+     - pass. THRESHOLD 0 with POLARITY 0 and 255 with POLARITY 1 give an
+       empty binary image, converged after 1 iteration in 3 passes
+   * - ``thin_edges``, ``stream_thin_edges``
+     - pass. At ``MAX_ITER`` 1 the model removes 129 pixels at bit 0 of a
+       word (65 inside the row), 65 at bit 63 and 64 to 80 on each frame
+       edge
+   * - ``thin_blob``, ``stream_thin_blob``
+     - pass. ITERATIONS 15, CONVERGED 0, 31 passes in 2,175 cycles against
+       5,024 (64 x 64) and 12,219 against 17,008 (144 x 128)
+   * - ``thin_pass4_80x80``, ``stream_thin_pass4_80x80``
+     - pass. 339, 506, 1,842 and 5,182 cycles in 2, 3, 11 and 31 passes
+       against 624, 896, 3,072 and 8,512, one cycle more with QUAD set
+   * - ``thin_budget_256x400``
+     - pass. On ``allfg_256x400`` 3,231, 4,844, 14,522 and 50,008 cycles in
+       2, 3, 9 and 31 passes against 4,320, 6,352, 18,544 and 63,248, and 25
+       cycles more with QUAD set. 3 iterations converge at ``MAX_ITER`` 15
+   * - ``thin_budget_whorl``
+     - pass. 5 iterations, 13 passes, pass 4 20,974 cycles against 26,672,
+       job 221,301 cycles, job minus fill 208,495
+
+``dv/py/ngb_thin_agreement.py`` passes on all 23 synthetic prints with
+THRESHOLD 128, POLARITY 0 and ``MAX_ITER`` 15: the C model's binary image,
+skeleton and status equal the NumPy reference's, and the NumPy subiterations
+equal a pixel-by-pixel version of the rule on 12 random frames. Against
+scikit-image 0.26 the skeletons agree on 98.69% of all pixels and on 87.15%
+of the ridge pixels (those ridge in both over those ridge in either), from
+63.6% on stripes at 45 degrees to 98.1% on ``nopeaks_128x128``. scikit-image's
+variant removes the corner pixels of the 4-connected staircases that the
+specified rule keeps on diagonal ridges (306 such pixels against 0 on the
+45-degree stripes), so its skeletons have about 8% fewer ridge pixels.
+
 Unreachable points
 ------------------
 
