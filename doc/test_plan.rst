@@ -1741,8 +1741,8 @@ scikit-image's ``skeletonize(method='zhang')``.
 
 One run of each thin test with ``bash dv/tb/run_top.sh -j 2`` on the
 integrated RTL gave the results below. Every thin job's pass 3 took exactly
-the cycles of the job with THIN clear, and a pass over the store took
-``H * ceil(W / 64)`` plus 4 to 12 cycles with the write channel always ready.
+the cycles of the job with THIN clear, and pass 4 averaged ``H * ceil(W /
+64)`` plus 6 to 16 cycles a pass with the write channel always ready.
 
 .. list-table::
    :header-rows: 1
