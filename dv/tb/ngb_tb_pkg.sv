@@ -1725,8 +1725,9 @@ package ngb_tb_pkg;
         clear_records = records;
         clear_image = image;
         clear_odd_image = odd_image;
-      end else if (!predict_plain(frame_case, clear_job, " with THIN clear", clear_records,
-                                  clear_image)) begin
+      end else if (!predict_plain(
+              frame_case, clear_job, " with THIN clear", clear_records, clear_image
+          )) begin
         return 0;
       end
       return model_thin_job(frame_case, job);
@@ -1809,8 +1810,9 @@ package ngb_tb_pkg;
     endfunction
 
     // Ridge pixels of the predicted binary image and skeleton
-    function void bit_counts(output int unsigned binary_pixels, output int unsigned skeleton_pixels);
-      binary_pixels = 0;
+    function void bit_counts(output int unsigned binary_pixels,
+                             output int unsigned skeleton_pixels);
+      binary_pixels   = 0;
       skeleton_pixels = 0;
       for (int unsigned i = 0; i < bit_row_bytes(width) * height; i++) begin
         binary_pixels += $countones(binary[i]);
@@ -2003,9 +2005,8 @@ package ngb_tb_pkg;
       int unsigned clear_mismatches = 0;
       // A job whose bit regions were not set is checked everywhere
       bit bit_partial = partial && writes.bin_count.size() == bytes;
-      bit_mismatches = compare_bits(
-          job.bin_base, binary, bit_partial, writes.bin_count, "binary image", what
-      );
+      bit_mismatches =
+          compare_bits(job.bin_base, binary, bit_partial, writes.bin_count, "binary image", what);
       bit_mismatches += compare_bits(
           job.skel_base, skeleton, bit_partial, writes.skel_count, "skeleton", what
       );
@@ -2774,8 +2775,8 @@ package ngb_tb_pkg;
     // the THIN-clear job keeps THIN_STATUS and leaves the pass 4 and thinning enable counters at
     // 0, and that the thin job's THIN_STATUS and pass 4 match the model, and, with same_cycles
     // set, that its pass 3 took the cycles of the THIN-clear job.
-    task automatic thin_job_on_case(ngb_case frame_case, ngb_job_t job, bit same_cycles,
-                                    bit ready, string what, output ngb_thin_figures_t figures);
+    task automatic thin_job_on_case(ngb_case frame_case, ngb_job_t job, bit same_cycles, bit ready,
+                                    string what, output ngb_thin_figures_t figures);
       ngb_job_t clear_job = job;
       bit [31:0] status_before;
       bit [31:0] clear_pass3;

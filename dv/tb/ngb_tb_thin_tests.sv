@@ -83,14 +83,14 @@ package ngb_tb_thin_tests_pkg;
     // A job whose binary image is its foreground block mask
     function ngb_job_t mask_job(ngb_case frame_case, bit quad, int unsigned max_iterations);
       ngb_job_t job = thin_job(frame_case, 1'b0, quad, max_iterations);
-      job.output_shift = MASK_SHIFT;
+      job.output_shift   = MASK_SHIFT;
       job.thin_threshold = MASK_THRESHOLD;
       return job;
     endfunction
 
     function string mode_name(ngb_job_t job);
-      return $sformatf("%s%s", job.blend ? "blend" : "plain", job.quad ? string'(" quad") : string'(
-                       ""));
+      return $sformatf("%s%s", job.blend ? "blend" : "plain",
+                       job.quad ? string'(" quad") : string'(""));
     endfunction
 
     function string settings_name(ngb_job_t job);
@@ -184,8 +184,11 @@ package ngb_tb_thin_tests_pkg;
         env.thin_job_on_case(frame_case, job, 1'b1, 1'b1, what, figures);
         note_thinning(what);
         log.note($sformatf(
-                 "%s: pass 3 %0d cycles with THIN set, %0d with THIN clear", what, figures.pass3,
-                 figures.clear_pass3));
+                 "%s: pass 3 %0d cycles with THIN set, %0d with THIN clear",
+                 what,
+                 figures.pass3,
+                 figures.clear_pass3
+                 ));
         if (dump_directory != "") env.board.dump(job, dump_directory);
       end
     endtask
@@ -214,7 +217,7 @@ package ngb_tb_thin_tests_pkg;
 
       foreach (thresholds[i]) begin
         job.thin_threshold = thresholds[i];
-        job.thin_polarity  = polarities[i];
+        job.thin_polarity = polarities[i];
         job.blend = i % 2;
         thin_only(frame_case, job, 1'b0, settings_name(job), figures);
       end
@@ -252,7 +255,7 @@ package ngb_tb_thin_tests_pkg;
       jobs[0] = mask_job(words_case, 1'b0, 1);
       jobs[1] = mask_job(words_case, 1'b1, 2);
       jobs[2] = thin_job(mixed_case, 1'b1, 1'b0, 15);
-      cases = '{words_case, words_case, mixed_case};
+      cases   = '{words_case, words_case, mixed_case};
       bring_up(jobs[0]);
       foreach (jobs[i]) begin
         ngb_thin_figures_t figures;
@@ -296,7 +299,7 @@ package ngb_tb_thin_tests_pkg;
       ngb_case cases[2];
       jobs[0] = mask_job(square_case, 1'b0, 15);
       jobs[1] = mask_job(words_case, 1'b1, 15);
-      cases = '{square_case, words_case};
+      cases   = '{square_case, words_case};
       bring_up(jobs[0]);
       env.backpressure(0);
       foreach (jobs[i]) begin
