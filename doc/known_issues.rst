@@ -14,8 +14,9 @@ Missed targets and failing tests
 Four top-level tests fail and stay in the suite, all for one reason (LOAD_WAITS
 no longer reached below). One target is missed: not every unit has a layout
 that meets 64 MHz on its present RTL. The frame buffer misses it
-(Frame buffer misses 64 MHz in layout below), and five units were laid out
-on RTL that changed after them (Layouts of older RTL below).
+(Frame buffer misses 64 MHz in layout below), the thinning unit has no layout
+yet, and nine units were laid out on RTL that changed after them (Layouts of
+older RTL below, and Binarization and thinning at the end).
 
 Weaknesses
 ----------
@@ -425,7 +426,9 @@ Timing and layout
        low in the cycle a capture is aborted, and ``ngb_orient`` and
        ``ngb_segm`` gained input bits that they do not use. These are small
        units (under 11,000 cells each), but their sign-off figures stand for
-       the older RTL only.
+       the older RTL only. Binarization and thinning then changed four more
+       laid-out units and added inputs to others (Binarization and thinning
+       at the end).
        Each run spends 15 to 40 minutes of one core on pin access, twice or
        more, and every layout so far needed one to five extra detailed routes
        after the flow's antenna repair.
@@ -663,3 +666,62 @@ tests, and its tests pass. Its layouts and its weaknesses follow.
        master's folded output mux, the style changes of the quad RTL and the
        registered window read data, and all passed. None of these runs is
        part of ``make test``.
+
+Binarization and thinning
+-------------------------
+
+Thin mode (``MODE.THIN``) is in the RTL of both builds, the C model and the
+tests, and its tests pass. What is not yet done and the weaknesses found
+follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - What happens
+   * - Layouts
+     - ``ngb_thin`` has no layout, and ``make pnr`` does not yet list it,
+       because it needs a floorplan for its two SRAM macros. ``make
+       synth-ngb_thin`` gives +7.440 ns setup slack before placement, 13,212
+       cells, 2,086 flops and 2 macros. ``ngb_wdma`` (the bit-image streams
+       and the new ``ngb_wdma_bits``), ``ngb_ctl`` (pass 4), ``ngb_csr`` (the
+       thinning registers) and ``ngb_gabor`` (the foreground output) changed
+       after their layouts and were not laid out again.
+       ``ngb_fill_axi``, ``ngb_fill_stream``, ``ngb_freq``, ``ngb_orient`` and
+       ``ngb_segm`` gained the thinning fields in their lists of unused
+       inputs only. ``ngb_thin``, ``ngb_wdma``, ``ngb_csr`` and ``ngb_ctl``
+       are to be laid out at the start of a session with the cores to
+       themselves.
+   * - Write master size
+     - ``rtl/ngb_wdma.sv`` holds about 624 lines of logic after the
+       bit-image part moved to ``rtl/ngb_wdma_bits.sv``, a little over the
+       house limit of about 600.
+   * - Proofs of the new logic
+     - The bank proof of ``ngb_thin`` replaces the store with free read data
+       and states the bank condition again in the harness, because Yosys
+       reads the RTL without its concurrent assertions. Pass 3 takes at
+       least 4,096 bytes, so no trace from reset reaches pass 4 in the full
+       proof, and the two bounded tasks start pass 4 from idle instead. No
+       proof shows that a row is read before it is rewritten or that a pass
+       keeps its cycle bound. The three new deliberate bugs of the
+       write-once proof of the bit images are caught only by failed
+       induction, because a trace would need more than 64 steps.
+   * - Agreement with scikit-image
+     - ``dv/py/ngb_thin_agreement.py`` requires the C model's skeleton to
+       equal the NumPy version written from the specification, bit for bit,
+       and only reports its agreement with
+       ``skimage.morphology.skeletonize(method='zhang')``, which removes the
+       corner pixels of 4-connected staircases that the specified rule keeps
+       (test plan, thin tests).
+   * - Mutant table balance
+     - Rows 52 to 62 were drawn over the thinning lines. Row 60 is the quad
+       ALIGN check, whose line the diff marked as new only because its end
+       moved. The table is now 34 control and 26 data rows, and row 55 uses
+       the second and last waiver the table allows.
+   * - Thinning stopped in the random tests
+     - ``random_thin`` and ``random_thin_stream`` do not time a stop against
+       the end of pass 4, so they accept ``THIN_STATUS`` as 0 or as the
+       model's result after a stopped job. The directed tests check the
+       exact edges.
+
