@@ -33,7 +33,7 @@ UNIT_TESTS += csr
 UNIT_TESTS += thin
 
 # Reference checks: C model self tests, Python self tests, model against Python
-CHECK_TESTS := model py crosscheck
+CHECK_TESTS := model py crosscheck thin
 
 # Top-level tests are listed by dv/tb/run_top.sh --list, and their known
 # issues, each with the message it fails with and its reason, in
@@ -130,6 +130,9 @@ check-py:
 
 check-crosscheck:
 	@python3 dv/py/ngb_crosscheck.py
+
+check-thin:
+	@python3 dv/py/ngb_thin_agreement.py
 
 # Prove the formal properties, then run their concurrent versions in Verilator,
 # the second even when a proof failed
