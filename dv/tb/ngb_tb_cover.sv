@@ -801,7 +801,7 @@ module ngb_tb_cover
         p[9] = y > 0 && x > 0 && thin_rows[y-1][x-1];
         for (int i = 2; i <= 9; i++) begin
           neighbours += int'(p[i]);
-          if (!p[i] && p[i == 9 ? 2 : i+1]) steps++;
+          if (!p[i] && p[i==9?2 : i+1]) steps++;
         end
         if (neighbours < 2 || neighbours > 6 || steps != 1) continue;
         if (subiteration == 0 && ((p[2] && p[4] && p[6]) || (p[4] && p[6] && p[8]))) continue;
@@ -824,7 +824,8 @@ module ngb_tb_cover
     thin_replayed = 1'b1;
     for (int y = 0; y < job_height; y++) begin
       thin_rows[y] = '0;
-      for (int w = 0; w < row_words; w++) thin_rows[y][BIT_WORD*w+:BIT_WORD] = bin_words[y*row_words+w];
+      for (int w = 0; w < row_words; w++)
+      thin_rows[y][BIT_WORD*w+:BIT_WORD] = bin_words[y*row_words+w];
     end
     for (int i = 0; i < job_max_iterations && !converged; i++) begin
       int unsigned first = thin_subiteration(0);

@@ -384,7 +384,8 @@ package ngb_tb_quad_regs_tests_pkg;
       env.expect_read(REG_KERNEL_BASE, 0, "KERNEL_BASE in the stream build");
       env.expect_read(REG_ODD_KERNEL_BASE, 0, "ODD_KERNEL_BASE in the stream build");
 `endif
-      env.expect_read(REG_MODE, MODE_BLEND | MODE_QUAD | MODE_THIN, "MODE beside the quad registers");
+      env.expect_read(REG_MODE, MODE_BLEND | MODE_QUAD | MODE_THIN,
+                      "MODE beside the quad registers");
       env.expect_read(REG_ODD_BASE, 32'h2468_ACE0, "ODD_BASE beside the other registers");
       env.expect_read(REG_ODD_SHIFT, 32'h15, "ODD_SHIFT beside the other registers");
       for (bit [13:0] a = 14'h074; a <= 14'h07C; a += 4) begin

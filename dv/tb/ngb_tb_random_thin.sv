@@ -50,12 +50,17 @@ package ngb_tb_random_thin_pkg;
       int unsigned bytes = job.height * bit_row_bytes(job.width);
       for (int attempt = 0; attempt < 50; attempt++) begin
         bit [31:0] base = log.chance(30) ? after + after_bytes : free_slot() + slot_offset();
-        if (overlaps(base, bytes, job.frame_base, image_bytes) ||
-            overlaps(base, bytes, job.image_base, image_bytes) ||
-            overlaps(base, bytes, job.map_base, map_bytes(job)) ||
-            (job.quad && overlaps(base, bytes, job.odd_base, image_bytes)) ||
-            (other_bytes > 0 && overlaps(base, bytes, other, other_bytes)) ||
-            base > 32'hFFFF_FFFF - bytes)
+        if (overlaps(
+                base, bytes, job.frame_base, image_bytes
+            ) || overlaps(
+                base, bytes, job.image_base, image_bytes
+            ) || overlaps(
+                base, bytes, job.map_base, map_bytes(job)
+            ) || (job.quad && overlaps(
+                base, bytes, job.odd_base, image_bytes
+            )) || (other_bytes > 0 && overlaps(
+                base, bytes, other, other_bytes
+            )) || base > 32'hFFFF_FFFF - bytes)
           continue;
         return base;
       end
@@ -95,8 +100,16 @@ package ngb_tb_random_thin_pkg;
       else if (roll < 75) job.thin_max_iterations = 15;
       else job.thin_max_iterations = log.between(3, 14);
       job.bin_base = place_bits(job, job.map_base, map_bytes(job), 0, 0);
-      job.skel_base = place_bits(job, job.bin_base, job.height * bit_row_bytes(job.width),
-                                 job.bin_base, job.height * bit_row_bytes(job.width));
+      job.skel_base = place_bits(
+          job,
+          job.bin_base,
+          job.height * bit_row_bytes(
+              job.width
+          ),
+          job.bin_base,
+          job.height * bit_row_bytes(
+              job.width)
+      );
       return job;
     endfunction
 
@@ -154,19 +167,18 @@ package ngb_tb_random_thin_pkg;
                  pass3 + pass4
                  ));
       if (!job.thin && (pass4 != 0 || enables != 0))
-        log.fail($sformatf(
-                 "%s: pass 4 counter %0d, thin enable count %0d with THIN clear",
-                 what,
-                 pass4,
-                 enables
-                 ));
+        log.fail(
+            $sformatf(
+            "%s: pass 4 counter %0d, thin enable count %0d with THIN clear", what, pass4, enables));
       if (!queued_written) begin
         env.read(REG_MODE, mode);
         if (mode != env.mode_value(job))
           log.fail($sformatf("%s: MODE 0x%0h, expected 0x%0h", what, mode, env.mode_value(job)));
       end
-      log.note($sformatf("%s: pass 3 %0d cycles, pass 4 %0d, THIN_STATUS 0x%03h", what, pass3,
-                         pass4, held_status));
+      log.note(
+          $sformatf(
+          "%s: pass 3 %0d cycles, pass 4 %0d, THIN_STATUS 0x%03h", what, pass3, pass4, held_status
+          ));
     endtask
 
     // THIN_STATUS after a thin job that stopped: 0, or the result when pass 4 ended before
@@ -312,7 +324,8 @@ package ngb_tb_random_thin_pkg;
       start_job(1'b1, 1'b0);
       wait_job(job, what, 0, 1'b0, end_cycle, abort_cycle);
       env.expect_irq_status(IRQ_ERROR, what);
-      if (env.writer.error_responses == 0) log.fail($sformatf("%s: the error was never given", what));
+      if (env.writer.error_responses == 0)
+        log.fail($sformatf("%s: the error was never given", what));
       expect_log(CAUSE_WRITE, env.writer.first_error_address, env.writer.error_responses, what);
       env.check_partial(job, what);
       if (job.thin) check_thin_stopped(what);
@@ -337,7 +350,7 @@ package ngb_tb_random_thin_pkg;
 
       // Thin jobs in all four modes first, then a drawn mix, a fifth of them with THIN clear
       for (int i = 0; i < count; i++)
-      modes.push_back(i < 4 ? 4 + i : log.chance(20) ? log.below(4) : 4 + log.below(4));
+        modes.push_back(i < 4 ? 4 + i : log.chance(20) ? log.below(4) : 4 + log.below(4));
       for (int i = modes.size() - 1; i > 0; i--) begin
         int j = log.below(i + 1);
         int unsigned swap = modes[i];

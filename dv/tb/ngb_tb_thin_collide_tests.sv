@@ -24,7 +24,7 @@ package ngb_tb_thin_collide_tests_pkg;
       int unsigned passes;
       // Edges from the START edge to the edge that ends pass 4
       int unsigned end_offset;
-      bit [31:0] status;
+      bit [31:0]   status;
     } measure_t;
 
     // Bit-image row of the failing beats, early enough that pass 4 is still running when the
@@ -180,8 +180,8 @@ package ngb_tb_thin_collide_tests_pkg;
       env.job_on_case(frame_case, job, what);
       status = predicted_status();
       expect_status(status, what);
-      log.note($sformatf("%s: THIN_STATUS 0x%03h, %0d passes", what, status,
-                         env.board.thin_status.passes));
+      log.note($sformatf(
+               "%s: THIN_STATUS 0x%03h, %0d passes", what, status, env.board.thin_status.passes));
     endtask
 
     // Run a job with the write channel always ready and read its counters and end edges
@@ -273,7 +273,9 @@ package ngb_tb_thin_collide_tests_pkg;
                  binary,
                  skeleton,
                  total,
-                 aim_name(aim)
+                 aim_name(
+                     aim
+                 )
                  ));
     endfunction
 
@@ -283,9 +285,9 @@ package ngb_tb_thin_collide_tests_pkg;
       bit [31:0] pass4;
       env.read(REG_CYCLES + 4 * PASS3_COUNTER, pass3);
       env.read(REG_PASS4_CYCLES, pass4);
-      env.expect_read(REG_THIN_ENABLES, pass3 + pass4 + extra, $sformatf(
-                      "%s: thin enable count, pass 3 %0d, pass 4 %0d, plus %0d", what, pass3,
-                      pass4, extra));
+      env.expect_read(
+          REG_THIN_ENABLES, pass3 + pass4 + extra, $sformatf(
+          "%s: thin enable count, pass 3 %0d, pass 4 %0d, plus %0d", what, pass3, pass4, extra));
     endtask
 
     // Check a job that ended with ERROR on a write: log, bursts, THIN_STATUS
@@ -312,8 +314,11 @@ package ngb_tb_thin_collide_tests_pkg;
       env.writer.error_ranges.push_back(beat_error(address, resp));
       env.prepare_job(frame_case, job);
       env.run_job(job, IRQ_ERROR, what);
-      if (skeleton ? !env.writer.in_skel(env.writer.first_error_address) :
-          !env.writer.in_bin(env.writer.first_error_address))
+      if (skeleton ? !env.writer.in_skel(
+              env.writer.first_error_address
+          ) : !env.writer.in_bin(
+              env.writer.first_error_address
+          ))
         log.fail($sformatf(
                  "%s: the first failing burst 0x%08h is not in the %s",
                  what,
@@ -376,7 +381,7 @@ package ngb_tb_thin_collide_tests_pkg;
 
     // Fail an image beat in the middle of pass 3 of a 256 x 64 thin job
     task automatic wide_image_error(bit [1:0] resp, string what);
-      ngb_case frame_case = env.load_case("rowsfb_256x64");
+      ngb_case  frame_case = env.load_case("rowsfb_256x64");
       ngb_job_t job = thin_job(frame_case, 0);
       env.writer.error_ranges.push_back(beat_error(job.image_base + job.width * 33 + 136, resp));
       env.prepare_job(frame_case, job);
@@ -414,8 +419,8 @@ package ngb_tb_thin_collide_tests_pkg;
       env.check_partial(job, what);
       expect_status(0, what);
       env.read(REG_PASS4_CYCLES, pass4);
-      if (pass4 != 0) log.fail($sformatf("%s: pass 4 counter %0d after an abort in pass 3", what, pass4
-               ));
+      if (pass4 != 0)
+        log.fail($sformatf("%s: pass 4 counter %0d after an abort in pass 3", what, pass4));
       if (bin_written() + skel_written() != 0)
         log.fail($sformatf(
                  "%s: %0d bit-image bytes written after an abort in pass 3",
@@ -423,8 +428,8 @@ package ngb_tb_thin_collide_tests_pkg;
                  bin_written() + skel_written()
                  ));
       check_thin_enables(1, what);
-      log.note($sformatf("%s: %0d image bytes written before the abort", what,
-                         env.writer.written_bytes()));
+      log.note($sformatf(
+               "%s: %0d image bytes written before the abort", what, env.writer.written_bytes()));
     endtask
 
     task automatic test_abort_pass3();
@@ -447,8 +452,7 @@ package ngb_tb_thin_collide_tests_pkg;
     // thin_abort_pass4: ABORT in each kind of pass and around the end of pass 4
     //-------------------------------------------------------------------------
     // Abort in the middle of the aimed pass, timed from STATUS.PHASE and the pass 4 counter
-    task automatic abort_in_pass(ngb_case frame_case, ngb_job_t job, measure_t figures,
-                                 aim_e aim);
+    task automatic abort_in_pass(ngb_case frame_case, ngb_job_t job, measure_t figures, aim_e aim);
       string what = $sformatf("ABORT in %s (MAX_ITER %0d)", aim_name(aim), job.thin_max_iterations);
       int unsigned offset = aim_offset(figures, aim);
       int unsigned start_edge;
@@ -533,8 +537,9 @@ package ngb_tb_thin_collide_tests_pkg;
       log.note("ABORT in the first, a middle and the read-out pass, MAX_ITER 15");
       measure(frame_case, job, "thin job to measure, MAX_ITER 15", figures);
       if (figures.passes < 5)
-        log.fail($sformatf("%s gives %0d passes, too few for a middle pass", frame_case.name,
-                           figures.passes));
+        log.fail($sformatf(
+                 "%s gives %0d passes, too few for a middle pass", frame_case.name, figures.passes
+                 ));
       foreach (aims[i]) abort_in_pass(frame_case, job, figures, aims[i]);
 
       log.note("ABORT on the edges around the end of pass 4");
@@ -590,8 +595,7 @@ package ngb_tb_thin_collide_tests_pkg;
     endtask
 
     // Reset in the aimed pass with writes in flight, then reload and run a clean job
-    task automatic reset_in_pass(ngb_case frame_case, ngb_job_t job, measure_t figures,
-                                 aim_e aim);
+    task automatic reset_in_pass(ngb_case frame_case, ngb_job_t job, measure_t figures, aim_e aim);
       string what = $sformatf("reset in %s", aim_name(aim));
       int unsigned offset = aim_offset(figures, aim);
       int unsigned start_edge;
@@ -693,13 +697,13 @@ package ngb_tb_thin_collide_tests_pkg;
       bring_up_ready(job);
       measure(frame_case, job, "thin job to measure", figures);
       foreach (aims[i])
-      request_in_pass4(frame_case, job, figures, aim_offset(figures, aims[i]), 1'b0, $sformatf(
-                       "request in %s", aim_name(aims[i])));
+        request_in_pass4(frame_case, job, figures, aim_offset(figures, aims[i]), 1'b0, $sformatf(
+                         "request in %s", aim_name(aims[i])));
       // Decide requests from 4 edges before to 2 after the edge that ends pass 4, allowing
       // the synchronizer its 2 or 3 cycles
       for (int delta = -6; delta <= 0; delta += 2)
-      request_in_pass4(frame_case, job, figures, figures.end_offset + delta, 1'b1, $sformatf(
-                       "request lowered %0d edges from the end of pass 4", delta));
+        request_in_pass4(frame_case, job, figures, figures.end_offset + delta, 1'b1, $sformatf(
+                         "request lowered %0d edges from the end of pass 4", delta));
       log.note("a request after the job is accepted");
       q_request(accepted, denied, "idle after the thin jobs");
       if (!accepted) log.fail("request after the thin jobs not accepted");
@@ -710,7 +714,7 @@ package ngb_tb_thin_collide_tests_pkg;
     // thin_modes: THIN set and clear back to back, in every mode
     //-------------------------------------------------------------------------
     task automatic test_modes();
-      ngb_case frame_case = env.load_case("mixed_64x64");
+      ngb_case  frame_case = env.load_case("mixed_64x64");
       ngb_job_t job = thin_job(frame_case, 15);
       // Mode, MAX_ITER, threshold and polarity of each job, THIN clear where thin is 0
       typedef struct {
@@ -737,8 +741,12 @@ package ngb_tb_thin_collide_tests_pkg;
       env.backpressure(1);
       foreach (steps[i]) begin
         string what = $sformatf(
-            "job %0d, THIN %0d BLEND %0d QUAD %0d", i + 1, steps[i].thin, steps[i].blend,
-            steps[i].quad);
+            "job %0d, THIN %0d BLEND %0d QUAD %0d",
+            i + 1,
+            steps[i].thin,
+            steps[i].blend,
+            steps[i].quad
+        );
         bit [31:0] value;
         job.thin = steps[i].thin;
         job.blend = steps[i].blend;
@@ -774,7 +782,8 @@ package ngb_tb_thin_collide_tests_pkg;
       bring_up_ready(job);
       clean_thin(frame_case, job, "thin job 1", done_status);
       if (done_status == 0)
-        log.fail($sformatf("%s gives THIN_STATUS 0, the test needs a nonzero one", frame_case.name));
+        log.fail($sformatf("%s gives THIN_STATUS 0, the test needs a nonzero one", frame_case.name
+                 ));
 
       log.note("a thin job aborted in pass 3 after a thin job that completed");
       abort_in_pass3(frame_case, job, "thin job aborted in pass 3");
