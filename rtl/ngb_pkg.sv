@@ -152,28 +152,28 @@ package ngb_pkg;
 
   // Shadowed job configuration
   typedef struct packed {
-    logic                         thin;
-    logic [PIXEL_WIDTH-1:0]       thin_threshold;
-    logic                         thin_polarity;
+    logic                            thin;
+    logic [PIXEL_WIDTH-1:0]          thin_threshold;
+    logic                            thin_polarity;
     logic [THIN_ITERATION_WIDTH-1:0] thin_max_iterations;
-    logic [AXI_ADDR_WIDTH-1:0]    bin_base;
-    logic [AXI_ADDR_WIDTH-1:0]    skel_base;
-    logic                         quad;
-    logic                         blend;
-    logic [SIZE_WIDTH-1:0]        width;
-    logic [SIZE_WIDTH-1:0]        height;
-    logic [15:0]                  variance_threshold;
-    logic [COHERENCE_WIDTH-1:0]   coherence_threshold;
-    logic [7:0]                   target_deviation;
-    logic [FREQ_BIN_WIDTH-1:0]    default_frequency;
-    logic [SHIFT_FIELD_WIDTH-1:0] output_shift;
-    logic [7:0]                   output_offset;
-    logic [7:0]                   fill_value;
-    logic [SHIFT_FIELD_WIDTH-1:0] odd_shift;
-    logic [AXI_ADDR_WIDTH-1:0]    frame_base;
-    logic [AXI_ADDR_WIDTH-1:0]    image_base;
-    logic [AXI_ADDR_WIDTH-1:0]    map_base;
-    logic [AXI_ADDR_WIDTH-1:0]    odd_base;
+    logic [AXI_ADDR_WIDTH-1:0]       bin_base;
+    logic [AXI_ADDR_WIDTH-1:0]       skel_base;
+    logic                            quad;
+    logic                            blend;
+    logic [SIZE_WIDTH-1:0]           width;
+    logic [SIZE_WIDTH-1:0]           height;
+    logic [15:0]                     variance_threshold;
+    logic [COHERENCE_WIDTH-1:0]      coherence_threshold;
+    logic [7:0]                      target_deviation;
+    logic [FREQ_BIN_WIDTH-1:0]       default_frequency;
+    logic [SHIFT_FIELD_WIDTH-1:0]    output_shift;
+    logic [7:0]                      output_offset;
+    logic [7:0]                      fill_value;
+    logic [SHIFT_FIELD_WIDTH-1:0]    odd_shift;
+    logic [AXI_ADDR_WIDTH-1:0]       frame_base;
+    logic [AXI_ADDR_WIDTH-1:0]       image_base;
+    logic [AXI_ADDR_WIDTH-1:0]       map_base;
+    logic [AXI_ADDR_WIDTH-1:0]       odd_base;
   } job_config_t;
 
   // Block record, also the map format in memory
