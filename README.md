@@ -5,11 +5,15 @@ takes one 8-bit frame of up to 256 x 400 pixels per job, estimates a 16-bin
 orientation field and an 8-bin ridge frequency for every 16 x 16 block,
 segments the print from the background, and filters every foreground pixel
 with one of 128 Gabor kernels (15 x 15) chosen by its block. It writes the
-enhanced image and a 32-bit record per block over AXI4.
+enhanced image and a 32-bit record per block over AXI4. In thin mode it also
+binarizes the enhanced image and thins it to ridges one pixel wide for a
+minutiae extractor.
 
-Not every unit has a layout that meets 64 MHz on its present RTL yet.
-`doc/known_issues.rst` lists these misses with the other known weaknesses,
-and no known issue corrupts data or hangs the block.
+Not every unit has a layout that meets 64 MHz on its present RTL yet. The
+thinning unit has none, and the write master, the register block, the
+sequencer and the Gabor filter changed after theirs. `doc/known_issues.rst`
+lists these misses with the other known weaknesses, and no known issue
+corrupts data or hangs the block.
 
 ```
             APB4 ──► ngb_csr ◄──► ngb_ctl (sequencer, abort, clock enables, Q-channel)
@@ -19,9 +23,12 @@ and no known issue corrupts data or hangs the block.
                         │              └──► gather port ──► ngb_freq ◄────────────────────────┤
                         ▼                                    │                               ▼
                     ngb_kbank ──► coefficient files ──► ngb_gabor ◄── tile port        ngb_bmap (block records)
+                                                             │ bytes, foreground bit
+                                                             ├──────────► ngb_thin (binarizer, 2-bank store, thinning passes)
+                                                             ▼                 │ bit-image words
+                                                         ngb_wdma ◄────────────┘
                                                              │
-                                                             ▼
-                                                         ngb_wdma ──► AXI4 write
+                                                             ▼ AXI4 write
 ```
 
 ## Features
@@ -59,6 +66,16 @@ and no known issue corrupts data or hangs the block.
   plain and in blend mode, for ridge phase. The odd kernel set is loaded with
   the command KLOAD_ODD. With `MODE.QUAD` clear the block writes the same
   bytes and records in the same cycles as without the mode.
+- Thin mode, selected per job by `MODE.THIN` in any combination with blend
+  and quad mode, which binarizes each enhanced pixel of a foreground block
+  against `THIN_CTRL.THRESHOLD` in pass 3 and then, in pass 4, thins the
+  binary image with the two-subiteration rule of Zhang and Suen at one 64-pixel
+  word per cycle, up to `THIN_CTRL.MAX_ITER` iterations. It writes the binary
+  image from `BIN_BASE` and the skeleton from `SKEL_BASE`, 1 bit per pixel,
+  and reports the iterations and convergence in `THIN_STATUS`. With `MODE.THIN`
+  clear the block writes the same bytes and records in the same cycles as
+  without the mode, and with it set the image, odd image, map and pass 3
+  cycles are those of the job with THIN clear.
 - AMBA LPI Q-channel for power-down between captures.
 
 The register header for software is `sw/ngb_regs.h`. The ports, registers and
@@ -143,24 +160,29 @@ above, on the committed design.
 | RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (3,054 lines) and 100.0% (1,273 branches) | `make coverage` |
 | Cover points of the test plan | every point | 300 covered, 15 waived with reasons | `make coverage` |
 | Mutants killed or waived | every row, at most 2 waivers | 48 killed, 1 waived with an eqy proof | `make mutants` |
-| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 15 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_freq_fill`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` and `ngb_gabor` with 8 of its 112 tree pairs. `ngb_freq_fill` met in its seventh run (+1.126 ns setup, +0.192 ns hold, sources of `a087544`), with padded cells and Metal2 reserved in global route. The four units that quad mode changed met with it: `ngb_kbank` (+0.947 ns setup, +0.162 ns hold) and `ngb_gabor` (+1.707 ns, +0.158 ns) on the sources of `e4bcfff`, `ngb_wdma` (+3.089 ns, +0.189 ns) on sources that `syn/equiv.sh` proves equivalent to the present RTL, and `ngb_csr` (+1.270 ns, +0.149 ns) on its present RTL. The layouts of `ngb_ctl`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_orient` and `ngb_segm` are of RTL that changed after them. `ngb_fbuf` routes with no router DRC violation and a passing power-grid check, but its best run, the seventh on the sources of `4c78287`, missed setup at the slow corner by 0.267 ns on the path from the gather inputs to `o_gather_ready` and kept 1 antenna net. These misses are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 15 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_freq_fill`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` and `ngb_gabor` with 8 of its 112 tree pairs. `ngb_freq_fill` met in its seventh run (+1.126 ns setup, +0.192 ns hold, sources of `a087544`), with padded cells and Metal2 reserved in global route. The four units that quad mode changed met with it: `ngb_kbank` (+0.947 ns setup, +0.162 ns hold) and `ngb_gabor` (+1.707 ns, +0.158 ns) on the sources of `e4bcfff`, `ngb_wdma` (+3.089 ns, +0.189 ns) and `ngb_csr` (+1.270 ns, +0.149 ns) on their RTL before thin mode. The layouts of `ngb_ctl`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_orient` and `ngb_segm` are of RTL that changed after them, and thin mode then changed `ngb_wdma`, `ngb_csr`, `ngb_ctl` and `ngb_gabor` and added `ngb_thin`, which has no layout yet. `ngb_fbuf` routes with no router DRC violation and a passing power-grid check, but its best run, the seventh on the sources of `4c78287`, missed setup at the slow corner by 0.267 ns on the path from the gather inputs to `o_gather_ready` and kept 1 antenna net. These misses are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Kernel bank before placement, slow corner, coefficient-file halves written through clock gates from a staging register, mapped without wire loads | none, layout carries the slack target | +4.610 ns, 38,390 cells, 16,044 flops, against 123,690 cells and 14,964 flops with enable muxes and wire loads. Its layout is in the row above | `make synth-ngb_kbank` |
-| Setup slack at 64 MHz before placement, slow corner, with quad mode | none, layout carries the slack target | +2.490 ns (`ngb_top_mem`), +1.080 ns (`ngb_top_stream`), sources of `cf3de7e` | `make synth` |
-| Cells and flops, SRAM macros excluded, same sources | none | 579,533 and 49,058 (`ngb_top_mem`), 577,608 and 48,593 (`ngb_top_stream`), against 438,784 and 37,545, 435,845 and 37,115 before quad mode | `make synth` |
-| `ngb_top_mem` before placement, mapped without the Liberty wire loads (Synthesis and layout, Mapping buffers) | none, layout carries the slack target | +3.860 ns, 353,550 cells, 49,091 flops, 21,573 of them buffers, sources of `cb82c29`, against 579,533 cells above. `ngb_top_stream` was not run, and `make gates` has not run on netlists of this mapping | the flow command of `make synth`, `ngb_top_mem` only |
+| Setup slack at 64 MHz before placement, slow corner, with quad and thin mode, mapped without the Liberty wire loads | none, layout carries the slack target | +3.780 ns (`ngb_top_mem`), +4.120 ns (`ngb_top_stream`), sources of `d57d85d`, one sequencer line before the present RTL (the thinning clock in the first abort drain cycle) | `make synth` |
+| Cells and flops, SRAM macros excluded, same sources | none | 356,687 and 54,498 (`ngb_top_mem`), 354,656 and 54,033 (`ngb_top_stream`), 22,229 and 21,479 of the cells buffers. The thinning unit takes 13,628 and 13,041 cells, 2,086 flops and 2 macros | `make synth` |
+| Thinning unit alone before placement, slow corner | none, layout carries the slack target | +7.440 ns, 13,212 cells, 2,086 flops, 2 macros of 1024 x 64 bits, sources of `d57d85d` | `make synth-ngb_thin` |
 | Setup slack of the full-size Gabor filter alone before placement, slow corner, with quad mode | none | +2.000 ns, 225,284 cells and 9,265 flops (before quad mode +2.080 ns, 224,700 and 9,037). Mapped without the Liberty wire loads, +3.430 ns, 131,939 cells and 9,265 flops, sources of `baf40ee`, against +2.290 ns and 224,198 cells with them on the same RTL | `make synth-ngb_gabor` |
 | Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` from the sources of `cf3de7e`, with quad mode, `job_64x64` in 10,523 cycles as on the RTL, and five quad tests bit-exact on the same netlist build | `make gates GATES_FLAGS=--from-synth` |
 | Quad mode: plain quad pass 3 of the 256 x 400 all-foreground print against 28 + the sum of P(c) per strip from the written map, plus the 663-cycle pre-pass overhead of plain mode | within 2% | 211,063 against 211,063, job 303,247 cycles, job minus fill 290,441, `LOAD_WAITS` 0, tree and normalization enables 97.4% and 6.4% | `make test` (`top/quad_budget_256x400`) |
 | Quad mode: blend quad pass 3 of the whorl print, same formula | within 2% | 614,265 against 614,263, job 705,973 cycles, job minus fill 693,167, `LOAD_WAITS` 0, enables 99.1% and 2.2% | `make test` (`top/quad_budget_whorl`) |
 | Quad mode: `LOAD_WAITS` of a blend job whose block rows start with six background blocks under a foreground row, QUAD clear and set | 0 | 0 and 0 | `make test` (`top/quad_lead`) |
+| Thin mode: pass 4 of the 256 x 400 budget print, write channel always ready, against P passes of H * (ceil(W / 64) + 1) + 32 = 2,032 cycles plus W | within the bound | `MAX_ITER` 15: 3 iterations, converged, 9 passes, 14,522 cycles against 18,544, job 215,325 cycles. `MAX_ITER` 0, 1: 3,231 and 4,844 against 4,320 and 6,352. Block-mask job at 15 iterations (31 passes): 50,008 against 63,248. With QUAD set 25 cycles more | `make test` (`top/thin_budget_256x400`) |
+| Thin mode: pass 4 of the whorl print, same bound | within the bound | 5 iterations, converged, 13 passes, 20,974 cycles against 26,672, the binary-image pass 1,630 and the read-out pass 1,612 cycles, job 221,301 cycles, job minus fill 208,495 | `make test` (`top/thin_budget_whorl`) |
+| Thin mode: pass 3 cycles and the image, odd image and map against the same job with THIN clear | equal | equal in every thin job of the suite, plain, blend and quad at 64 x 64, 80 x 80, 144 x 64 and 256 x 400 | `make test` (`top/thin_job_*`) |
+| Thin mode: C model skeleton against a NumPy thinning written from the specification, 23 synthetic prints, threshold 128, `MAX_ITER` 15 | bit-exact | bit-exact on all 23 | `make test` (reference check `thin`) |
+| Thin mode: agreement of `skimage.morphology.skeletonize(method='zhang')` with the C model's skeleton, same prints | none, reported | 98.69% of pixels and 87.15% of ridge pixels equal (63.6% to 98.1% per print). scikit-image also removes the corners of 4-connected staircases that the specified rule keeps | `make test` (reference check `thin`) |
 | Quad mode: odd-image error against `scipy.ndimage.correlate` with unquantized odd kernels built from each bin's own direction, foreground pixels, plain on 23 prints and blend on 4 | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.059 LSB (plain), 1 LSB, mean 0.050 LSB (blend) | `make test` (accuracy targets) |
 
 Pass 3 stays 663 cycles over the specification's figure of about 108,000, within
 the 2% limit that `top/budget_256x400` checks, because block row 0 is
 normalized before the first strip, one cycle more per tile since the tile
 port takes two cycles. Fifteen of the 16 unit layouts of `make pnr` meet
-64 MHz, five of them on RTL that changed after them, and the frame buffer
-misses it by 0.267 ns. `syn/README.rst` gives the figures of each. Two prints miss the analytic
+64 MHz, eight of them on RTL that changed after them, the frame buffer
+misses it by 0.267 ns, and the thinning unit is not laid out yet. `syn/README.rst` gives the figures of each. Two prints miss the analytic
 orientation figure on their own. These and the other known weaknesses are
 listed in `doc/known_issues.rst`.
 
