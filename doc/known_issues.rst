@@ -114,11 +114,13 @@ Weaknesses
    * - Gate-level runs
      - ``make gates GATES_FLAGS=--from-synth`` passed, ``13 passed, 0
        failed``, on the netlists of ``make synth`` from the sources of
-       commit ``4595cda``, mapped without the Liberty wire loads. The reset
-       check from X passed on both builds, and ``job_64x64`` passed
-       bit-exact on the ``ngb_top_mem`` netlist in 10,523 cycles, as on the
-       RTL. Five quad tests then passed on the same Verilator build, and the
-       ``ngb_top_stream`` netlist runs the reset check only. ``make gates``
+       commit ``d57d85d``, with thin mode, mapped without the Liberty wire
+       loads. The reset check from X passed on both builds, and
+       ``job_64x64`` passed bit-exact on the ``ngb_top_mem`` netlist in
+       10,523 cycles, as on the RTL. No quad or thin test ran on these
+       netlists. Five quad tests passed on the netlists of ``cf3de7e``,
+       mapped with the wire loads. The ``ngb_top_stream`` netlist runs the
+       reset check only. ``make gates``
        with its own synthesis last ran from start to end on the sources of
        ``e4e5a94``. The Verilator step needs about 8 to 11 GB of memory. The
        runs check the synthesis netlist with zero delay, not a routed

@@ -131,9 +131,9 @@ checks in Icarus that each netlist leaves reset from X with every control
 output known, and runs `job_64x64` on the `ngb_top_mem` netlist in Verilator
 (see `dv/gates/README.rst`). After `make synth`,
 `make gates GATES_FLAGS=--from-synth` takes its netlists instead of
-synthesizing again. It last passed, in 31.8 minutes, on the netlists of
-`make synth` from the sources of `cf3de7e`, with quad mode, and five quad
-tests passed on the same netlist build (`dv/gates/README.rst`).
+synthesizing again. It last passed, in 23.6 minutes, on the netlists of
+`make synth` from the sources of `d57d85d`, with quad and thin mode
+(`dv/gates/README.rst`).
 
 ## Measured results
 
@@ -166,7 +166,7 @@ above, on the committed design.
 | Cells and flops, SRAM macros excluded, same sources | none | 356,687 and 54,498 (`ngb_top_mem`), 354,656 and 54,033 (`ngb_top_stream`), 22,229 and 21,479 of the cells buffers. The thinning unit takes 13,628 and 13,041 cells, 2,086 flops and 2 macros | `make synth` |
 | Thinning unit alone before placement, slow corner | none, layout carries the slack target | +7.440 ns, 13,212 cells, 2,086 flops, 2 macros of 1024 x 64 bits, sources of `d57d85d` | `make synth-ngb_thin` |
 | Setup slack of the full-size Gabor filter alone before placement, slow corner, with quad mode | none | +2.000 ns, 225,284 cells and 9,265 flops (before quad mode +2.080 ns, 224,700 and 9,037). Mapped without the Liberty wire loads, +3.430 ns, 131,939 cells and 9,265 flops, sources of `baf40ee`, against +2.290 ns and 224,198 cells with them on the same RTL | `make synth-ngb_gabor` |
-| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps, on the netlists of `make synth` from the sources of `cf3de7e`, with quad mode, `job_64x64` in 10,523 cycles as on the RTL, and five quad tests bit-exact on the same netlist build | `make gates GATES_FLAGS=--from-synth` |
+| Gate-level reset from X with every control output known, both builds, and `job_64x64` bit-exact on the `ngb_top_mem` netlist | pass | pass, 13 of 13 steps in 23.6 minutes, on the netlists of `make synth` from the sources of `d57d85d`, with quad and thin mode, `job_64x64` in 10,523 cycles as on the RTL. No quad or thin test ran on these netlists (five quad tests passed on those of `cf3de7e`) | `make gates GATES_FLAGS=--from-synth` |
 | Quad mode: plain quad pass 3 of the 256 x 400 all-foreground print against 28 + the sum of P(c) per strip from the written map, plus the 663-cycle pre-pass overhead of plain mode | within 2% | 211,063 against 211,063, job 303,247 cycles, job minus fill 290,441, `LOAD_WAITS` 0, tree and normalization enables 97.4% and 6.4% | `make test` (`top/quad_budget_256x400`) |
 | Quad mode: blend quad pass 3 of the whorl print, same formula | within 2% | 614,265 against 614,263, job 705,973 cycles, job minus fill 693,167, `LOAD_WAITS` 0, enables 99.1% and 2.2% | `make test` (`top/quad_budget_whorl`) |
 | Quad mode: `LOAD_WAITS` of a blend job whose block rows start with six background blocks under a foreground row, QUAD clear and set | 0 | 0 and 0 | `make test` (`top/quad_lead`) |
