@@ -109,20 +109,21 @@ lint then elab. It ends with a line `N passed, N failed` over the targets and
 fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
-The last whole `.ci/run` was on a fresh clone of `452b434`, with an empty
+The last whole `.ci/run` was on a fresh clone of `5cb57ef`, with an empty
 HOME and an empty compiler cache, on this 8-core machine, with no layout
-running. It took 2,332 s, over the half-hour aim (listed in
-`doc/known_issues.rst`), and all six targets passed. A run with 2 cores was
-not measured. Only documents changed after that commit.
+running but `make gates` running beside it for its first 15 minutes. It took
+1,831 s, 31 s over the half-hour aim (listed in `doc/known_issues.rst`), and
+all six targets passed. A run with 2 cores (`taskset -c 0,1`) was not
+measured. After that commit only documents changed.
 
 | Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 33 s | pass |
-| `make elab` | 43 s | pass |
-| `make test` | 2,274 s | pass, 283 tests, 5 top-level runs among them failing as listed known issues |
-| `make coverage` | 39 s | pass, 100.0% of lines and branches |
-| `make formal` | 1,272 s | pass |
-| `make mutants` | 1,914 s | pass, 48 killed, 1 waived |
+| `make lint` | 15 s | pass |
+| `make elab` | 21 s | pass |
+| `make test` | 1,801 s | pass, 323 passed: 4 reference checks, 21 unit tests, 297 top-level runs and the accuracy targets, and 5 more top-level runs failing as listed known issues |
+| `make coverage` | 24 s | pass, 99.9% of lines and branches |
+| `make formal` | 994 s | pass, 29 proofs and 9 Verilator runs |
+| `make mutants` | 1,504 s | pass, 58 killed, 2 waived |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
@@ -157,9 +158,9 @@ above, on the committed design.
 | Blend mode, `LOAD_WAITS` | none, reported | 0 on both prints above and on `mixed_256x400` and `split_256x400`, which waited 24 cycles before the planner's lead counted foreground half blocks only | `make test` (`top/blend_budget_*`, `top/blend_job_256x400`, `top/blend_print_split_256x400`) |
 | Blend mode, tree and normalization enables of those two prints | none, reported | 95.1% and 12.2%, 98.2% and 4.4% of pass 3 | `make test` (`top/blend_budget_256x400`, `top/blend_budget_whorl`) |
 | Blend-mode filter error against `scipy.ndimage.correlate` with unquantized kernels blended with the same weights, foreground pixels of 4 prints | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.051 LSB | `make test` (accuracy targets) |
-| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 100.0% (3,054 lines) and 100.0% (1,273 branches) | `make coverage` |
-| Cover points of the test plan | every point | 300 covered, 15 waived with reasons | `make coverage` |
-| Mutants killed or waived | every row, at most 2 waivers | 48 killed, 1 waived with an eqy proof | `make mutants` |
+| RTL lines and branches covered, both builds, exclusions in `dv/coverage/exclusions.txt` | at least 90% each | 99.9% (3,331 of 3,332 lines) and 99.9% (1,409 of 1,410 branches). The one hole is the default branch of the pass state machine of `ngb_thin_pass` | `make coverage` |
+| Cover points of the test plan | every point | 324 covered, 15 waived with reasons | `make coverage` |
+| Mutants killed or waived | every row, at most 2 waivers | 58 killed, 2 waived with eqy proofs | `make mutants` |
 | Units laid out with every net routed, no router DRC and no negative slack at 64 MHz, slow and fast corners | every unit | 15 of the 16 flow tops of `make pnr`: `ngb_ctl`, `ngb_csr`, `ngb_bmap`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_freq_walk`, `ngb_freq_sequencer`, `ngb_freq_peaks`, `ngb_freq_fill`, `ngb_segm`, `ngb_wdma`, `ngb_orient`, `ngb_grad`, `ngb_kbank` and `ngb_gabor` with 8 of its 112 tree pairs. `ngb_freq_fill` met in its seventh run (+1.126 ns setup, +0.192 ns hold, sources of `a087544`), with padded cells and Metal2 reserved in global route. The four units that quad mode changed met with it: `ngb_kbank` (+0.947 ns setup, +0.162 ns hold) and `ngb_gabor` (+1.707 ns, +0.158 ns) on the sources of `e4bcfff`, `ngb_wdma` (+3.089 ns, +0.189 ns) and `ngb_csr` (+1.270 ns, +0.149 ns) on their RTL before thin mode. The layouts of `ngb_ctl`, `ngb_fill_axi`, `ngb_fill_stream`, `ngb_orient` and `ngb_segm` are of RTL that changed after them, and thin mode then changed `ngb_wdma`, `ngb_csr`, `ngb_ctl` and `ngb_gabor` and added `ngb_thin`, which has no layout yet. `ngb_fbuf` routes with no router DRC violation and a passing power-grid check, but its best run, the seventh on the sources of `4c78287`, missed setup at the slow corner by 0.267 ns on the path from the gather inputs to `o_gather_ready` and kept 1 antenna net. These misses are listed in `doc/known_issues.rst` | `make pnr-<unit>` |
 | Kernel bank before placement, slow corner, coefficient-file halves written through clock gates from a staging register, mapped without wire loads | none, layout carries the slack target | +4.610 ns, 38,390 cells, 16,044 flops, against 123,690 cells and 14,964 flops with enable muxes and wire loads. Its layout is in the row above | `make synth-ngb_kbank` |
 | Setup slack at 64 MHz before placement, slow corner, with quad and thin mode, mapped without the Liberty wire loads | none, layout carries the slack target | +3.780 ns (`ngb_top_mem`), +4.120 ns (`ngb_top_stream`), sources of `d57d85d`, one sequencer line before the present RTL (the thinning clock in the first abort drain cycle) | `make synth` |
