@@ -1677,7 +1677,13 @@ package ngb_tb_pkg;
           kernels,
           map,
           pixels,
-          job.blend
+          job.blend,
+          0,
+          job.odd_shift,
+          job.thin,
+          job.thin_threshold,
+          job.thin_polarity,
+          job.thin_max_iterations
       );
       if (status != 0) begin
         log.fail({$sformatf("model returned %0d for %s", status, frame_case.name), suffix});
@@ -1688,9 +1694,14 @@ package ngb_tb_pkg;
 
     // Run the job with QUAD clear, then with QUAD set, so the model's last job is the quad one
     function bit predict_quad(ngb_case frame_case, ngb_job_t job);
-      int status;
       if (!predict_plain(frame_case, job, " with QUAD clear", plain_records, plain_image)) return 0;
-      status = ngb_dpi_run_quad_job(
+      return run_quad_model(frame_case, job, " with QUAD set");
+    endfunction
+
+    // Run the model's quad job into the map, the image and the odd image, suffix ending a
+    // failure message
+    function bit run_quad_model(ngb_case frame_case, ngb_job_t job, string suffix);
+      int status = ngb_dpi_run_quad_job(
           job.width,
           job.height,
           job.variance_threshold,
@@ -1707,10 +1718,14 @@ package ngb_tb_pkg;
           image,
           odd_image,
           job.blend,
-          job.odd_shift
+          job.odd_shift,
+          job.thin,
+          job.thin_threshold,
+          job.thin_polarity,
+          job.thin_max_iterations
       );
       if (status != 0) begin
-        log.fail($sformatf("model returned %0d for %s with QUAD set", status, frame_case.name));
+        log.fail({$sformatf("model returned %0d for %s", status, frame_case.name), suffix});
         return 0;
       end
       return 1;
@@ -1736,58 +1751,11 @@ package ngb_tb_pkg;
     // Run the model's whole job with THIN set, and take the bit images in the memory layout and
     // the status
     function bit model_thin_job(ngb_case frame_case, ngb_job_t job);
-      int status;
       int bytes;
       bit [31:0] value;
-      if (job.quad)
-        status = ngb_dpi_run_quad_job(
-            job.width,
-            job.height,
-            job.variance_threshold,
-            job.coherence_threshold,
-            job.target_deviation,
-            job.default_frequency,
-            job.output_shift,
-            job.output_offset,
-            job.fill_value,
-            frame_case.frame,
-            kernels,
-            odd_kernels,
-            records,
-            image,
-            odd_image,
-            job.blend,
-            job.odd_shift,
-            job.thin,
-            job.thin_threshold,
-            job.thin_polarity,
-            job.thin_max_iterations
-        );
-      else
-        status = ngb_dpi_run_job(
-            job.width,
-            job.height,
-            job.variance_threshold,
-            job.coherence_threshold,
-            job.target_deviation,
-            job.default_frequency,
-            job.output_shift,
-            job.output_offset,
-            job.fill_value,
-            frame_case.frame,
-            kernels,
-            records,
-            image,
-            job.blend,
-            0,
-            job.odd_shift,
-            job.thin,
-            job.thin_threshold,
-            job.thin_polarity,
-            job.thin_max_iterations
-        );
-      if (status != 0) begin
-        log.fail($sformatf("model returned %0d for %s with THIN set", status, frame_case.name));
+      if (job.quad) begin
+        if (!run_quad_model(frame_case, job, " with THIN set")) return 0;
+      end else if (!predict_plain(frame_case, job, " with THIN set", records, image)) begin
         return 0;
       end
       bytes = ngb_dpi_get_bit_images(binary, skeleton);
