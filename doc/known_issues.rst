@@ -443,14 +443,13 @@ Timing and layout
        in ``make synth-ngb_gabor``, before placement, at +3.430 ns, and its
        wiring is not laid out.
    * - CI time
-     - The last ``.ci/run`` took 1,831 s on 8 cores with no layout running
-       (``make gates`` ran beside its first 15 minutes), 31 s over the
-       half-hour aim. The test lane took 1,801 s, the mutant lane 1,504 s and
-       the proofs 994 s. No run on 2 cores (``taskset -c 0,1``) was measured,
-       so the 100-minute limit for a 2-core machine is not shown to hold. The
-       proof time limits now scale with the cores (8 / cores times the
-       8-core limit), so a proof that passes on 8 cores gets four times as
-       long on 2.
+     - The last ``.ci/run`` took 1,551 s on 8 cores with nothing else
+       running, within the half-hour aim. The test lane took 1,530 s, the
+       mutant lane 1,163 s and the proofs 820 s. No run on 2 cores
+       (``taskset -c 0,1``) was measured, so the 100-minute limit for a
+       2-core machine is not shown to hold. The proof time limits now scale
+       with the cores (8 / cores times the 8-core limit), so a proof that
+       passes on 8 cores gets four times as long on 2.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
