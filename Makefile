@@ -228,9 +228,9 @@ pnr-%:
 	  $(PNR_VARIABLES_$*) > build/pnr/$*/flow.log 2>&1 || { echo "pnr: $*: flow FAILED"; false; }
 	@python3 syn/flow_report.py pnr build/pnr/$* --top $*
 
-# Run the print tests and their blend-mode twins, then measure the accuracy targets on their dumps
+# Run the print tests and their blend and quad twins, then measure the accuracy targets on their dumps
 targets:
-	@bash dv/tb/run_top.sh -j $$(nproc) $$(bash dv/tb/run_top.sh --list | grep '^print_\|^blend_print_')
+	@bash dv/tb/run_top.sh -j $$(nproc) $$(bash dv/tb/run_top.sh --list | grep '^\(quad_\)\?\(blend_\)\?print_')
 	@python3 dv/py/ngb_target_suite.py
 
 # Synthesize both builds with the flow, check reset from X, run job_64x64 on the netlist.

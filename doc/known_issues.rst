@@ -47,12 +47,21 @@ Weaknesses
        ``LOAD_WAITS`` 0. Seeds 3 to 8 were not run again, and a seed whose
        reach jobs all miss such a pair would fail. The first job of a queued
        round and the jobs aborted in pass 3 are left out of the counts.
-   * - Orientation near cores and in dry patches
-     - Over all synthetic prints 97.2% of contact blocks are within one bin of
-       the analytic orientation, meeting the target. Two prints miss it on
-       their own: ``dry_256x400`` at 89.5% and ``small_80x80`` at 92.0%. The
-       misses sit near the core and in low-contrast patches, where the 5 x 5
-       smoothing averages over a turning field. Measured by ``make targets``.
+   * - Orientation near cores, in dry patches and on checkerboards
+     - Over all 23 synthetic prints 96.02% of contact blocks (2,919 of 3,040)
+       are within one bin of the analytic orientation, meeting the target.
+       Four prints miss it on their own: ``edges_checker_256x400`` at 79.5%
+       (155 of 195), ``edges_checker_64x64`` at 87.5% (7 of 8),
+       ``dry_256x400`` at 89.5% (358 of 400) and ``small_80x80`` at 92.0%
+       (23 of 25). On ``dry_256x400`` and ``small_80x80`` the misses sit near
+       the core and in low-contrast patches, where the 5 x 5 smoothing
+       averages over a turning field. The two checkerboard prints draw a new
+       stripe angle for every 3 x 3 block region, so their field jumps at the
+       region borders. In the bit-exact Python reference every block that
+       they miss has a block more than one bin away from its own analytic
+       angle in its 5 x 5 smoothing window.
+       ``flat_64x64`` has no foreground block and adds nothing to the figure.
+       Measured by ``make targets``.
    * - Frequency at frame corners
      - Window samples clamped to the frame edge repeat the edge pixels, which
        can create false peaks. On ``period10_64x64`` block (3, 3) gets bin 1

@@ -17,7 +17,6 @@ ORIENT_ANALYTIC_TARGET = 95.0
 FILTER_MAX_TARGET = 4.0
 FILTER_MEAN_TARGET = 0.5
 BIN_WIDTH = 11.25
-UNJUDGED_ANALYTIC_KINDS = ("edges",)
 
 
 def circular_bin_distance(a, b):
@@ -190,13 +189,8 @@ def measure(pixels, meta, rtl, rtl_image, job, report, exact_table=None, blend=F
     contact = np.array(meta["block_contact"], dtype=bool) & ~np.isnan(analytic)
     counted = rtl["foreground"] & contact
     close = circular_angle_distance(BIN_WIDTH * rtl["orient"], np.nan_to_num(analytic)) <= BIN_WIDTH
-    if meta["kind"] in UNJUDGED_ANALYTIC_KINDS:
-        value = 100.0 * (close & counted).sum() / max(1, counted.sum())
-        print("%-52s %9.2f%%  not judged, piecewise field by design (kind %s)"
-              % ("(2) contact fg blocks within 1 bin of analytic", value, meta["kind"]))
-    else:
-        report.percentage("(2) contact fg blocks within 1 bin of analytic",
-                          int((close & counted).sum()), int(counted.sum()), ORIENT_ANALYTIC_TARGET)
+    report.percentage("(2) contact fg blocks within 1 bin of analytic",
+                      int((close & counted).sum()), int(counted.sum()), ORIENT_ANALYTIC_TARGET)
 
     # Show the looser reading, analytic angle binned first
     analytic_bin = np.floor(np.mod(np.nan_to_num(analytic) + BIN_WIDTH / 2, 180.0) / BIN_WIDTH) % 16

@@ -149,7 +149,7 @@ above, on the committed design.
 | Normalization clock enable, same print | at most 65% of pass 3 | 8.3% | `make test` (`top/gating_partial`) |
 | Tree and normalization enables, 39% background print split by a gap | at most 65% of pass 3 | 59.1% and 8.7% | `make test` (`top/gating_split`) |
 | Coherent foreground blocks in the same or an adjacent bin as the double-precision NumPy version, 23 synthetic prints | at least 98% | 100.00% | `make test` (accuracy targets) |
-| Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 97.18% | `make test` (accuracy targets) |
+| Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 96.02% (2,919 of 3,040 blocks) | `make test` (accuracy targets) |
 | Filter error against `scipy.ndimage.correlate` with unquantized kernels, foreground pixels | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.060 LSB | `make test` (accuracy targets) |
 | Blend mode, pass 3 of the 256 x 400 all-foreground print against 28 + the sum of 2K over the column steps of each strip, from the written map | within 2% | 111,481 against 111,479, plain mode 108,663 | `make test` (`top/blend_budget_256x400`) |
 | Blend mode, pass 3 of the 256 x 400 whorl print, same formula | within 2% | 310,265 against 310,263, plain mode 108,663 | `make test` (`top/blend_budget_whorl`) |
@@ -182,7 +182,7 @@ the 2% limit that `top/budget_256x400` checks, because block row 0 is
 normalized before the first strip, one cycle more per tile since the tile
 port takes two cycles. Fifteen of the 16 unit layouts of `make pnr` meet
 64 MHz, eight of them on RTL that changed after them, the frame buffer
-misses it by 0.267 ns, and the thinning unit is not laid out yet. `syn/README.rst` gives the figures of each. Two prints miss the analytic
+misses it by 0.267 ns, and the thinning unit is not laid out yet. `syn/README.rst` gives the figures of each. Four prints miss the analytic
 orientation figure on their own. These and the other known weaknesses are
 listed in `doc/known_issues.rst`.
 
