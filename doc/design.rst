@@ -866,4 +866,5 @@ Budgets
    * - drain
      - map writes and the last responses, about 500
 
-The measured figures are in the README.
+These figures are estimates. Only the job minus the fill is limited, by the
+cycle target of 210,000 cycles. The measured figures are in the README.

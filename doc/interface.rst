@@ -333,7 +333,9 @@ Q-channel
 
 The power controller lowers ``i_qreqn`` to ask for power-down. The block answers
 from its synchronized view of the request, and drives its three outputs from
-flops.
+flops. ``o_qacceptn`` or ``o_qdeny`` changes on the third rising edge after
+``i_qreqn`` changes, or on the fourth when the synchronizer's first flop misses
+the change.
 
 .. list-table::
    :header-rows: 1
@@ -372,10 +374,11 @@ In the stopped state the START, KLOAD and KLOAD_ODD commands, writes to
 Other registers work.
 ``o_qactive`` is high while a job or kernel load is active, while a kernel
 window access is in progress, and from the edge that ends the setup phase of an
-APB access made in the stopped state until the block returns to run. After
-power returns the block is reset, so both ``KVALID`` bits are clear. Load the
-even kernels again before the next job, and the odd kernels too before a quad
-job.
+APB access made in the stopped state until the block returns to run. It is low
+at all other times. It is a flop, so it follows a kernel window access by one
+cycle, and a job or kernel load with no delay. After power returns the block is
+reset, so both ``KVALID`` bits are clear. Load the even kernels again before
+the next job, and the odd kernels too before a quad job.
 
 Registers
 ---------
@@ -709,7 +712,8 @@ nothing.
 
 A refused command is answered with PSLVERR and changes nothing. KLOAD and
 KLOAD_ODD are always refused in the sensor-attached build. A write to ``CTRL``
-without ``i_pstrb[0]`` carries no command. ABORT during a kernel load of
+without ``i_pstrb[0]`` carries no command and is never refused, whatever bits
+it holds. ABORT during a kernel load of
 either set is ignored.
 
 KLOAD_ODD follows every rule of KLOAD in this document. One kernel load runs
@@ -899,7 +903,7 @@ access, so reads on successive edges differ by at most one.
        with ``MODE.THIN`` clear
 
 The job cycle count minus the fill count is the figure of the cycle target,
-which is measured with ``MODE.QUAD`` and ``MODE.THIN`` clear.
+which is measured with every ``MODE`` bit clear.
 
 With ``MODE.THIN`` set the pass 3 count equals that of the same job with THIN
 clear. The thinning unit's clock is enabled in every cycle of pass 3 and of
@@ -936,8 +940,9 @@ Kernel window
 
 In the sensor-attached build the even kernels appear at 0x2000 to 0x38FC.
 Byte offset ``a = PADDR - 0x2000`` addresses SRAM word ``a / 16``, 32-bit lane
-``(a / 4) mod 4`` (lane 0 is bits 31:0). Writes honour ``i_pstrb``. An access
-that is carried out takes 3 wait states. A reset on the edge that ends the
+``(a / 4) mod 4`` (lane 0 is bits 31:0). Writes honour ``i_pstrb``. A read
+returns the lane as written, ignored bits included. An access that is carried
+out takes 3 wait states. A reset on the edge that ends the
 setup phase of a window write, or on either of the next two edges, leaves the
 word unchanged. From the third edge on, the write has reached the SRAM, and the
 word is written although the transfer does not complete. It is refused with PSLVERR while a job is active and
@@ -994,11 +999,16 @@ A job runs these phases in order. Each starts when the one before has ended.
 
 When a read or write error occurs, or ABORT is written, the job leaves its
 phase for the abort drain. No new AXI burst is issued, issued write bursts get
-all their data, and every outstanding response is collected. The job then ends
-with ERROR or ABORTED. What was written before is left in memory. An error
-whose response is taken after the edge of the ABORT only reaches the error
-log, and an ABORT written during the drain that follows an error is ignored,
-so that job ends with ERROR.
+all their data, and every outstanding response is collected. The job enters the
+abort drain on the edge that accepts an ABORT, and no new address appears on AR
+or AW after that edge, although one can still appear on it. After an error no
+new address appears from the edge that takes the failing read beat or write
+response, and the job enters the abort drain on the next edge. An address that
+is already valid stays valid until it is accepted. The job then ends with ERROR
+or ABORTED. What was written before is left in memory. An error whose response
+is taken after the edge of the ABORT only reaches the error log, and an ABORT
+written during the drain that follows an error is ignored, so that job ends
+with ERROR.
 
 A job that ends with DONE has written every byte of the image and the map,
 in quad mode of the odd image, and in thin mode of the binary image and the
@@ -1094,7 +1104,8 @@ or DECERR, the address of its burst is logged once, however many of its beats
 fail. Later failing beats of that burst do not set ``OVERFLOW``. A failing
 beat of another burst is a new error and sets it. No further burst is issued,
 the outstanding bursts are received and discarded, and the job or load ends
-with an error. A failed kernel load leaves the
+with an error. A failing frame beat, the last one included, ends the job
+before pass 1, so the pass 1 counter stays 0. A failed kernel load leaves the
 ``KVALID`` bit of its set clear. A successful one sets that bit and KLOAD_DONE.
 
 The read master counts the beats of every burst against its ``o_arlen``. A
@@ -1107,7 +1118,9 @@ cause PROTOCOL and the address of its burst (0 for a beat with no burst
 outstanding). If a beat has both a protocol error and an error response, the
 cause is PROTOCOL. Such a beat is one error, so it is logged once and does not
 set ``OVERFLOW``. Beats of the failing burst up to the one that showed the
-error are written to their own addresses, and nothing is written after it. The
+error are written to their own addresses, and nothing is written after it. In
+a kernel load the SRAM takes whole 16-byte words, so a word whose first beat
+shows the error is not written. The
 master then issues no further burst, receives and discards the outstanding
 bursts by the same rule, and the job or kernel load ends with ERROR. A kernel
 load that fails this way leaves the ``KVALID`` bit of its set clear.
@@ -1115,15 +1128,17 @@ load that fails this way leaves the ``KVALID`` bit of its set clear.
 Write master
 ~~~~~~~~~~~~
 
-Image rows, odd image rows and the map are written in INCR bursts of at most
-16 beats that never cross a 4 KB boundary or the end of a row. Beats of both
-images have all strobes set. At most 4 bursts are outstanding (address issued,
-response not yet received), shared by the image, the odd image, the bit images
-and the map, all with ID 0. An address is issued only when all the data of its
-burst is in the write buffer, so every issued burst completes. Write data may
-appear before its address. The order of bursts is free, between the two images
-and the map as well as within each, but every burst's data follows the order of
-the addresses. ``o_bready`` is high whenever the write master is active.
+Image rows and odd image rows are written in INCR bursts of at most 16 beats
+that never cross a 4 KB boundary or the end of a row. The map is written in
+INCR bursts of at most 16 beats that never cross a 4 KB boundary and may span
+block rows. Beats of both images have all strobes set. At most 4 bursts are
+outstanding (address issued, response not yet received), shared by the image,
+the odd image, the bit images and the map, all with ID 0. An address is issued
+only when all the data of its burst is in the write buffer, so every issued
+burst completes. Write data may appear before its address. The order of bursts
+is free, between the two images and the map as well as within each, but every
+burst's data follows the order of the addresses. ``o_bready`` is high whenever
+the write master is active.
 
 In thin mode the binary image and the skeleton are written under the same rules
 in INCR bursts of 1 to 16 beats that never cross a 4 KB boundary. Their rows

@@ -85,11 +85,6 @@ Weaknesses
        still held by the slave arrive in the next job or kernel load as beats
        with no burst outstanding and fail it with cause PROTOCOL. The unit test
        covers only a slave that stops at its early RLAST.
-   * - Kernel word at a protocol error
-     - A kernel word takes two beats. When the protocol error is on the first
-       beat of a word, that beat is not written, because the kernel SRAM is
-       written one whole word at a time. The load fails and ``KVALID`` stays
-       clear.
    * - Pass 3 strip stalls under random grants
      - The claim that the normalization beside the strips never stalls a
        strip is checked by ``unit/gabor`` only on jobs with full grants and
@@ -212,6 +207,17 @@ Weaknesses
        trailing its port event by exactly one cycle. This holds for the read
        master, the stream capture and the write master today, and a unit
        that reports an error later would move the boundary.
+   * - Specification rules checked by reading only
+     - These rules of the interface specification were checked against the
+       RTL and with probe benches outside the suite, and no test of the suite
+       checks them exactly. The top-level bus models allow about one edge of
+       slack after a failing response and four edges after an ABORT before
+       they refuse a new address on AR or AW. No test measures the three or
+       four edges from ``i_qreqn`` to ``o_qacceptn`` or ``o_qdeny``, since
+       ``unit/sync`` checks the synchronizer alone. The window and job terms
+       of ``o_qactive`` are checked only in that they are high in some cycle,
+       not on the edges the specification gives. No test fails the last beat
+       of a frame, so no test reads the pass 1 counter after such a failure.
    * - Reset case of the frequency unit test
      - The case "reset in the fill-in writes" of ``make unit-freq`` waits for
        the fill-in flag and asserts reset 120 cycles later. Its frame of

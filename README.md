@@ -143,11 +143,11 @@ above, on the committed design.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Job start to last write response, 256 x 400 all foreground, fill excluded | at most 210,000 cycles | 188,011 cycles | `make test` (`top/budget_256x400`) |
+| Job start to last write response, 256 x 400 all foreground, fill excluded, plain mode | at most 210,000 cycles | 188,011 cycles | `make test` (`top/budget_256x400`) |
 | Pass 1, pass 2, pass 3 of that job | about 25,600, 51,200, 108,000 | 25,613, 51,796, 108,663 | `make test` (`top/budget_256x400`) |
-| Adder-tree clock enable, 40% background print (one region) | at most 65% of pass 3 | 57.6% | `make test` (`top/gating_partial`) |
-| Normalization clock enable, same print | at most 65% of pass 3 | 8.3% | `make test` (`top/gating_partial`) |
-| Tree and normalization enables, 39% background print split by a gap | at most 65% of pass 3 | 59.1% and 8.7% | `make test` (`top/gating_split`) |
+| Adder-tree clock enable, 40% background print (one region), plain mode | at most 65% of pass 3 | 57.6% | `make test` (`top/gating_partial`) |
+| Normalization clock enable, same print, plain mode | at most 65% of pass 3 | 8.3% | `make test` (`top/gating_partial`) |
+| Tree and normalization enables, 39% background print split by a gap, plain mode | at most 65% of pass 3 | 59.1% and 8.7% | `make test` (`top/gating_split`) |
 | Coherent foreground blocks in the same or an adjacent bin as the double-precision NumPy version, 23 synthetic prints | at least 98% | 100.00% | `make test` (accuracy targets) |
 | Foreground blocks within one bin of the analytic orientation, 23 synthetic prints | at least 95% | 96.02% (2,919 of 3,040 blocks) | `make test` (accuracy targets) |
 | Filter error against `scipy.ndimage.correlate` with unquantized kernels, foreground pixels | at most 4 LSB, mean at most 0.5 LSB | 1 LSB, mean 0.060 LSB | `make test` (accuracy targets) |
