@@ -218,6 +218,12 @@ Weaknesses
        of ``o_qactive`` are checked only in that they are high in some cycle,
        not on the edges the specification gives. No test fails the last beat
        of a frame, so no test reads the pass 1 counter after such a failure.
+       A ``CTRL`` write without ``i_pstrb[0]`` is tested with one command bit
+       and an idle block only. Only ``unit/kbank`` reads the ignored kernel
+       bits back through the window, and no top-level test does. In a kernel load that fails
+       with SLVERR or DECERR, ``unit/fill_axi`` bounds the words written
+       rather than counting them, and no test fails the first beat of a
+       kernel word with an error response.
    * - Reset case of the frequency unit test
      - The case "reset in the fill-in writes" of ``make unit-freq`` waits for
        the fill-in flag and asserts reset 120 cycles later. Its frame of
