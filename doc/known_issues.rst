@@ -464,9 +464,13 @@ Timing and layout
        in ``make synth-ngb_gabor``, before placement, at +3.430 ns, and its
        wiring is not laid out.
    * - CI time
-     - The last ``.ci/run`` took 1,551 s on 8 cores with nothing else
-       running, within the half-hour aim. The test lane took 1,530 s, the
-       mutant lane 1,163 s and the proofs 820 s. No run on 2 cores
+     - The last ``.ci/run`` took 2,479 s on 8 cores with nothing else
+       running, over the half-hour aim. The test lane took 2,435 s, the
+       mutant lane 2,310 s and the proofs 1,705 s. An earlier run of the same
+       simulations, proofs and mutants, also on 8 cores, took
+       1,551 s (test 1,530 s, mutants 1,163 s, proofs 820 s). Every lane
+       grew by a factor of 1.6 to 2.1, and the cause was not looked into.
+       No run on 2 cores
        (``taskset -c 0,1``) was measured, so the 100-minute limit for a
        2-core machine is not shown to hold. The proof time limits now scale
        with the cores (8 / cores times the 8-core limit), so a proof that

@@ -109,20 +109,20 @@ lint then elab. It ends with a line `N passed, N failed` over the targets and
 fails if any target failed. The coverage build serves both `make test` and
 `make coverage`, so no suite runs twice.
 
-The last whole `.ci/run` was on a fresh clone of `2743f53`, with an empty
-HOME and an empty compiler cache, on this 8-core machine, with nothing else
-running. It took 1,551 s, within the half-hour aim, and all six targets
-passed. A run with 2 cores (`taskset -c 0,1`) was not measured (listed in
-`doc/known_issues.rst`). After that commit only documents changed.
+The last whole `.ci/run` was on a fresh clone of `62a4388`, with an empty
+HOME and an empty compiler cache, on an 8-core machine, with nothing else
+running. It took 2,479 s, over the half-hour aim, and all six targets passed.
+The miss is listed in `doc/known_issues.rst`. A run with 2 cores
+(`taskset -c 0,1`) was not measured. After that commit only documents changed.
 
 | Target | Time in that run | Result |
 |---|---|---|
-| `make lint` | 18 s | pass |
-| `make elab` | 20 s | pass |
-| `make test` | 1,530 s | pass, 323 passed: 4 reference checks, 21 unit tests, 297 top-level runs and the accuracy targets, and 5 more top-level runs failing as listed known issues |
-| `make coverage` | 17 s | pass, 99.9% of lines and branches |
-| `make formal` | 820 s | pass, 29 proofs and 9 Verilator runs |
-| `make mutants` | 1,163 s | pass, 58 killed, 2 waived |
+| `make lint` | 23 s | pass |
+| `make elab` | 34 s | pass |
+| `make test` | 2,435 s | pass, 323 passed: 4 reference checks, 21 unit tests, 297 top-level runs and the accuracy targets, and 5 more top-level runs failing as listed known issues |
+| `make coverage` | 40 s | pass, 99.9% of lines and branches |
+| `make formal` | 1,705 s | pass, 29 proofs and 9 Verilator runs |
+| `make mutants` | 2,310 s | pass, 58 killed, 2 waived |
 
 Outside CI, `make synth` synthesizes both builds with the OpenROAD flow
 scripts and times them at the slow corner, `make pnr` lays out each unit on
