@@ -208,21 +208,21 @@ Weaknesses
        master, the stream capture and the write master today, and a unit
        that reports an error later would move the boundary.
    * - Specification rules checked by reading only
-     - These rules of the interface specification were checked against the
-       RTL and with probe benches outside the suite, and no test of the suite
+     - These rules of the interface specification were checked against the RTL
+       and with probe benches outside the suite, and no test of the suite
        checks them exactly. The top-level bus models allow about one edge of
-       slack after a failing response and four edges after an ABORT before
-       they refuse a new address on AR or AW. No test measures the three or
-       four edges from ``i_qreqn`` to ``o_qacceptn`` or ``o_qdeny``, since
-       ``unit/sync`` checks the synchronizer alone. The window and job terms
-       of ``o_qactive`` are checked only in that they are high in some cycle,
-       not on the edges the specification gives. No test fails the last beat
-       of a frame, so no test reads the pass 1 counter after such a failure.
-       A ``CTRL`` write without ``i_pstrb[0]`` is tested with one command bit
-       and an idle block only. Only ``unit/kbank`` reads the ignored kernel
-       bits back through the window, and no top-level test does. In a kernel load that fails
-       with SLVERR or DECERR, ``unit/fill_axi`` bounds the words written
-       rather than counting them, and no test fails the first beat of a
+       slack after a failing response and four edges after an ABORT before they
+       refuse a new address on AR or AW. No test measures the three or four
+       edges from ``i_qreqn`` to ``o_qacceptn`` or ``o_qdeny``, since
+       ``unit/sync`` checks the synchronizer alone. The window and job terms of
+       ``o_qactive`` are checked only in that they are high in some cycle, not
+       on the edges the specification gives. No test fails the last beat of a
+       frame, so no test reads the pass 1 counter after such a failure. A
+       ``CTRL`` write without ``i_pstrb[0]`` is tested with one command bit and
+       an idle block only. Only ``unit/kbank`` reads the ignored kernel bits
+       back through the window, and no top-level test does. In a kernel load
+       that fails with SLVERR or DECERR, ``unit/fill_axi`` bounds the words
+       written rather than counting them, and no test fails the first beat of a
        kernel word with an error response.
    * - Reset case of the frequency unit test
      - The case "reset in the fill-in writes" of ``make unit-freq`` waits for
@@ -464,17 +464,16 @@ Timing and layout
        in ``make synth-ngb_gabor``, before placement, at +3.430 ns, and its
        wiring is not laid out.
    * - CI time
-     - The last ``.ci/run`` took 2,479 s on 8 cores with nothing else
-       running, over the half-hour aim. The test lane took 2,435 s, the
-       mutant lane 2,310 s and the proofs 1,705 s. An earlier run of the same
-       simulations, proofs and mutants, also on 8 cores, took
-       1,551 s (test 1,530 s, mutants 1,163 s, proofs 820 s). Every lane
-       grew by a factor of 1.6 to 2.1, and the cause was not looked into.
-       No run on 2 cores
-       (``taskset -c 0,1``) was measured, so the 100-minute limit for a
-       2-core machine is not shown to hold. The proof time limits now scale
-       with the cores (8 / cores times the 8-core limit), so a proof that
-       passes on 8 cores gets four times as long on 2.
+     - The last ``.ci/run`` took 2,479 s on 8 cores with nothing else running,
+       over the half-hour aim. The test lane took 2,435 s, the mutant lane
+       2,310 s and the proofs 1,705 s. An earlier run of the same simulations,
+       proofs and mutants, also on 8 cores, took 1,551 s (test 1,530 s, mutants
+       1,163 s, proofs 820 s). Every lane grew by a factor of 1.6 to 2.1, and
+       the cause was not looked into. No run on 2 cores (``taskset -c 0,1``)
+       was measured, so the 100-minute limit for a 2-core machine is not shown
+       to hold. The proof time limits now scale with the cores (8 / cores times
+       the 8-core limit), so a proof that passes on 8 cores gets four times as
+       long on 2.
    * - One tie cell per flop
      - The IHP cell library has no flop without a reset pin, so every flop
        that resets synchronously is an ``sg13g2_dfrbpq_1`` whose reset pin is
