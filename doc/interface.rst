@@ -1103,8 +1103,7 @@ KLOAD_ODD, under the same rules without row ends. When a beat returns SLVERR or
 DECERR, the address of its burst is logged once, however many of its beats
 fail. Later failing beats of that burst do not set ``OVERFLOW``. A failing beat
 of another burst is a new error and sets it. Beats before the first failing
-beat are written, the failing beat and the later beats are not, and in a kernel
-load neither is the first beat of a word whose second beat fails. No further
+beat are written, and the failing beat and the later beats are not. No further
 burst is issued, the outstanding bursts are received and discarded, and the job
 or load ends with an error. A failing frame beat, the last one included, ends
 the job before pass 1, so the pass 1 counter stays 0. A failed kernel load
@@ -1123,12 +1122,13 @@ cause is PROTOCOL. Such a beat is one error, so it is logged once and does not
 set ``OVERFLOW``. Beats of the failing burst up to the one that showed the
 error are written to their own addresses, and nothing is written after it. A
 failing beat that also returned SLVERR or DECERR is not written. In a kernel
-load the SRAM takes whole 16-byte words, and a word is written only when its
-second beat is. A word whose first beat shows the error, or whose second beat
-never comes, is not written. The master then issues no further burst, receives
-and discards the outstanding bursts by the same rule, and the job or kernel
-load ends with ERROR. A kernel load that fails this way leaves the ``KVALID``
-bit of its set clear.
+load, under either kind of error, the SRAM takes whole 16-byte words, and a
+word is written only together with its second beat. A word whose first beat
+shows the error, or whose second beat is not written or never comes, is not
+written. The master then issues no further burst, receives and discards the
+outstanding bursts by the same rule, and the job or kernel load ends with
+ERROR. A kernel load that fails this way leaves the ``KVALID`` bit of its set
+clear.
 
 Write master
 ~~~~~~~~~~~~
